@@ -1,0 +1,568 @@
+Broome-PFC interface
+====================
+
+This document gives everything that is seen at the ports of ``brm_top`` and of
+one ``brm_instance``: word formats, link timing, output timing, registers and
+resets. A bit-exact model of the block can be written from it together with the
+algorithm rules in the specification (``doc/spec.rst``, section Algorithms).
+
+Conventions
+-----------
+
+Every port is synchronous to ``clk`` (400 MHz) and sampled on its rising edge.
+Both resets are synchronous and active low. Bit 0 is the least significant bit.
+Signed fields are two's complement. Geometry uses one angular unit of pi/720 rad
+for eta and phi. pT uses an LSB of 0.25 GeV, z0 an LSB of 0.05 cm.
+
+Chip ports
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset: distributor, collector, all instances
+   * - ``s_apb_presetn``
+     - in
+     - 1
+     - APB and shadow configuration reset
+   * - ``s_axis_link_tdata``
+     - in
+     - 6 x 21 x 64
+     - Input lanes, lane ``l`` link ``k`` at bits ``[(21*l+k)*64 +: 64]``
+   * - ``s_axis_link_tvalid``
+     - in
+     - 6 x 21
+     - Bit ``21*l+k``
+   * - ``s_axis_link_tlast``
+     - in
+     - 6 x 21
+     - Bit ``21*l+k``
+   * - ``s_axis_link_tready``
+     - out
+     - 6 x 21
+     - High whenever ``rst_n`` is high
+   * - ``m_axis_cand_tdata``
+     - out
+     - 6 x 6 x 64
+     - Output lane ``s`` stream ``p`` at ``[(6*s+p)*64 +: 64]``
+   * - ``m_axis_cand_tvalid``
+     - out
+     - 6 x 6
+     - Bit ``6*s+p``
+   * - ``m_axis_cand_tlast``
+     - out
+     - 6 x 6
+     - Bit ``6*s+p``
+   * - ``m_axis_cand_tuser``
+     - out
+     - 6 x 6 x 48
+     - Event id and flags, ``[(6*s+p)*48 +: 48]``
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - Byte address
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Byte strobes. A write with any strobe low writes only the enabled bytes.
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Accepted and ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     -
+   * - ``s_apb_pready``
+     - out
+     - 1
+     -
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     -
+   * - ``irq``
+     - out
+     - 1
+     - Level, high while ``IRQ_STATUS & IRQ_MASK`` is non-zero
+
+Links 0 to 11 of a lane are track links, 12 to 17 calorimeter links, 18 and 19
+muon links and 20 the vertex link. The same numbering is used inside an
+instance, where it also forms the upper half of the tie-break key.
+
+Object link packets
+-------------------
+
+Every object link carries exactly one packet per event: a header, then zero or
+more objects, then a trailer. TLAST is set on the trailer and on no other beat
+of the packet. TVALID may drop between beats.
+
+Header word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:56
+     - Marker, ``0xA5``
+   * - 55:51
+     - Reserved, sent as zero, ignored
+   * - 50:48
+     - Time-multiplex slot, 0 to 5
+   * - 47:32
+     - Reserved, sent as zero, ignored
+   * - 31:0
+     - Event id
+
+Object word. The lower 47 bits are common to all object types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Track
+     - Calorimeter cluster
+     - Muon
+   * - 13:0
+     - pT
+     - pT (transverse energy)
+     - pT
+   * - 24:14
+     - eta, signed
+     - eta, signed
+     - eta, signed
+   * - 35:25
+     - phi, signed, -720 to 719
+     - phi
+     - phi
+   * - 45:36
+     - z0, signed
+     - bit 36: EM flag, 45:37 zero
+     - z0, signed
+   * - 46
+     - charge, 1 for negative
+     - zero
+     - charge, 1 for negative
+   * - 63:47
+     - reserved, sent as zero, ignored
+     - reserved
+     - reserved
+
+A phi value outside -720 to 719 is taken modulo 1440, so 720 is -720.
+
+Trailer word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:56
+     - Marker, ``0x5A``
+   * - 55:32
+     - Reserved, zero, ignored
+   * - 31:0
+     - CRC-32
+
+The CRC-32 uses the polynomial ``0x04C11DB7``, starts from ``0xFFFFFFFF``, is not
+reflected and has no final XOR. It covers the header word and every object word
+of the packet in order, each word fed from bit 63 down to bit 0. For one bit
+``b`` the update is ``c = {c[30:0], 1'b0} ^ ((c[31] ^ b) ? 0x04C11DB7 : 0)``.
+
+Vertex word
+-----------
+
+The vertex link carries exactly one word per event, with TLAST set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 9:0
+     - Primary-vertex z0, signed
+   * - 10
+     - Vertex valid
+   * - 15:11
+     - Reserved, zero
+   * - 23:16
+     - Event id, bits 7:0
+   * - 55:24
+     - Reserved, zero
+   * - 63:56
+     - CRC-8 over bits 55:0
+
+The CRC-8 uses polynomial ``0x07``, starts from zero, is not reflected and has no
+final XOR, fed from bit 55 down to bit 0.
+
+Link timing
+-----------
+
+Each slot ``s`` (0 to 5) sends its events on a 60-cycle grid. The grid point is
+the cycle of the earliest header of the event. Every link has a fixed latency,
+so link ``k`` of the lane always delivers its header at the same offset from the
+grid point, between 0 and 7. The event's words, trailers and vertex word
+included, all arrive within cycles 0 to 31 of the grid point. A word of a lane
+that lies outside every event window is discarded and counted.
+
+Every object header of an event carries the same event id and the slot ``s``.
+Event ids of one slot increase by 6 from one grid point to the next.
+
+Output streams
+--------------
+
+Output lane ``s`` carries the events of slot ``s``. Each event leaves as 48
+consecutive beats on every one of the lane's six streams, with TLAST on the
+48th beat. The 48th beat leaves exactly 300 cycles after the grid point of the
+event at the input ports. TVALID is high on exactly these beats. The six
+streams of a lane are beat-aligned.
+
+Stream ``p`` carries phi sector ``p``. Beats 0 to 15 are eta band 0 (eta below
+-184), beats 16 to 31 band 1, beats 32 to 47 band 2. Within a region the
+candidates come in descending weighted pT, ties by lower candidate index, and
+the remaining beats of the region are null words.
+
+Candidate word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 19:0
+     - Weighted pT, LSB 1/256 GeV
+   * - 30:20
+     - eta, signed
+   * - 41:31
+     - phi, signed
+   * - 44:42
+     - Type: 1 charged hadron, 2 electron, 3 muon, 4 neutral hadron, 5 photon
+   * - 45
+     - Charge, 1 for negative, zero for neutrals
+   * - 55:46
+     - z0 for types 1 to 3, weight for types 4 and 5 (LSB 1/512, 512 is 1.0)
+   * - 63:56
+     - Zero
+
+A null word is all zero. A candidate whose weighted pT is zero is not sent.
+
+TUSER is the same on all 48 beats of an event and on all six streams:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Event id
+   * - 32
+     - Error: OR of bits 33 to 38. All 48 beats of every stream are null words.
+   * - 33
+     - CRC-32 error on an object link
+   * - 34
+     - Framing error on an object link
+   * - 35
+     - Event id or slot mismatch in a header
+   * - 36
+     - Vertex word missing, repeated, late, corrupt or with a wrong id
+   * - 37
+     - Regionizer overrun
+   * - 38
+     - Substituted by the collector (the instance did not deliver the event)
+   * - 39
+     - Truncated: some region and type held more than its cap
+   * - 40
+     - Playback (reserved, zero until the spy memory is built)
+   * - 41
+     - Configuration epoch parity of the event
+   * - 47:42
+     - Zero
+
+Event ids and the distributor
+-----------------------------
+
+After ``rst_n`` every slot is unlocked. A slot locks to a header that names it
+once at least 8 cycles have passed, since the reset or since the slot unlocked,
+without any header naming the slot, and at least 60 cycles after the slot's
+last event start. The header's cycle becomes the slot's grid point and its id
+the slot's expected id.
+
+At every later grid point the expected id advances by 6. The first lane that
+shows a header naming the slot within the header window (grid point to grid
+point + 7) carries the event. In one cycle the lower-numbered lane wins, and a
+second lane naming the same slot in the window has its event discarded and
+counted as a time-multiplex error. The event leaves with the expected id. A
+header whose id differs from the expected id flags the event (bit 35). The
+expected id is kept, and it is reloaded from a mismatching id only when the
+next grid point's event continues from it (mismatching id + 6). That event is
+still flagged, and the one after it is not.
+
+A header on a lane not carrying an event that names a slot outside that slot's
+header window is a time-multiplex error, and its words are discarded. A slot
+whose windows stay empty while such headers name it at three consecutive grid
+points unlocks. Headers of other slots on a lane that carries an event go to the
+instance, which flags the event.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_n``
+     - Distributor, collector and every instance datapath, counter and soft
+       reset bit. Output TVALID is low while it is asserted. Every slot
+       unlocks. Events in flight are lost without output. TREADY is low while
+       it is asserted. Shadow and active configuration keep their values.
+   * - ``s_apb_presetn``
+     - APB slave, shadow configuration, IRQ mask and status. A pending COMMIT
+       is abandoned. Active configuration keeps its values. While both resets
+       are asserted together the active configuration loads the defaults.
+   * - Soft reset of instance ``i``
+     - That instance's datapath and counters. Its active configuration is
+       kept. Events in flight in it leave as substituted events (bit 38).
+
+An APB access to an instance register while that instance is in soft reset,
+or while ``rst_n`` is asserted, completes with PSLVERR and has no effect.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Reads of
+unmapped addresses return zero with PSLVERR. Counters are 32-bit, saturating,
+read-only, and cleared by the CNT_CLEAR bits.
+
+Chip registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - ``0x42524D31``
+   * - 0x0004
+     - COMMIT
+     - RW1S
+     - Bit 0: set to commit the shadow configuration. Reads 1 until every
+       instance has loaded it.
+   * - 0x0008
+     - SOFT_RESET
+     - RW
+     - Bit ``i``: instance ``i`` held in soft reset
+   * - 0x000C
+     - CNT_CLEAR
+     - WO
+     - Bit ``i``: clear instance ``i`` counters. Bit 8: clear chip counters.
+   * - 0x0010
+     - IRQ_STATUS
+     - RW1C
+     - Bit ``i``: instance ``i`` sent a flagged event. Bit 8: time-multiplex
+       error. Bit 9: order error. Bit 10: substituted event. Bit 11: commit done.
+   * - 0x0014
+     - IRQ_MASK
+     - RW
+     - Same bits as IRQ_STATUS
+   * - 0x0018
+     - TM_ERRORS
+     - RO
+     - Time-multiplex errors
+   * - 0x001C
+     - SUBSTITUTED
+     - RO
+     - Events substituted by the collector
+   * - 0x0020
+     - ORDER_ERRORS
+     - RO
+     - Collector order errors not explained by a reset
+   * - 0x0024
+     - DISCARDED
+     - RO
+     - Words discarded outside every event window
+
+Configuration (shadow, written to all six instances, read from instance 0).
+Writes while COMMIT reads 1 are held with wait states until it clears.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+     - Default
+   * - 0x0100
+     - LINK_CONE
+     - 19:0, squared track-cluster cone
+     - 529
+   * - 0x0104
+     - MUON_CONE
+     - 19:0, squared muon-track cone
+     - 2116
+   * - 0x0108
+     - EP_WINDOW
+     - 7:0 minimum, 15:8 maximum E/p, 4 fraction bits each
+     - 0x2008
+   * - 0x0140 + 4 x ``n``
+     - RES_THR ``n`` (``n`` = 0 to 15)
+     - 13:0, residual threshold for bin ``n``
+     - ``8 + 4 x n``
+
+Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x800
+     - EVENTS
+     - Events started
+   * - 0x804
+     - FLAGGED
+     - Events sent with the error flag
+   * - 0x808
+     - OVERRUNS
+     - Events with a regionizer overrun
+   * - 0x80C
+     - STATUS
+     - Bit 0: active configuration epoch parity. Bit 1: commit pending.
+   * - 0x900 + 4 x (3 x ``k`` + ``e``)
+     - LINK_ERR
+     - Link ``k`` (0 to 20), ``e`` 0 CRC, 1 framing, 2 id: events flagged
+   * - 0xA00 + 4 x (3 x ``r`` + ``t``)
+     - TRUNC
+     - Region ``r``, type ``t`` (0 track, 1 cluster, 2 muon): objects dropped
+
+Configuration epochs
+--------------------
+
+Every event sees one configuration in all stages. Setting COMMIT copies the
+shadow registers into a new configuration epoch once no event of the
+second-newest epoch is still in flight, at most 304 cycles after the previous
+commit. Events that start after the copy use the new epoch, and the epoch's
+parity appears in TUSER bit 41. The copy happens in all instances at the same
+cycle unless an instance's previous commit finished later, and COMMIT clears
+once every instance has copied. A shadow write that meets a pending COMMIT waits
+for it. Resets never change the active configuration except while ``rst_n`` and
+``s_apb_presetn`` are asserted together.
+
+Instance ports
+--------------
+
+``brm_instance`` is used by the chip top and by the instance-level testbench.
+Its T0 is the cycle in which its event start would have been seen had the
+earliest header been on the grid point, so T0 equals the start cycle minus
+``s_evt_offset``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - ``rst_n`` is the datapath reset (chip reset or soft reset)
+   * - ``cfg_rst_n``
+     - in
+     - 1
+     - Low while the chip ``rst_n`` and ``s_apb_presetn`` are both low
+   * - ``presetn``
+     - in
+     - 1
+     - Shadow register reset
+   * - ``s_evt_valid``
+     - in
+     - 1
+     - Event start, at most once per 60 cycles
+   * - ``s_evt_id``
+     - in
+     - 32
+     - Event id
+   * - ``s_evt_slot``
+     - in
+     - 3
+     - Slot
+   * - ``s_evt_offset``
+     - in
+     - 3
+     - Cycles since the grid point, 0 to 7
+   * - ``s_axis_obj_tdata``, ``_tvalid``, ``_tlast``
+     - in
+     - 20 x 64, 20, 20
+     - Object links, link ``k`` at ``[64*k +: 64]``
+   * - ``s_axis_vtx_tdata``, ``_tvalid``, ``_tlast``
+     - in
+     - 64, 1, 1
+     - Vertex link
+   * - ``m_axis_cand_tdata``, ``_tvalid``, ``_tlast``, ``_tuser``
+     - out
+     - 6 x 64, 6, 6, 6 x 48
+     - Output streams
+   * - ``s_reg_wr``, ``s_reg_rd``
+     - in
+     - 1
+     - Register bus strobes, one cycle each
+   * - ``s_reg_addr``
+     - in
+     - 12
+     - Byte offset: 0x100 to 0x1FF configuration, 0x800 to 0xAFF instance
+   * - ``s_reg_wdata``
+     - in
+     - 32
+     -
+   * - ``m_reg_rdata``
+     - out
+     - 32
+     - Valid in the cycle after ``s_reg_rd``
+   * - ``cfg_commit_req``
+     - in
+     - 1
+     - Level, COMMIT pending
+   * - ``m_commit_ack``
+     - out
+     - 1
+     - High once this instance has copied the shadow for the pending COMMIT,
+       low when ``cfg_commit_req`` is low
+   * - ``cnt_clear``
+     - in
+     - 1
+     - Pulse, clears this instance's counters
+   * - ``m_flagged_event``
+     - out
+     - 1
+     - Pulse per event sent with the error flag
+
+Instance timing, in cycles from T0 at the instance ports: headers 0 to 7,
+words 0 to 31, and the 48 output beats at 248 to 295. The instance latency,
+``300 - 3 - 2``, leaves three cycles for the distributor and two for the
+collector.
