@@ -1,0 +1,504 @@
+// Unit test of brm_event_seq against the event schedule
+`include "brm_defs.vh"
+
+module tb_event_seq;
+
+  localparam int Seed = 20261220;
+  localparam int Watchdog = 600000;
+
+  // Schedule, in instance cycles from T0
+  localparam int TFlags = `BRM_T_FLAGS;
+  localparam int TLink = `BRM_T_FLAGS + 1;
+  localparam int TClose = `BRM_T_CLOSE;
+  localparam int TReport = `BRM_T_REPORT;
+  localparam int TLoad = `BRM_T_LOAD;
+  localparam int SlotPeriod = `BRM_SLOT_PERIOD;
+  localparam int TOut = `BRM_T_OUT_FIRST - 1;
+  localparam int OutBeats = `BRM_OUT_BEATS;
+  localparam int Period = `BRM_EVENT_PERIOD;
+  localparam int HdrLast = `BRM_HDR_WINDOW - 1;
+  localparam int EvtLast = `BRM_EVT_WINDOW - 1;
+  localparam int Deadline = `BRM_T_DEADLINE;
+  localparam int Retire = TOut + OutBeats + 8;
+
+  class event_rec;
+    int        t0;
+    int        start;
+    bit [31:0] id;
+    bit [ 2:0] slot;
+    bit        epoch;
+    bit [20:0] link_crc;
+    bit [20:0] link_framing;
+    bit [20:0] link_id;
+    bit [ 9:0] zpv;
+    bit        zpv_valid;
+    bit        overrun;
+    bit        trunc;
+    int        ctx           = -1;
+    bit        out_seen;
+
+    function bit [15:0] flags();
+      bit [15:0] f = '0;
+      f[`BRM_FLAG_CRC] = |link_crc[19:0];
+      f[`BRM_FLAG_FRAMING] = |link_framing[19:0];
+      f[`BRM_FLAG_ID] = |link_id[19:0];
+      f[`BRM_FLAG_VERTEX] = link_crc[20] | link_framing[20] | link_id[20];
+      f[`BRM_FLAG_OVERRUN] = overrun;
+      f[`BRM_FLAG_TRUNC] = trunc;
+      f[`BRM_FLAG_EPOCH] = epoch;
+      f[`BRM_FLAG_ERROR]   = f[`BRM_FLAG_CRC] | f[`BRM_FLAG_FRAMING] | f[`BRM_FLAG_ID] |
+                             f[`BRM_FLAG_VERTEX] | f[`BRM_FLAG_OVERRUN];
+      return f;
+    endfunction
+  endclass
+
+  // DUT
+  logic        clk = 1'b0;
+  logic        rst_n;
+  logic        s_evt_valid;
+  logic [31:0] s_evt_id;
+  logic [ 2:0] s_evt_slot;
+  logic [ 2:0] s_evt_offset;
+  logic        cfg_epoch;
+  logic        rx_start;
+  logic [31:0] rx_id;
+  logic [ 2:0] rx_slot;
+  logic        rx_win_hdr;
+  logic        rx_win_evt;
+  logic        rx_deadline;
+  logic [19:0] rx_err_crc;
+  logic [19:0] rx_err_framing;
+  logic [19:0] rx_err_id;
+  logic        vtx_err_crc;
+  logic        vtx_err_framing;
+  logic        vtx_err_id;
+  logic [ 9:0] vtx_zpv;
+  logic        vtx_zpv_valid;
+  logic        ev_event;
+  logic        ev_link_valid;
+  logic [20:0] ev_link_crc;
+  logic [20:0] ev_link_framing;
+  logic [20:0] ev_link_id;
+  logic        rgn_close;
+  logic        rpt_valid;
+  logic [17:0] rpt_overrun;
+  logic        rpt_truncated;
+  logic        ev_overrun;
+  logic        load_start;
+  logic [ 1:0] load_slot;
+  logic [ 2:0] load_ctx;
+  logic        load_epoch;
+  logic [ 9:0] load_zpv;
+  logic        load_zpv_valid;
+  logic        out_start;
+  logic [31:0] out_id;
+  logic [15:0] out_flags;
+  logic        ev_flagged;
+
+  brm_event_seq dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_evt_valid    (s_evt_valid),
+      .s_evt_id       (s_evt_id),
+      .s_evt_slot     (s_evt_slot),
+      .s_evt_offset   (s_evt_offset),
+      .cfg_epoch      (cfg_epoch),
+      .rx_start       (rx_start),
+      .rx_id          (rx_id),
+      .rx_slot        (rx_slot),
+      .rx_win_hdr     (rx_win_hdr),
+      .rx_win_evt     (rx_win_evt),
+      .rx_deadline    (rx_deadline),
+      .rx_err_crc     (rx_err_crc),
+      .rx_err_framing (rx_err_framing),
+      .rx_err_id      (rx_err_id),
+      .vtx_err_crc    (vtx_err_crc),
+      .vtx_err_framing(vtx_err_framing),
+      .vtx_err_id     (vtx_err_id),
+      .vtx_zpv        (vtx_zpv),
+      .vtx_zpv_valid  (vtx_zpv_valid),
+      .ev_event       (ev_event),
+      .ev_link_valid  (ev_link_valid),
+      .ev_link_crc    (ev_link_crc),
+      .ev_link_framing(ev_link_framing),
+      .ev_link_id     (ev_link_id),
+      .rgn_close      (rgn_close),
+      .rpt_valid      (rpt_valid),
+      .rpt_overrun    (rpt_overrun),
+      .rpt_truncated  (rpt_truncated),
+      .ev_overrun     (ev_overrun),
+      .load_start     (load_start),
+      .load_slot      (load_slot),
+      .load_ctx       (load_ctx),
+      .load_epoch     (load_epoch),
+      .load_zpv       (load_zpv),
+      .load_zpv_valid (load_zpv_valid),
+      .out_start      (out_start),
+      .out_id         (out_id),
+      .out_flags      (out_flags),
+      .ev_flagged     (ev_flagged)
+  );
+
+  always #5 clk = ~clk;
+
+  // Model state
+  event_rec events              [$];
+  bit       rst_hist            [int];
+  int       cur = 0;
+  int       last_t0 = -1;
+  int       next_t0 = 0;
+  int       next_start = -1;
+  int       next_offset = 0;
+  int       mode = 0;
+  int       reset_at = -1;
+  int       reset_len = 0;
+  bit       reset_random = 1'b0;
+  int       n_starts = 0;
+  int       n_accepted = 0;
+  int       n_ignored = 0;
+  int       n_outputs = 0;
+  int       n_flagged = 0;
+  int       n_resets = 0;
+  int       n_lost = 0;
+
+  function automatic bit [31:0] sparse(int width, int odds);
+    bit [31:0] v = '0;
+    for (int i = 0; i < width; i++) v[i] = ($urandom % odds) == 0;
+    return v;
+  endfunction
+
+  // Next start: mode 0 on the 60-cycle grid, mode 1 with gaps, mode 2 also too close
+  function automatic void plan_next();
+    int spacing;
+    case (mode)
+      0: spacing = Period;
+      1: spacing = Period + int'($urandom % 40);
+      default: spacing = 20 + int'($urandom % 80);
+    endcase
+    next_t0     = next_t0 + spacing;
+    next_offset = int'($urandom % 8);
+    next_start  = next_t0 + next_offset;
+  endfunction
+
+  task automatic fail(string what, string detail);
+    $display("FAIL cycle %0d: %s: %s", cur, what, detail);
+    $fatal(1, "tb_event_seq mismatch");
+  endtask
+
+  // Check the outputs of cycle n
+  task automatic check_cycle(int n);
+    bit exp_start = 0;
+    bit exp_link = 0;
+    bit exp_close = 0;
+    bit exp_overrun = 0;
+    bit exp_load = 0;
+    bit exp_out = 0;
+    event_rec latest = null;
+    event_rec link_ev = null;
+    event_rec load_ev = null;
+    event_rec out_ev = null;
+    event_rec hold_ev = null;
+    int load_index = 0;
+    int beat_time;
+    bit exp_hdr = 0;
+    bit exp_evt = 0;
+    bit exp_deadline = 0;
+    bit [15:0] out_error = '0;
+
+    foreach (events[i]) begin
+      event_rec e = events[i];
+      if (e.start + 1 == n) exp_start = 1;
+      if (e.start + 1 <= n) latest = e;
+      if (e.t0 + TLink == n) begin
+        exp_link = 1;
+        link_ev  = e;
+      end
+      if (e.t0 + TClose == n) exp_close = 1;
+      if (e.t0 + TReport + 1 == n && e.overrun) exp_overrun = 1;
+      for (int j = 0; j < 3; j++) begin
+        if (e.t0 + TLoad + SlotPeriod * j == n) begin
+          exp_load   = 1;
+          load_ev    = e;
+          load_index = j;
+        end
+      end
+      if (e.t0 + TOut == n) begin
+        exp_out = 1;
+        out_ev  = e;
+      end
+      if (n >= e.t0 + TOut && n < e.t0 + TOut + OutBeats) hold_ev = e;
+    end
+
+    if (latest != null) begin
+      beat_time    = n - 1 - latest.t0;
+      exp_hdr      = beat_time <= HdrLast;
+      exp_evt      = beat_time <= EvtLast;
+      exp_deadline = beat_time == Deadline;
+      if (rx_id !== latest.id || rx_slot !== latest.slot)
+        fail("rx_id/rx_slot", $sformatf(
+             "expected %08x/%0d, observed %08x/%0d (start cycle %0d)",
+             latest.id,
+             latest.slot,
+             rx_id,
+             rx_slot,
+             latest.start
+             ));
+    end
+
+    if (rx_start !== exp_start || ev_event !== exp_start)
+      fail("rx_start", $sformatf(
+           "expected %0b, observed rx_start %0b ev_event %0b", exp_start, rx_start, ev_event));
+    if (rx_win_hdr !== exp_hdr || rx_win_evt !== exp_evt || rx_deadline !== exp_deadline)
+      fail("windows", $sformatf(
+           "expected hdr/evt/deadline %0b%0b%0b, observed %0b%0b%0b",
+           exp_hdr,
+           exp_evt,
+           exp_deadline,
+           rx_win_hdr,
+           rx_win_evt,
+           rx_deadline
+           ));
+
+    if (ev_link_valid !== exp_link) fail("ev_link_valid", $sformatf("expected %0b", exp_link));
+    if (exp_link && (ev_link_crc !== link_ev.link_crc || ev_link_framing !== link_ev.link_framing ||
+                     ev_link_id !== link_ev.link_id))
+      fail("ev_link flags", $sformatf(
+           "T0 %0d expected crc %06x framing %06x id %06x, observed %06x %06x %06x",
+           link_ev.t0,
+           link_ev.link_crc,
+           link_ev.link_framing,
+           link_ev.link_id,
+           ev_link_crc,
+           ev_link_framing,
+           ev_link_id
+           ));
+
+    if (rgn_close !== exp_close) fail("rgn_close", $sformatf("expected %0b", exp_close));
+    if (ev_overrun !== exp_overrun) fail("ev_overrun", $sformatf("expected %0b", exp_overrun));
+
+    if (load_start !== exp_load) fail("load_start", $sformatf("expected %0b", exp_load));
+    if (exp_load) begin
+      if (load_slot !== 2'(load_index) || load_epoch !== load_ev.epoch ||
+          load_zpv_valid !== load_ev.zpv_valid || (load_ev.zpv_valid && load_zpv !== load_ev.zpv))
+        fail("load fields", $sformatf(
+             "T0 %0d expected slot %0d epoch %0b zpv %03x/%0b, observed %0d %0b %03x/%0b",
+             load_ev.t0,
+             load_index,
+             load_ev.epoch,
+             load_ev.zpv,
+             load_ev.zpv_valid,
+             load_slot,
+             load_epoch,
+             load_zpv,
+             load_zpv_valid
+             ));
+      if (load_index == 0) begin
+        load_ev.ctx = int'(load_ctx);
+        foreach (events[i]) begin
+          if (events[i] != load_ev && events[i].ctx == load_ev.ctx &&
+              events[i].t0 + TOut >= load_ev.start)
+            fail("load_ctx", $sformatf(
+                 "context %0d shared by events with T0 %0d and %0d",
+                 load_ctx,
+                 events[i].t0,
+                 load_ev.t0
+                 ));
+        end
+      end else if (int'(load_ctx) != load_ev.ctx) begin
+        fail("load_ctx", $sformatf(
+             "slot %0d context %0d, slot 0 had %0d", load_index, load_ctx, load_ev.ctx));
+      end
+    end
+
+    if (out_start !== exp_out) fail("out_start", $sformatf("expected %0b", exp_out));
+    if (exp_out) begin
+      out_ev.out_seen = 1;
+      out_error = out_ev.flags();
+      n_outputs++;
+      if (out_error[`BRM_FLAG_ERROR]) n_flagged++;
+    end
+    if (hold_ev != null && (out_id !== hold_ev.id || out_flags !== hold_ev.flags()))
+      fail("out_id/out_flags", $sformatf(
+           "T0 %0d expected %08x/%04x, observed %08x/%04x",
+           hold_ev.t0,
+           hold_ev.id,
+           hold_ev.flags(),
+           out_id,
+           out_flags
+           ));
+    if (ev_flagged !== (exp_out && out_error[`BRM_FLAG_ERROR]))
+      fail("ev_flagged", $sformatf("observed %0b", ev_flagged));
+  endtask
+
+  // Drive the inputs of cycle n
+  task automatic drive_cycle(int n);
+    bit        rst_now;
+    bit [19:0] crc;
+    bit [19:0] framing;
+    bit [19:0] id_err;
+    bit [ 2:0] vtx;
+    bit [ 9:0] zpv;
+    bit        zpv_valid;
+    bit        epoch;
+
+    // Events are lost when the reset reaches the registers
+    if (rst_hist.exists(n - 1) && !rst_hist[n-1]) begin
+      if (events.size() != 0) n_lost += events.size();
+      events.delete();
+    end
+    while (events.size() != 0 && events[0].t0 + Retire < n) begin
+      if (!events[0].out_seen)
+        fail("lost event", $sformatf("T0 %0d never reached out_start", events[0].t0));
+      void'(events.pop_front());
+    end
+
+    // Reset
+    if (reset_random && reset_at < 0 && ($urandom % 900) == 0) begin
+      reset_at  = n;
+      reset_len = 1 + int'($urandom % 4);
+    end
+    rst_now = !(reset_at >= 0 && n >= reset_at && n < reset_at + reset_len);
+    if (reset_at >= 0 && n == reset_at + reset_len) begin
+      // First start in the first cycle after the reset
+      n_resets++;
+      reset_at    = -1;
+      next_offset = int'($urandom % 8);
+      next_start  = n;
+      next_t0     = n - next_offset;
+    end
+    if (!rst_now) last_t0 = -1;
+    rst_hist[n] = rst_now;
+    rst_n <= rst_now;
+
+    // Receiver flags and vertex change every cycle
+    crc       = 20'(sparse(20, 256));
+    framing   = 20'(sparse(20, 256));
+    id_err    = 20'(sparse(20, 256));
+    vtx       = 3'(sparse(3, 32));
+    zpv       = 10'($urandom);
+    zpv_valid = 1'($urandom);
+    epoch     = 1'($urandom);
+    rx_err_crc      <= crc;
+    rx_err_framing  <= framing;
+    rx_err_id       <= id_err;
+    vtx_err_crc     <= vtx[0];
+    vtx_err_framing <= vtx[1];
+    vtx_err_id      <= vtx[2];
+    vtx_zpv         <= zpv;
+    vtx_zpv_valid   <= zpv_valid;
+    cfg_epoch       <= epoch;
+
+    // Close report, as the regionizer sends it
+    rpt_valid       <= 1'b0;
+    rpt_overrun     <= 18'(sparse(18, 4));
+    rpt_truncated   <= 1'($urandom);
+    foreach (events[i]) begin
+      event_rec e = events[i];
+      if (e.t0 + TFlags == n) begin
+        e.link_crc     = {vtx[0], crc};
+        e.link_framing = {vtx[1], framing};
+        e.link_id      = {vtx[2], id_err};
+        e.zpv          = zpv;
+        e.zpv_valid    = zpv_valid;
+      end
+      if (e.t0 + TReport == n) begin
+        bit [17:0] overrun = 18'(sparse(18, 128));
+        bit        trunc = 1'($urandom);
+        rpt_valid     <= 1'b1;
+        rpt_overrun   <= overrun;
+        rpt_truncated <= trunc;
+        e.overrun = |overrun;
+        e.trunc   = trunc;
+      end
+    end
+
+    // Event start, with junk fields between starts
+    s_evt_valid  <= 1'b0;
+    s_evt_id     <= $urandom;
+    s_evt_slot   <= 3'($urandom);
+    s_evt_offset <= 3'($urandom);
+    if (n == next_start) begin
+      bit [31:0] id = $urandom;
+      bit [2:0] slot = 3'($urandom % 6);
+      int t0 = n - next_offset;
+      s_evt_valid  <= 1'b1;
+      s_evt_id     <= id;
+      s_evt_slot   <= slot;
+      s_evt_offset <= 3'(next_offset);
+      n_starts++;
+      if (rst_now && (last_t0 < 0 || t0 - last_t0 >= Period)) begin
+        event_rec e = new();
+        e.t0    = t0;
+        e.start = n;
+        e.id    = id;
+        e.slot  = slot;
+        e.epoch = epoch;
+        events.push_back(e);
+        last_t0 = t0;
+        n_accepted++;
+      end else begin
+        n_ignored++;
+      end
+      plan_next();
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    check_cycle(cur);
+    cur++;
+    if (cur > Watchdog) $fatal(1, "tb_event_seq watchdog at cycle %0d", cur);
+    drive_cycle(cur);
+  endtask
+
+  task automatic run_until(int accepted);
+    while (n_accepted < accepted) step();
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+
+    // Reset with idle inputs
+    reset_at  = 0;
+    reset_len = 6;
+    drive_cycle(0);
+    while (reset_at >= 0) step();
+    n_resets = 0;
+
+    // Events on the 60-cycle grid, random offsets
+    mode = 0;
+    run_until(600);
+
+    // Gaps between events
+    mode = 1;
+    plan_next();
+    run_until(1000);
+
+    // Resets under traffic
+    mode = 0;
+    reset_random = 1'b1;
+    run_until(1400);
+    while (reset_at >= 0) step();
+    reset_random = 1'b0;
+
+    // Starts closer than the period are ignored. The checker asserts that
+    // they never happen, so assertions are off for this phase.
+    $assertoff;
+    mode = 2;
+    plan_next();
+    run_until(1700);
+    mode = 0;
+    plan_next();
+    repeat (Period * 2) step();
+    $asserton;
+    run_until(1800);
+    repeat (Retire + 10) step();
+
+    if (n_ignored == 0 || n_resets == 0) $fatal(1, "tb_event_seq: phase coverage missing");
+    $display(
+        "TEST PASSED %0d starts, %0d accepted, %0d ignored, %0d outputs (%0d flagged), %0d resets (%0d events lost), %0d cycles",
+        n_starts, n_accepted, n_ignored, n_outputs, n_flagged, n_resets, n_lost, cur);
+    $finish;
+  end
+
+endmodule
