@@ -1,0 +1,112 @@
+`include "brm_defs.vh"
+
+// Bound checker for brm_tm_distributor
+module brm_tm_distributor_chk (
+    input wire                                  clk,
+    input wire                                  rst_n,
+    input wire [ `BRM_N_LANES*`BRM_N_LINKS-1:0] s_axis_link_tready,
+    input wire [  `BRM_N_INST*`BRM_N_LINKS-1:0] m_link_tvalid,
+    input wire [              `BRM_N_SLOTS-1:0] m_evt_valid,
+    input wire [    `BRM_N_SLOTS*`BRM_ID_W-1:0] m_evt_id,
+    input wire [`BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_evt_offset,
+    input wire [              `BRM_N_SLOTS-1:0] m_sched_valid,
+    input wire [    `BRM_N_SLOTS*`BRM_ID_W-1:0] m_sched_id,
+    input wire [`BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_sched_offset,
+    input wire [                           6:0] ev_discard_cnt,
+    input wire [ `BRM_N_SLOTS*`BRM_N_LANES-1:0] grant,
+    input wire [ `BRM_N_SLOTS*`BRM_N_LANES-1:0] owner,
+    input wire [                           3:0] tm_pending
+);
+
+  localparam int N_LANES = `BRM_N_LANES;
+  localparam int N_SLOTS = `BRM_N_SLOTS;
+  localparam int PERIOD = `BRM_EVENT_PERIOD;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Ready and reset
+  a_ready :
+  assert property (s_axis_link_tready == {N_LANES * `BRM_N_LINKS{rst_n}});
+  a_reset_quiet :
+  assert property (!rst_n |=> m_evt_valid == '0 && m_link_tvalid == '0);
+  a_discard_range :
+  assert property (ev_discard_cnt <= N_LANES * `BRM_N_LINKS);
+
+  // Error pulses never pile up to the saturation of their pending count
+  a_tm_pending :
+  assert property (disable iff (!rst_n) tm_pending != 4'hF);
+
+  // Schedule copy
+  a_sched :
+  assert property (m_sched_valid == m_evt_valid &&
+                             (m_evt_valid == '0 ||
+                              (m_sched_id == m_evt_id && m_sched_offset == m_evt_offset)));
+
+  genvar s;
+  genvar l;
+  generate
+    for (s = 0; s < N_SLOTS; s = s + 1) begin : g_slot
+      wire [`BRM_OFFSET_W-1:0] offset = m_evt_offset[s*`BRM_OFFSET_W+:`BRM_OFFSET_W];
+      int since;
+      int last_offset;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          since <= PERIOD;
+          last_offset <= 0;
+        end else if (m_evt_valid[s]) begin
+          since <= 1;
+          last_offset <= int'(offset);
+        end else if (since < 2 * PERIOD) begin
+          since <= since + 1;
+        end
+      end
+
+      // Grid points of one slot (start minus offset) are a period apart, and
+      // offsets stay within the header window
+      a_spacing :
+      assert property (disable iff (!rst_n)
+          m_evt_valid[s] |-> since - int'(offset) + last_offset >= PERIOD);
+      a_offset :
+      assert property (disable iff (!rst_n)
+          m_evt_valid[s] |-> m_evt_offset[s*`BRM_OFFSET_W+:`BRM_OFFSET_W] < `BRM_HDR_WINDOW);
+
+      // A slot holds at most one lane
+      a_one_lane :
+      assert property (disable iff (!rst_n) $onehot0(
+          owner[s*N_LANES+:N_LANES] | grant[s*N_LANES+:N_LANES]
+      ));
+      a_no_regrant :
+      assert property (disable iff (!rst_n)
+          grant[s*N_LANES+:N_LANES] != '0 |-> owner[s*N_LANES+:N_LANES] == '0);
+    end
+
+    // A lane feeds at most one instance
+    for (l = 0; l < N_LANES; l = l + 1) begin : g_lane
+      wire [N_SLOTS-1:0] holders;
+      for (s = 0; s < N_SLOTS; s = s + 1) begin : g_holder
+        assign holders[s] = owner[s*N_LANES+l] | grant[s*N_LANES+l];
+      end
+      a_one_instance :
+      assert property (disable iff (!rst_n) $onehot0(holders));
+    end
+  endgenerate
+
+endmodule
+
+bind brm_tm_distributor brm_tm_distributor_chk u_tm_distributor_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axis_link_tready(s_axis_link_tready),
+    .m_link_tvalid     (m_link_tvalid),
+    .m_evt_valid       (m_evt_valid),
+    .m_evt_id          (m_evt_id),
+    .m_evt_offset      (m_evt_offset),
+    .m_sched_valid     (m_sched_valid),
+    .m_sched_id        (m_sched_id),
+    .m_sched_offset    (m_sched_offset),
+    .ev_discard_cnt    (ev_discard_cnt),
+    .grant             (grant),
+    .owner             (owner),
+    .tm_pending        (u_tm_error_pulses.pending_reg)
+);

@@ -1,0 +1,6 @@
+-Irtl
+-Idv/checkers
+rtl/brm_tm_pulses.v
+rtl/brm_tm_collector.v
+dv/checkers/brm_tm_collector_chk.sv
+dv/unit/tm_collector/tb_tm_collector.sv

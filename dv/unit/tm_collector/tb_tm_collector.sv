@@ -1,0 +1,312 @@
+`include "brm_defs.vh"
+
+// Directed tests of the time-multiplex collector
+module tb_tm_collector;
+
+  localparam int N_LANES = `BRM_N_INST;
+  localparam int N_STREAMS = `BRM_N_STREAMS;
+  localparam int N_OUT = N_LANES * N_STREAMS;
+  localparam int BEATS = `BRM_OUT_BEATS;
+  localparam int DUE = `BRM_T_OUT_FIRST;
+  localparam int D_OUT = `BRM_D_OUT;
+  localparam int MAXC = 1400;
+  localparam int WATCHDOG = 100000;
+  localparam logic [15:0] SUBST_FLAGS = (16'd1 << `BRM_FLAG_ERROR) | (16'd1 << `BRM_FLAG_SUBST);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [N_LANES-1:0] s_sched_valid;
+  logic [N_LANES*32-1:0] s_sched_id;
+  logic [N_LANES*3-1:0] s_sched_offset;
+  logic [N_OUT*64-1:0] s_cand_tdata;
+  logic [N_OUT-1:0] s_cand_tvalid;
+  logic [N_OUT-1:0] s_cand_tlast;
+  logic [N_OUT*48-1:0] s_cand_tuser;
+  wire [N_OUT*64-1:0] m_tdata;
+  wire [N_OUT-1:0] m_tvalid;
+  wire [N_OUT-1:0] m_tlast;
+  wire [N_OUT*48-1:0] m_tuser;
+  wire ev_subst;
+  wire ev_order_error;
+
+  brm_tm_collector dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_sched_valid     (s_sched_valid),
+      .s_sched_id        (s_sched_id),
+      .s_sched_offset    (s_sched_offset),
+      .s_cand_tdata      (s_cand_tdata),
+      .s_cand_tvalid     (s_cand_tvalid),
+      .s_cand_tlast      (s_cand_tlast),
+      .s_cand_tuser      (s_cand_tuser),
+      .m_axis_cand_tdata (m_tdata),
+      .m_axis_cand_tvalid(m_tvalid),
+      .m_axis_cand_tlast (m_tlast),
+      .m_axis_cand_tuser (m_tuser),
+      .ev_subst          (ev_subst),
+      .ev_order_error    (ev_order_error)
+  );
+
+  // Stimulus and expected outputs by cycle
+  bit sched_valid[MAXC][N_LANES];
+  int sched_id[MAXC][N_LANES];
+  int sched_offset[MAXC][N_LANES];
+  bit inst_valid[MAXC][N_OUT];
+  logic [63:0] inst_data[MAXC][N_OUT];
+  logic [47:0] inst_user[MAXC][N_OUT];
+  bit exp_valid[MAXC][N_OUT];
+  logic [63:0] exp_data[MAXC][N_OUT];
+  logic [47:0] exp_user[MAXC][N_OUT];
+  bit exp_last[MAXC][N_OUT];
+  bit reset_low[MAXC];
+
+  // Loop bounds held in variables so that Verilator keeps the loops rolled
+  int lanes = N_LANES;
+  int streams = N_STREAMS;
+  int outputs = N_OUT;
+  int beats = BEATS;
+
+  string case_name;
+  int n_cases = 0;
+  int n_events = 0;
+  int n_subst = 0;
+
+  localparam int MODE_DELIVER = 0;
+  localparam int MODE_NONE = 1;
+  localparam int MODE_WRONG_ID = 2;
+  localparam int MODE_DROP = 3;
+  localparam int MODE_LATE = 4;
+
+  function automatic void clear_case();
+    for (int c = 0; c < MAXC; c++) begin
+      reset_low[c] = 1'b0;
+      for (int s = 0; s < lanes; s++) begin
+        sched_valid[c][s] = 1'b0;
+        sched_id[c][s] = 0;
+        sched_offset[c][s] = 0;
+      end
+      for (int o = 0; o < outputs; o++) begin
+        inst_valid[c][o] = 1'b0;
+        inst_data[c][o]  = 64'd0;
+        inst_user[c][o]  = 48'd0;
+        exp_valid[c][o]  = 1'b0;
+        exp_data[c][o]   = 64'd0;
+        exp_user[c][o]   = 48'd0;
+        exp_last[c][o]   = 1'b0;
+      end
+    end
+  endfunction
+
+  // Instance output of one event, beat 0 at cycle start
+  function automatic void instance_event(int lane, int start, int id, logic [15:0] flags,
+                                         int drop_stream = -1, int drop_beat = BEATS);
+    for (int b = 0; b < beats; b++) begin
+      for (int p = 0; p < streams; p++) begin
+        int o = lane * N_STREAMS + p;
+        if (start + b >= MAXC || (drop_stream >= 0 && (p == drop_stream || drop_stream == N_STREAMS) &&
+                                  b >= drop_beat))
+          continue;
+        inst_valid[start+b][o] = 1'b1;
+        inst_data[start+b][o]  = {$urandom, $urandom};
+        inst_user[start+b][o]  = {flags, id[31:0]};
+      end
+    end
+  endfunction
+
+  // One scheduled event: schedule, instance behaviour and the expected output
+  // written from the rules of the collector
+  function automatic void add_event(int lane, int cycle, int id, int offset, int mode,
+                                    int other = 0, int reset_at = MAXC);
+    int due = cycle - offset + DUE;
+    logic [15:0] flags = 16'(($urandom_range(
+        0, 1
+    ) << `BRM_FLAG_EPOCH) | ($urandom_range(
+        0, 1
+    ) << `BRM_FLAG_TRUNC));
+    sched_valid[cycle][lane] = 1'b1;
+    sched_id[cycle][lane] = id;
+    sched_offset[cycle][lane] = offset;
+    case (mode)
+      MODE_DELIVER: instance_event(lane, due, id, flags);
+      MODE_WRONG_ID: instance_event(lane, due, other, flags);
+      MODE_DROP: instance_event(lane, due, id, flags, other % 8, other / 8);
+      MODE_LATE: instance_event(lane, due + other, id, flags);
+      default: ;
+    endcase
+    for (int p = 0; p < streams; p++) begin
+      int o = lane * N_STREAMS + p;
+      bit forward = 1'b1;
+      for (int q = 0; q < streams; q++) begin
+        int oq = lane * N_STREAMS + q;
+        forward &= inst_valid[due][oq] && inst_user[due][oq][31:0] == id[31:0];
+      end
+      for (int b = 0; b < beats; b++) begin
+        int c = due + D_OUT + b;
+        if (c >= reset_at || c >= MAXC) break;
+        forward &= inst_valid[due+b][o];
+        exp_valid[c][o] = 1'b1;
+        exp_last[c][o] = (b == BEATS - 1);
+        exp_data[c][o] = forward ? inst_data[due+b][o] : 64'd0;
+        exp_user[c][o]  = forward ? inst_user[due+b][o] :
+            {((mode == MODE_DROP) ? flags : 16'd0) | SUBST_FLAGS, id[31:0]};
+      end
+    end
+  endfunction
+
+  function automatic void reset_cycles(int first, int last);
+    for (int c = first; c <= last; c++) reset_low[c] = 1'b1;
+  endfunction
+
+  task automatic run_case(int n_cycles, int exp_subst, int exp_order);
+    int subst = 0;
+    int order = 0;
+    int events = 0;
+    int exp_events = 0;
+    for (int c = 0; c < MAXC; c++) begin
+      for (int s = 0; s < lanes; s++) exp_events += exp_last[c][s*N_STREAMS];
+    end
+    for (int c = 0; c < n_cycles; c++) begin
+      @(negedge clk);
+      rst_n = !reset_low[c];
+      for (int s = 0; s < lanes; s++) begin
+        s_sched_valid[s] = sched_valid[c][s];
+        s_sched_id[s*32+:32] = sched_id[c][s];
+        s_sched_offset[s*3+:3] = sched_offset[c][s][2:0];
+      end
+      for (int o = 0; o < outputs; o++) begin
+        s_cand_tvalid[o] = inst_valid[c][o];
+        s_cand_tdata[o*64+:64] = inst_data[c][o];
+        s_cand_tuser[o*48+:48] = inst_user[c][o];
+        s_cand_tlast[o] = 1'b0;
+      end
+      #1;
+      for (int o = 0; o < outputs; o++) begin
+        if (m_tvalid[o] !== exp_valid[c][o] ||
+            (exp_valid[c][o] && (m_tdata[o*64+:64] !== exp_data[c][o] ||
+                                 m_tuser[o*48+:48] !== exp_user[c][o] ||
+                                 m_tlast[o] !== exp_last[c][o]))) begin
+          $fatal(
+              1,
+              "%s: cycle %0d lane %0d stream %0d: expected valid %0b data %h user %h last %0b, got valid %0b data %h user %h last %0b",
+              case_name, c, o / N_STREAMS, o % N_STREAMS, exp_valid[c][o], exp_data[c][o],
+              exp_user[c][o], exp_last[c][o], m_tvalid[o], m_tdata[o*64+:64], m_tuser[o*48+:48],
+              m_tlast[o]);
+        end
+        if (o % N_STREAMS == 0 && m_tvalid[o] && m_tlast[o]) events++;
+      end
+      subst += ev_subst;
+      order += ev_order_error;
+    end
+    if (subst != exp_subst || order != exp_order || events != exp_events) begin
+      $fatal(1, "%s: expected %0d events, %0d substituted, %0d order errors, got %0d, %0d, %0d",
+             case_name, exp_events, exp_subst, exp_order, events, subst, order);
+    end
+    $display("%s: %0d events, %0d substituted, %0d order errors", case_name, events, subst, order);
+    n_cases++;
+    n_events += events;
+    n_subst += subst;
+  endtask
+
+  function automatic int grid(int lane, int n);
+    return 20 + 10 * lane + 60 * n;
+  endfunction
+
+  // Cases
+  task automatic case_forward();
+    case_name = "events forwarded on all lanes";
+    clear_case();
+    reset_cycles(0, 4);
+    for (int n = 0; n < 15; n++) begin
+      for (int s = 0; s < lanes; s++) begin
+        int offset = $urandom_range(0, 7);
+        add_event(s, grid(s, n) + offset, 1000 + s + 6 * n, offset, MODE_DELIVER);
+      end
+    end
+    run_case(grid(5, 15) + DUE + 60, 0, 0);
+  endtask
+
+  task automatic case_errors();
+    case_name = "missing, wrong id, dropped and late events";
+    clear_case();
+    reset_cycles(0, 4);
+    for (int n = 0; n < 8; n++) begin
+      for (int s = 0; s < lanes; s++) begin
+        add_event(s, grid(s, n) + 2, 50 + s + 6 * n, 2, MODE_DELIVER);
+      end
+    end
+    // Lane 0 event 8 never comes, lane 1 event 8 has another id
+    add_event(0, grid(0, 8), 98, 0, MODE_NONE);
+    add_event(1, grid(1, 8) + 3, 99, 3, MODE_WRONG_ID, 12345);
+    // Lane 2 stream 4 stops at beat 20, lane 3 stops on every stream at beat 40
+    add_event(2, grid(2, 8) + 1, 100, 1, MODE_DROP, 20 * 8 + 4);
+    add_event(3, grid(3, 8) + 7, 101, 7, MODE_DROP, 40 * 8 + N_STREAMS);
+    // Lane 4 starts one cycle late
+    add_event(4, grid(4, 8), 102, 0, MODE_LATE, 1);
+    add_event(5, grid(5, 8), 103, 0, MODE_DELIVER);
+    for (int n = 9; n < 12; n++) begin
+      for (int s = 0; s < lanes; s++) begin
+        add_event(s, grid(s, n) + 5, 50 + s + 6 * n, 5, MODE_DELIVER);
+      end
+    end
+    // Lane 5 sends an event nobody scheduled
+    instance_event(5, grid(5, 12) + DUE, 777, 16'd0);
+    run_case(grid(5, 12) + DUE + 60, 5, 3);
+  endtask
+
+  task automatic case_reset();
+    int reset_first = grid(0, 6) + DUE + 20;
+    int reset_last = reset_first + 6;
+    case_name = "reset in the middle of an event";
+    clear_case();
+    reset_cycles(0, 4);
+    reset_cycles(reset_first, reset_last);
+    for (int n = 0; n < 14; n++) begin
+      for (int s = 0; s < lanes; s++) begin
+        int cycle = grid(s, n) + 4;
+        if (cycle >= reset_first && cycle <= reset_last) continue;
+        if (cycle < reset_first) begin
+          // The instance is reset too, so its beats stop with the reset
+          int due = cycle - 4 + DUE;
+          if (due < reset_first) begin
+            add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER, 0, reset_first + 1);
+            for (int c = reset_first; c < MAXC; c++) begin
+              for (int p = 0; p < streams; p++) inst_valid[c][s*N_STREAMS+p] = 1'b0;
+            end
+          end else begin
+            sched_valid[cycle][s] = 1'b1;
+            sched_id[cycle][s] = 10 + s + 6 * n;
+            sched_offset[cycle][s] = 4;
+          end
+        end else begin
+          add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER);
+        end
+      end
+    end
+    run_case(grid(5, 14) + DUE + 60, 0, 0);
+  endtask
+
+  initial begin
+    #(WATCHDOG * 10);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    void'($urandom(32'h7C01_0002));
+    s_sched_valid = '0;
+    s_sched_id = '0;
+    s_sched_offset = '0;
+    s_cand_tvalid = '0;
+    s_cand_tlast = '0;
+    s_cand_tdata = '0;
+    s_cand_tuser = '0;
+    case_forward();
+    case_errors();
+    case_reset();
+    $display("TEST PASSED tm_collector: %0d cases, %0d events, %0d substituted", n_cases, n_events,
+             n_subst);
+    $finish;
+  end
+
+endmodule

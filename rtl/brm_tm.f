@@ -1,0 +1,5 @@
+rtl/brm_tm_pulses.v
+rtl/brm_tm_lane.v
+rtl/brm_tm_slot.v
+rtl/brm_tm_distributor.v
+rtl/brm_tm_collector.v

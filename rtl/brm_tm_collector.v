@@ -1,0 +1,237 @@
+`include "brm_defs.vh"
+
+// Chip-level time-multiplex collector. Every started event is queued per
+// output lane with the cycle its first beat is due from the instance. At that
+// cycle we forward the instance's 48 beats if all six streams show the
+// scheduled id, and send 48 flagged null beats otherwise, so the chip output
+// keeps its fixed latency whatever the instance does.
+module brm_tm_collector (
+    input  wire                                               clk,
+    input  wire                                               rst_n,
+    input  wire [                           `BRM_N_SLOTS-1:0] s_sched_valid,
+    input  wire [                 `BRM_N_SLOTS*`BRM_ID_W-1:0] s_sched_id,
+    input  wire [             `BRM_N_SLOTS*`BRM_OFFSET_W-1:0] s_sched_offset,
+    input  wire [ `BRM_N_INST*`BRM_N_STREAMS*`BRM_DATA_W-1:0] s_cand_tdata,
+    input  wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] s_cand_tvalid,
+    // TLAST is made from our own beat count
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] s_cand_tlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] s_cand_tuser,
+    output wire [ `BRM_N_INST*`BRM_N_STREAMS*`BRM_DATA_W-1:0] m_axis_cand_tdata,
+    output wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tvalid,
+    output wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tlast,
+    output wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] m_axis_cand_tuser,
+    output wire                                               ev_subst,
+    output wire                                               ev_order_error
+);
+
+  localparam N_LANES = `BRM_N_INST;
+  localparam N_STREAMS = `BRM_N_STREAMS;
+  localparam DATA_W = `BRM_DATA_W;
+  localparam USER_W = `BRM_TUSER_W;
+  localparam ID_W = `BRM_ID_W;
+  localparam FLAGS_W = `BRM_FLAGS_W;
+  localparam OFFSET_W = `BRM_OFFSET_W;
+  localparam TIME_W = 9;
+  localparam PTR_W = 3;
+  localparam DEPTH = 8;
+  localparam BEAT_W = 6;
+  localparam [TIME_W-1:0] DUE_DELAY = `BRM_T_OUT_FIRST;
+  localparam [BEAT_W-1:0] LAST_BEAT = `BRM_OUT_BEATS - 1;
+  localparam [FLAGS_W-1:0] SUBST_FLAGS = (1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST);
+
+  // Free-running time base for due cycles
+  reg [TIME_W-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {TIME_W{1'b0}};
+    end else begin
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  wire [N_LANES-1:0] lane_subst;
+  wire [N_LANES-1:0] lane_order_error;
+
+  genvar s;
+  genvar p;
+  generate
+    for (s = 0; s < N_LANES; s = s + 1) begin : g_lane
+
+      // Schedule FIFO of (id, due cycle)
+      reg [ID_W-1:0] fifo_id_reg[0:DEPTH-1];
+      reg [TIME_W-1:0] fifo_due_reg[0:DEPTH-1];
+      reg [PTR_W-1:0] wr_ptr_reg;
+      reg [PTR_W-1:0] rd_ptr_reg;
+      reg [PTR_W:0] count_reg;
+
+      wire push = s_sched_valid[s];
+      wire [OFFSET_W-1:0] push_offset = s_sched_offset[s*OFFSET_W+:OFFSET_W];
+      wire [      TIME_W-1:0] push_due = now_reg + DUE_DELAY - {{(TIME_W - OFFSET_W) {1'b0}}, push_offset};
+      wire [ID_W-1:0] head_id = fifo_id_reg[rd_ptr_reg];
+      wire due_now = (count_reg != {(PTR_W + 1) {1'b0}}) && (fifo_due_reg[rd_ptr_reg] == now_reg);
+
+      always @(posedge clk) begin
+        if (push) begin
+          fifo_id_reg[wr_ptr_reg]  <= s_sched_id[s*ID_W+:ID_W];
+          fifo_due_reg[wr_ptr_reg] <= push_due;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wr_ptr_reg <= {PTR_W{1'b0}};
+          rd_ptr_reg <= {PTR_W{1'b0}};
+          count_reg  <= {(PTR_W + 1) {1'b0}};
+        end else begin
+          if (push) begin
+            wr_ptr_reg <= wr_ptr_reg + 1'b1;
+          end
+          if (due_now) begin
+            rd_ptr_reg <= rd_ptr_reg + 1'b1;
+          end
+          count_reg <= count_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, due_now};
+        end
+      end
+
+      // Input register with the id compare against the due event
+      reg  [N_STREAMS*DATA_W-1:0] cand_data_reg;
+      reg  [N_STREAMS*USER_W-1:0] cand_user_reg;
+      reg  [       N_STREAMS-1:0] cand_valid_reg;
+      reg  [       N_STREAMS-1:0] match_reg;
+      reg                         due_reg;
+      reg  [            ID_W-1:0] due_id_reg;
+      reg                         any_valid_reg;
+
+      wire [       N_STREAMS-1:0] in_valid = s_cand_tvalid[s*N_STREAMS+:N_STREAMS];
+      wire [       N_STREAMS-1:0] in_match;
+
+      for (p = 0; p < N_STREAMS; p = p + 1) begin : g_match
+        wire [ID_W-1:0] in_id = s_cand_tuser[(s*N_STREAMS+p)*USER_W+:ID_W];
+        assign in_match[p] = in_valid[p] & (in_id == head_id);
+      end
+
+      always @(posedge clk) begin
+        cand_data_reg <= s_cand_tdata[s*N_STREAMS*DATA_W+:N_STREAMS*DATA_W];
+        cand_user_reg <= s_cand_tuser[s*N_STREAMS*USER_W+:N_STREAMS*USER_W];
+        due_id_reg    <= head_id;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cand_valid_reg <= {N_STREAMS{1'b0}};
+          match_reg      <= {N_STREAMS{1'b0}};
+          due_reg        <= 1'b0;
+          any_valid_reg  <= 1'b0;
+        end else begin
+          cand_valid_reg <= in_valid;
+          match_reg      <= in_match;
+          due_reg        <= due_now;
+          any_valid_reg  <= |cand_valid_reg;
+        end
+      end
+
+      // Event in progress
+      reg                          busy_reg;
+      reg  [           BEAT_W-1:0] beat_reg;
+      reg  [        N_STREAMS-1:0] stream_ok_reg;
+      reg                          subst_done_reg;
+      reg  [             ID_W-1:0] id_reg;
+      reg  [N_STREAMS*FLAGS_W-1:0] flags_reg;
+
+      wire                         start = due_reg;
+      wire                         all_match = &match_reg;
+      wire                         active = start | busy_reg;
+      wire [           BEAT_W-1:0] beat = start ? {BEAT_W{1'b0}} : beat_reg;
+      wire [        N_STREAMS-1:0] forward = start ? {N_STREAMS{all_match}} : stream_ok_reg;
+      wire [        N_STREAMS-1:0] stream_ok = forward & cand_valid_reg & {N_STREAMS{active}};
+      wire [             ID_W-1:0] event_id = start ? due_id_reg : id_reg;
+      wire                         drop = active & ~&stream_ok;
+      wire                         rise = (|cand_valid_reg) & ~any_valid_reg;
+
+      assign lane_subst[s] = drop & (start | ~subst_done_reg);
+      assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) : rise;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          busy_reg       <= 1'b0;
+          beat_reg       <= {BEAT_W{1'b0}};
+          stream_ok_reg  <= {N_STREAMS{1'b0}};
+          subst_done_reg <= 1'b0;
+        end else begin
+          busy_reg       <= active & (beat != LAST_BEAT);
+          beat_reg       <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
+          stream_ok_reg  <= stream_ok;
+          subst_done_reg <= active & (drop | (subst_done_reg & ~start));
+        end
+      end
+
+      always @(posedge clk) begin
+        id_reg <= event_id;
+      end
+
+      // Output register per stream
+      reg [N_STREAMS*DATA_W-1:0] out_data_reg;
+      reg [N_STREAMS*USER_W-1:0] out_user_reg;
+      reg [       N_STREAMS-1:0] out_valid_reg;
+      reg [       N_STREAMS-1:0] out_last_reg;
+
+      for (p = 0; p < N_STREAMS; p = p + 1) begin : g_stream
+        wire [USER_W-1:0] user = cand_user_reg[p*USER_W+:USER_W];
+        wire [FLAGS_W-1:0] null_flags = (start ? {FLAGS_W{1'b0}} : flags_reg[p*FLAGS_W+:FLAGS_W]) |
+                                        SUBST_FLAGS;
+
+        always @(posedge clk) begin
+          if (stream_ok[p]) begin
+            flags_reg[p*FLAGS_W+:FLAGS_W]  <= user[`BRM_TUSER_FLAGS];
+            out_data_reg[p*DATA_W+:DATA_W] <= cand_data_reg[p*DATA_W+:DATA_W];
+            out_user_reg[p*USER_W+:USER_W] <= user;
+          end else begin
+            if (start) begin
+              flags_reg[p*FLAGS_W+:FLAGS_W] <= {FLAGS_W{1'b0}};
+            end
+            out_data_reg[p*DATA_W+:DATA_W] <= {DATA_W{1'b0}};
+            out_user_reg[p*USER_W+:USER_W] <= active ? {null_flags, event_id} : {USER_W{1'b0}};
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            out_valid_reg[p] <= 1'b0;
+            out_last_reg[p]  <= 1'b0;
+          end else begin
+            out_valid_reg[p] <= active;
+            out_last_reg[p]  <= active & (beat == LAST_BEAT);
+          end
+        end
+      end
+
+      assign m_axis_cand_tdata[s*N_STREAMS*DATA_W+:N_STREAMS*DATA_W] = out_data_reg;
+      assign m_axis_cand_tuser[s*N_STREAMS*USER_W+:N_STREAMS*USER_W] = out_user_reg;
+      assign m_axis_cand_tvalid[s*N_STREAMS+:N_STREAMS] = out_valid_reg;
+      assign m_axis_cand_tlast[s*N_STREAMS+:N_STREAMS] = out_last_reg;
+    end
+  endgenerate
+
+  // Event pulses
+  brm_tm_pulses #(
+      .N(N_LANES)
+  ) u_subst_pulses (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_events(lane_subst),
+      .m_pulse (ev_subst)
+  );
+
+  brm_tm_pulses #(
+      .N(N_LANES)
+  ) u_order_pulses (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_events(lane_order_error),
+      .m_pulse (ev_order_error)
+  );
+
+endmodule
