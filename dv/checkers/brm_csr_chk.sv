@@ -1,0 +1,90 @@
+// APB4 protocol and register-bus checks for brm_csr
+module brm_csr_chk (
+    input logic        clk,
+    input logic        presetn,
+    input logic [15:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [ 5:0] m_reg_wr,
+    input logic [ 5:0] m_reg_rd,
+    input logic        m_commit_req,
+    input logic [ 5:0] s_commit_ack
+);
+
+  // Slave responses only in the access phase
+  a_pready_access :
+  assert property (@(posedge clk) disable iff (!presetn) pready |-> psel && penable)
+  else $error("PREADY outside an access phase");
+
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!presetn) pslverr |-> psel && penable && pready)
+  else $error("PSLVERR outside the last access cycle");
+
+  a_error_data_zero :
+  assert property (@(posedge clk) disable iff (!presetn) pslverr |-> prdata == 32'd0)
+  else $error("PRDATA not zero with PSLVERR");
+
+  // Master side: setup then access, everything stable until PREADY
+  a_transfer_stable :
+  assert property (@(posedge clk) disable iff (!presetn)
+      psel && !(penable && pready) |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("APB transfer changed before PREADY");
+
+  // Register bus
+  a_write_broadcast :
+  assert property (@(posedge clk) disable iff (!presetn) m_reg_wr == 6'h00 || m_reg_wr == 6'h3f)
+  else $error("configuration write not sent to every instance");
+
+  a_read_one :
+  assert property (@(posedge clk) disable iff (!presetn) $onehot0(
+      m_reg_rd
+  ) && !(|m_reg_wr && |m_reg_rd))
+  else $error("more than one register-bus access");
+
+  a_write_no_commit :
+  assert property (@(posedge clk) disable iff (!presetn) |m_reg_wr |-> !m_commit_req)
+  else $error("configuration write while COMMIT pending");
+
+  a_commit_ends_acked :
+  assert property (@(posedge clk) disable iff (!presetn) $fell(
+      m_commit_req
+  ) && $past(
+      presetn
+  ) |-> $past(
+      &s_commit_ack
+  ))
+  else $error("COMMIT cleared without every acknowledge");
+
+endmodule
+
+bind brm_csr brm_csr_chk u_brm_csr_chk (
+    .clk         (clk),
+    .presetn     (presetn),
+    .paddr       (s_apb_paddr),
+    .psel        (s_apb_psel),
+    .penable     (s_apb_penable),
+    .pwrite      (s_apb_pwrite),
+    .pwdata      (s_apb_pwdata),
+    .pstrb       (s_apb_pstrb),
+    .prdata      (s_apb_prdata),
+    .pready      (s_apb_pready),
+    .pslverr     (s_apb_pslverr),
+    .m_reg_wr    (m_reg_wr),
+    .m_reg_rd    (m_reg_rd),
+    .m_commit_req(m_commit_req),
+    .s_commit_ack(s_commit_ack)
+);

@@ -1,0 +1,761 @@
+// Unit test of brm_csr with six brm_inst_regs behind it, wired as in the chip top
+`include "brm_defs.vh"
+
+module tb_csr;
+
+  localparam int N_INST = `BRM_N_INST;
+  localparam int CFG_W = `BRM_CFG_W;
+  localparam int N_LINKS = `BRM_N_LINKS;
+  localparam int N_DROP_CNT = 3 * `BRM_N_REGIONS;
+  localparam int DRAIN = `BRM_COMMIT_DRAIN;
+  localparam longint COUNT_MAX = 64'hFFFF_FFFF;
+  localparam int WATCHDOG = 400000;
+
+  // Register addresses
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_COMMIT = 16'h0004;
+  localparam logic [15:0] A_SOFT_RESET = 16'h0008;
+  localparam logic [15:0] A_CNT_CLEAR = 16'h000C;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] A_IRQ_MASK = 16'h0014;
+  localparam logic [15:0] A_TM_ERRORS = 16'h0018;
+  localparam logic [15:0] A_SUBSTITUTED = 16'h001C;
+  localparam logic [15:0] A_ORDER_ERRORS = 16'h0020;
+  localparam logic [15:0] A_DISCARDED = 16'h0024;
+  localparam logic [15:0] A_LINK_CONE = 16'h0100;
+  localparam logic [15:0] A_MUON_CONE = 16'h0104;
+  localparam logic [15:0] A_EP_WINDOW = 16'h0108;
+  localparam logic [15:0] A_RES_THR = 16'h0140;
+  localparam logic [11:0] L_EVENTS = 12'h800;
+  localparam logic [11:0] L_FLAGGED = 12'h804;
+  localparam logic [11:0] L_OVERRUNS = 12'h808;
+  localparam logic [11:0] L_STATUS = 12'h80C;
+  localparam logic [31:0] CHIP_ID = 32'h4252_4D31;
+  localparam int IRQ_COMMIT = 11;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Chip-level signals
+  logic                 rst_n;
+  logic                 presetn;
+  wire                  cfg_rst_n = rst_n | presetn;
+  logic [         15:0] paddr;
+  logic                 psel;
+  logic                 penable;
+  logic                 pwrite;
+  logic [         31:0] pwdata;
+  logic [          3:0] pstrb;
+  logic [          2:0] pprot;
+  wire  [         31:0] prdata;
+  wire                  pready;
+  wire                  pslverr;
+  wire                  irq;
+  wire  [   N_INST-1:0] reg_wr;
+  wire  [   N_INST-1:0] reg_rd;
+  wire  [         11:0] reg_addr;
+  wire  [         31:0] reg_wdata;
+  wire  [          3:0] reg_strb;
+  wire  [N_INST*32-1:0] reg_rdata;
+  wire                  commit_req;
+  wire  [   N_INST-1:0] commit_ack;
+  wire  [   N_INST-1:0] soft_reset;
+  wire  [   N_INST-1:0] cnt_clear;
+  logic [   N_INST-1:0] ev_inst_flagged;
+  logic                 ev_tm_error;
+  logic                 ev_subst;
+  logic                 ev_order_error;
+  logic [          6:0] ev_discard_cnt;
+  logic [   N_INST-1:0] ev_event;
+  logic [   N_INST-1:0] ev_overrun;
+  wire  [   N_INST-1:0] epoch;
+  wire  [    CFG_W-1:0] bank0                       [N_INST];
+  wire  [    CFG_W-1:0] bank1                       [N_INST];
+  logic [   N_INST-1:0] inst_rst_n_reg;
+
+  brm_csr u_csr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .presetn        (presetn),
+      .s_apb_paddr    (paddr),
+      .s_apb_psel     (psel),
+      .s_apb_penable  (penable),
+      .s_apb_pwrite   (pwrite),
+      .s_apb_pwdata   (pwdata),
+      .s_apb_pstrb    (pstrb),
+      .s_apb_pprot    (pprot),
+      .s_apb_prdata   (prdata),
+      .s_apb_pready   (pready),
+      .s_apb_pslverr  (pslverr),
+      .irq            (irq),
+      .m_reg_wr       (reg_wr),
+      .m_reg_rd       (reg_rd),
+      .m_reg_addr     (reg_addr),
+      .m_reg_wdata    (reg_wdata),
+      .m_reg_strb     (reg_strb),
+      .s_reg_rdata    (reg_rdata),
+      .m_commit_req   (commit_req),
+      .s_commit_ack   (commit_ack),
+      .m_soft_reset   (soft_reset),
+      .m_cnt_clear    (cnt_clear),
+      .ev_inst_flagged(ev_inst_flagged),
+      .ev_tm_error    (ev_tm_error),
+      .ev_subst       (ev_subst),
+      .ev_order_error (ev_order_error),
+      .ev_discard_cnt (ev_discard_cnt)
+  );
+
+  // Instance resets as the chip top builds them
+  always @(posedge clk) inst_rst_n_reg <= {N_INST{rst_n}} & ~soft_reset;
+
+  for (genvar i = 0; i < N_INST; i++) begin : g_inst
+    brm_inst_regs u_regs (
+        .clk            (clk),
+        .rst_n          (inst_rst_n_reg[i]),
+        .presetn        (presetn),
+        .cfg_rst_n      (cfg_rst_n),
+        .s_reg_wr       (reg_wr[i]),
+        .s_reg_rd       (reg_rd[i]),
+        .s_reg_addr     (reg_addr),
+        .s_reg_wdata    (reg_wdata),
+        .s_reg_strb     (reg_strb),
+        .m_reg_rdata    (reg_rdata[32*i+:32]),
+        .cfg_commit_req (commit_req),
+        .m_commit_ack   (commit_ack[i]),
+        .cnt_clear      (cnt_clear[i]),
+        .cfg_epoch      (epoch[i]),
+        .cfg_bank0      (bank0[i]),
+        .cfg_bank1      (bank1[i]),
+        .ev_event       (ev_event[i]),
+        .ev_flagged     (ev_inst_flagged[i]),
+        .ev_overrun     (ev_overrun[i]),
+        .ev_link_valid  (1'b0),
+        .ev_link_crc    ({N_LINKS{1'b0}}),
+        .ev_link_framing({N_LINKS{1'b0}}),
+        .ev_link_id     ({N_LINKS{1'b0}}),
+        .ev_drops_valid (1'b0),
+        .ev_drops       ({N_DROP_CNT * `BRM_DROP_W{1'b0}})
+    );
+  end
+
+  // Model
+  logic   [      31:0] sh_link_cone;
+  logic   [      31:0] sh_muon_cone;
+  logic   [      31:0] sh_ep_window;
+  logic   [      31:0] sh_res       [    16];
+  logic                commit_m;
+  logic   [N_INST-1:0] waiting_m;
+  logic   [N_INST-1:0] soft_m;
+  logic   [      11:0] status_m;
+  logic   [      11:0] mask_m;
+  longint              chip_cnt_m   [     4];
+  longint              events_m     [N_INST];
+  longint              flagged_m    [N_INST];
+  longint              overruns_m   [N_INST];
+  logic   [N_INST-1:0] epoch_m;
+  logic   [ CFG_W-1:0] active_m     [N_INST];
+  int                  transfers;
+  int                  errors_seen;
+  int                  commits;
+  longint              cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic logic [CFG_W-1:0] shadow_vec();
+    logic [CFG_W-1:0] v;
+    v[19:0]  = sh_link_cone[19:0];
+    v[39:20] = sh_muon_cone[19:0];
+    v[55:40] = sh_ep_window[15:0];
+    for (int n = 0; n < 16; n++) v[56+14*n+:14] = sh_res[n][13:0];
+    return v;
+  endfunction
+
+  task automatic model_apb_reset();
+    sh_link_cone = 529;
+    sh_muon_cone = 2116;
+    sh_ep_window = 32'h2008;
+    for (int n = 0; n < 16; n++) sh_res[n] = 8 + 4 * n;
+    commit_m = 1'b0;
+    soft_m   = '0;
+    status_m = '0;
+    mask_m   = '0;
+  endtask
+
+  task automatic model_datapath_reset();
+    soft_m = '0;
+    foreach (chip_cnt_m[i]) chip_cnt_m[i] = 0;
+    for (int i = 0; i < N_INST; i++) begin
+      events_m[i]   = 0;
+      flagged_m[i]  = 0;
+      overruns_m[i] = 0;
+    end
+  endtask
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data, logic [3:0] strb,
+                                        logic [31:0] field);
+    logic [31:0] r = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) r[8*b+:8] = data[8*b+:8];
+    return r & field;
+  endfunction
+
+  function automatic longint sat_add(longint value, longint add);
+    return (value + add > COUNT_MAX) ? COUNT_MAX : value + add;
+  endfunction
+
+  // Expected response of one transfer, from the register map
+  task automatic expect_response(input logic [15:0] a, input logic write, output logic err,
+                                 output logic [31:0] data);
+    int   page = a[15:12];
+    int   group = a[11:8];
+    int   word = a[7:2];
+    logic aligned = (a[1:0] == 2'd0);
+    err  = 1'b0;
+    data = 32'd0;
+    if (page == 0 && group == 0 && aligned && word <= 9) begin
+      if (!rst_n && (word == 2 || word == 3 || word >= 6)) err = 1'b1;
+      else
+        case (word)
+          0: data = CHIP_ID;
+          1: data = {31'd0, commit_m};
+          2: data = {26'd0, soft_m};
+          4: data = {20'd0, status_m};
+          5: data = {20'd0, mask_m};
+          6, 7, 8, 9: data = 32'(chip_cnt_m[word-6]);
+          default: data = 32'd0;
+        endcase
+    end else if (page == 0 && group == 1 && aligned && (word <= 2 || (word >= 16 && word < 32))) begin
+      data = (word == 0) ? sh_link_cone : (word == 1) ? sh_muon_cone :
+          (word == 2) ? sh_ep_window : sh_res[word-16];
+    end else if (page >= 1 && page <= N_INST && aligned &&
+                 ((group == 8 && word < 4) || (group == 9 && word < 63) ||
+                  (group == 10 && word < N_DROP_CNT))) begin
+      int i = page - 1;
+      if (!rst_n || soft_m[i]) err = 1'b1;
+      else if (group == 8)
+        data = (word == 0) ? 32'(events_m[i]) : (word == 1) ? 32'(flagged_m[i]) :
+            (word == 2) ? 32'(overruns_m[i]) : {30'd0, commit_m && waiting_m[i], epoch_m[i]};
+    end else begin
+      err = 1'b1;
+    end
+    if (err || write) data = 32'd0;
+  endtask
+
+  // Write side effects, applied once the transfer completed without error
+  task automatic model_write(logic [15:0] a, logic [31:0] d, logic [3:0] s);
+    int word = a[7:2];
+    if (a[15:8] == 8'h00) begin
+      case (word)
+        1: if (s[0] && d[0]) commit_m = 1'b1;
+        2:
+        if (s[0]) begin
+          soft_m = d[5:0];
+          for (int i = 0; i < N_INST; i++) if (soft_m[i]) model_datapath_reset_inst(i);
+        end
+        3: begin
+          for (int i = 0; i < N_INST; i++)
+          if (s[0] && d[i]) begin
+            events_m[i]   = 0;
+            flagged_m[i]  = 0;
+            overruns_m[i] = 0;
+          end
+          if (s[1] && d[8]) foreach (chip_cnt_m[i]) chip_cnt_m[i] = 0;
+        end
+        4: status_m = status_m & ~merge(32'd0, d, s, 32'hF3F);
+        5: mask_m = merge({20'd0, mask_m}, d, s, 32'hF3F);
+        default: ;
+      endcase
+    end else if (a[15:8] == 8'h01) begin
+      if (word == 0) sh_link_cone = merge(sh_link_cone, d, s, 32'hF_FFFF);
+      if (word == 1) sh_muon_cone = merge(sh_muon_cone, d, s, 32'hF_FFFF);
+      if (word == 2) sh_ep_window = merge(sh_ep_window, d, s, 32'hFFFF);
+      if (word >= 16 && word < 32) sh_res[word-16] = merge(sh_res[word-16], d, s, 32'h3FFF);
+    end
+  endtask
+
+  // APB master, driven at the falling edge
+  task automatic apb(input logic [15:0] a, input logic write, input logic [31:0] d,
+                     input logic [3:0] s, output logic [31:0] rdata, output logic err,
+                     output int waits);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = a;
+    pwrite  = write;
+    pwdata  = d;
+    pstrb   = write ? s : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > 2000) $fatal(1, "transfer to 0x%04h never completed", a);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    transfers++;
+    if (err) errors_seen++;
+  endtask
+
+  // Checked transfer: compare with the model, then apply the write
+  task automatic access (input logic [15:0] a, input logic write, input logic [31:0] d,
+                         input logic [3:0] s, output int waits);
+    logic        err_expect;
+    logic [31:0] data_expect;
+    logic [31:0] rdata;
+    logic        err;
+    expect_response(a, write, err_expect, data_expect);
+    apb(a, write, d, s, rdata, err, waits);
+    if (err !== err_expect || (!write && rdata !== data_expect))
+      $fatal(
+          1,
+          "%s 0x%04h data 0x%08h strb %h (rst_n %0d soft %b): expected err %0d data 0x%08h, observed err %0d data 0x%08h",
+          write ? "write" : "read",
+          a,
+          d,
+          s,
+          rst_n,
+          soft_m,
+          err_expect,
+          data_expect,
+          err,
+          rdata
+      );
+    if (write && !err) model_write(a, d, s);
+    if (irq !== |(status_m & mask_m))
+      $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
+  endtask
+
+  task automatic rd(logic [15:0] a);
+    int waits;
+    access (a, 1'b0, 32'd0, 4'h0, waits);
+  endtask
+
+  task automatic wr(logic [15:0] a, logic [31:0] d, logic [3:0] s = 4'hF);
+    int waits;
+    access (a, 1'b1, d, s, waits);
+  endtask
+
+  function automatic logic [15:0] inst_addr(int i, logic [11:0] offset);
+    return 16'(16'h1000 * (i + 1)) + {4'h0, offset};
+  endfunction
+
+  // One-cycle event pulses on the chip and instance inputs
+  task automatic pulse(logic [N_INST-1:0] events, logic [N_INST-1:0] flagged,
+                       logic [N_INST-1:0] overrun, logic tm, logic subst, logic order,
+                       logic [6:0] discard);
+    ev_event = events;
+    ev_inst_flagged = flagged;
+    ev_overrun = overrun;
+    ev_tm_error = tm;
+    ev_subst = subst;
+    ev_order_error = order;
+    ev_discard_cnt = discard;
+    @(negedge clk);
+    {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
+    ev_discard_cnt = '0;
+    if (presetn) begin
+      status_m[N_INST-1:0] |= flagged;
+      if (tm) status_m[8] = 1'b1;
+      if (order) status_m[9] = 1'b1;
+      if (subst) status_m[10] = 1'b1;
+    end
+    if (rst_n) begin
+      chip_cnt_m[0] = sat_add(chip_cnt_m[0], tm);
+      chip_cnt_m[1] = sat_add(chip_cnt_m[1], subst);
+      chip_cnt_m[2] = sat_add(chip_cnt_m[2], order);
+      chip_cnt_m[3] = sat_add(chip_cnt_m[3], discard);
+      for (int i = 0; i < N_INST; i++)
+      if (!soft_m[i]) begin
+        events_m[i]   = sat_add(events_m[i], events[i]);
+        flagged_m[i]  = sat_add(flagged_m[i], flagged[i]);
+        overruns_m[i] = sat_add(overruns_m[i], overrun[i]);
+      end
+    end
+  endtask
+
+  task automatic random_pulses(int n);
+    repeat (n)
+      pulse(6'($urandom), 6'($urandom % 3 == 0 ? $urandom : 0), 6'($urandom), $urandom % 5 == 0,
+            $urandom % 7 == 0, $urandom % 9 == 0, 7'($urandom % 4 == 0 ? $urandom : 0));
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Poll COMMIT until it clears, then update the active configuration model
+  task automatic finish_commit(logic [CFG_W-1:0] committed);
+    logic [31:0] rdata;
+    logic        err;
+    int          waits;
+    int          polls = 0;
+    do begin
+      apb(A_COMMIT, 1'b0, 32'd0, 4'h0, rdata, err, waits);
+      if (err) $fatal(1, "COMMIT read refused");
+      polls++;
+      if (polls > 1000) $fatal(1, "COMMIT never cleared");
+    end while (rdata[0]);
+    commit_m = 1'b0;
+    status_m[IRQ_COMMIT] = 1'b1;
+    commits++;
+    for (int i = 0; i < N_INST; i++) begin
+      epoch_m[i]  = !epoch_m[i];
+      active_m[i] = committed;
+    end
+    check_active();
+  endtask
+
+  task automatic commit_all();
+    logic [CFG_W-1:0] committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    commit_m = 1'b1;
+    finish_commit(committed);
+  endtask
+
+  task automatic check_active();
+    for (int i = 0; i < N_INST; i++) begin
+      if (epoch[i] !== epoch_m[i] || (epoch[i] ? bank1[i] : bank0[i]) !== active_m[i])
+        $fatal(
+            1,
+            "instance %0d active config: expected epoch %0d %h, observed %0d %h",
+            i,
+            epoch_m[i],
+            active_m[i],
+            epoch[i],
+            epoch[i] ? bank1[i] : bank0[i]
+        );
+    end
+  endtask
+
+  task automatic read_everything();
+    for (int w = 0; w <= 9; w++) rd(16'(4 * w));
+    for (int w = 0; w < 64; w++) rd(16'h0100 + 16'(4 * w));
+    for (int i = 0; i < N_INST; i++)
+      for (int w = 0; w < 4; w++) rd(inst_addr(i, 12'h800 + 12'(4 * w)));
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
+  end
+
+  longint             t_start;
+  longint             t_copy     [2];
+  int                 waits;
+  logic   [     31:0] rdata;
+  logic               err;
+  logic   [CFG_W-1:0] committed;
+  logic   [CFG_W-1:0] old_shadow;
+
+  initial begin
+    void'($urandom(32'd2718));
+    transfers = 0;
+    errors_seen = 0;
+    commits = 0;
+    cycle = 0;
+    {psel, penable, pwrite} = '0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
+    ev_discard_cnt = '0;
+    model_apb_reset();
+    model_datapath_reset();
+    waiting_m = '0;
+    epoch_m   = '0;
+    for (int i = 0; i < N_INST; i++) active_m[i] = shadow_vec();
+
+    // Both resets, then a transfer whose setup is the first cycle after
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    idle(4);
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    rd(A_ID);
+    check_active();
+    read_everything();
+
+    // Chip registers with byte strobes
+    wr(A_IRQ_MASK, 32'hFFFF_FFFF, 4'h1);
+    rd(A_IRQ_MASK);
+    wr(A_IRQ_MASK, 32'h0000_0A00, 4'h2);
+    rd(A_IRQ_MASK);
+    wr(A_IRQ_MASK, 32'h0000_0000, 4'hC);
+    rd(A_IRQ_MASK);
+    wr(A_SOFT_RESET, 32'h0000_0015, 4'hE);
+    rd(A_SOFT_RESET);
+    wr(A_COMMIT, 32'h0000_0001, 4'hE);
+    rd(A_COMMIT);
+    wr(A_ID, 32'h0, 4'hF);
+    rd(A_ID);
+    for (int i = 0; i < 200; i++) begin
+      int w;
+      w = ($urandom % 2) ? ($urandom % 3) : 16 + $urandom % 16;
+      wr(16'h0100 + 16'(4 * w), $urandom, 4'($urandom));
+      if (i % 5 == 0) rd(16'h0100 + 16'(4 * w));
+    end
+
+    // Unmapped addresses: PSLVERR, zero data, no effect
+    foreach (unmapped[n]) begin
+      rd(unmapped[n]);
+      wr(unmapped[n], 32'hFFFF_FFFF);
+    end
+    read_everything();
+
+    // Interrupts and counters
+    wr(A_IRQ_MASK, 32'hFFF);
+    random_pulses(40);
+    read_everything();
+    wr(A_IRQ_STATUS, 32'h0000_0F3F, 4'h1);
+    rd(A_IRQ_STATUS);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF, 4'h2);
+    rd(A_IRQ_STATUS);
+
+    // Soft reset: the instance refuses, the others answer
+    wr(A_SOFT_RESET, 32'h0000_0004);
+    random_pulses(10);
+    for (int i = 0; i < N_INST; i++) begin
+      rd(inst_addr(i, L_EVENTS));
+      wr(inst_addr(i, L_EVENTS), 32'h1);
+    end
+    wr(A_SOFT_RESET, 32'h0000_0000);
+    rd(inst_addr(2, L_EVENTS));
+    rd(inst_addr(2, L_STATUS));
+
+    // Commit with every instance acknowledging
+    commit_all();
+    rd(A_IRQ_STATUS);
+    for (int i = 0; i < N_INST; i++) rd(inst_addr(i, L_STATUS));
+    wr(A_IRQ_STATUS, 32'h800);
+
+    // Drain: the next commit copies BRM_COMMIT_DRAIN cycles after this one
+    wr(A_LINK_CONE, 32'h1_2345);
+    committed = shadow_vec();
+    t_start   = cycle;
+    wr(A_COMMIT, 32'd1);
+    commit_m = 1'b1;
+    @(posedge epoch[0] or negedge epoch[0]);
+    t_copy[0] = cycle;
+    @(negedge clk);
+    finish_commit(committed);
+    wr(A_MUON_CONE, 32'h5_4321);
+    committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    commit_m = 1'b1;
+    @(posedge epoch[0] or negedge epoch[0]);
+    t_copy[1] = cycle;
+    @(negedge clk);
+    if (t_copy[1] - t_copy[0] != DRAIN)
+      $fatal(
+          1,
+          "drain: second copy %0d cycles after the first, expected %0d",
+          t_copy[1] - t_copy[0],
+          DRAIN
+      );
+    finish_commit(committed);
+
+    // A configuration write waits while COMMIT is pending
+    wr(A_EP_WINDOW, 32'h0000_3010);
+    committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    commit_m  = 1'b1;
+    waiting_m = '1;
+    rd(inst_addr(4, L_STATUS));
+    t_start = cycle;
+    wr(A_RES_THR + 16'd8, 32'h0000_0155);
+    if (cycle - t_start < DRAIN / 2)
+      $fatal(1, "config write not held by COMMIT (%0d cycles)", cycle - t_start);
+    commit_m = 1'b0;
+    waiting_m = '0;
+    status_m[IRQ_COMMIT] = 1'b1;
+    rd(A_COMMIT);
+    rd(A_IRQ_STATUS);
+    commits++;
+    for (int i = 0; i < N_INST; i++) begin
+      epoch_m[i]  = !epoch_m[i];
+      active_m[i] = committed;
+    end
+    check_active();
+    rd(A_RES_THR + 16'd8);
+
+    // Commit with instance 3 in soft reset: it acknowledges at once
+    wr(A_SOFT_RESET, 32'h0000_0008);
+    wr(A_LINK_CONE, 32'h0_0777);
+    committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    commit_m = 1'b1;
+    idle(3);
+    if (commit_ack !== 6'b001000) $fatal(1, "acks with instance 3 in reset: %b", commit_ack);
+    finish_commit(committed);
+    wr(A_SOFT_RESET, 32'h0000_0000);
+    rd(inst_addr(3, L_STATUS));
+
+    // presetn during a pending commit abandons it
+    idle(DRAIN);
+    commit_all();
+    wr(A_LINK_CONE, 32'h0_0999);
+    wr(A_COMMIT, 32'd1);
+    commit_m = 1'b1;
+    idle(20);
+    if (commit_ack !== 6'b000000) $fatal(1, "commit acknowledged during the drain");
+    presetn = 1'b0;
+    idle(2);
+    presetn = 1'b1;
+    model_apb_reset();
+    rd(A_COMMIT);
+    idle(DRAIN);
+    check_active();
+    read_everything();
+    presetn = 1'b0;
+    idle(1);
+    presetn = 1'b1;
+    wr(A_IRQ_MASK, 32'h0000_0F00);
+    rd(A_IRQ_MASK);
+
+    // Datapath reset: datapath registers refuse, configuration still works
+    random_pulses(20);
+    rst_n = 1'b0;
+    idle(2);
+    model_datapath_reset();
+    rd(A_TM_ERRORS);
+    rd(A_SOFT_RESET);
+    wr(A_SOFT_RESET, 32'h1);
+    rd(inst_addr(0, L_EVENTS));
+    rd(inst_addr(5, L_STATUS));
+    wr(A_MUON_CONE, 32'h0_1111);
+    rd(A_MUON_CONE);
+    rd(A_IRQ_MASK);
+    commit_all();
+    rst_n = 1'b1;
+    rd(A_TM_ERRORS);
+    read_everything();
+    rst_n = 1'b0;
+    idle(1);
+    rst_n = 1'b1;
+    model_datapath_reset();
+    rd(inst_addr(1, L_EVENTS));
+
+    // Soft reset release, first access right after
+    wr(A_SOFT_RESET, 32'h0000_0020);
+    wr(A_SOFT_RESET, 32'h0000_0000);
+    model_datapath_reset_inst(5);
+    rd(inst_addr(5, L_FLAGGED));
+
+    // Counter saturation and clear
+    u_csr.u_discarded.count_reg = 32'hFFFF_FF00;
+    chip_cnt_m[3] = 64'hFFFF_FF00;
+    u_csr.u_tm_errors.count_reg = 32'hFFFF_FFFE;
+    chip_cnt_m[0] = 64'hFFFF_FFFE;
+    g_inst[1].u_regs.u_flagged.count_reg = 32'hFFFF_FFFF;
+    flagged_m[1] = COUNT_MAX;
+    repeat (4) pulse(6'h3F, 6'h02, 6'h00, 1'b1, 1'b0, 1'b0, 7'd127);
+    rd(A_DISCARDED);
+    rd(A_TM_ERRORS);
+    rd(inst_addr(1, L_FLAGGED));
+    if (chip_cnt_m[3] != COUNT_MAX || chip_cnt_m[0] != COUNT_MAX) $fatal(1, "no saturation");
+    wr(A_CNT_CLEAR, 32'h0000_0100, 4'h1);
+    rd(A_DISCARDED);
+    wr(A_CNT_CLEAR, 32'h0000_0102, 4'h3);
+    rd(A_DISCARDED);
+    rd(A_TM_ERRORS);
+    rd(inst_addr(1, L_FLAGGED));
+    rd(inst_addr(0, L_EVENTS));
+    rd(A_CNT_CLEAR);
+
+    // Random mix
+    $display("random from cycle %0d", cycle);
+    for (int n = 0; n < 3000; n++) begin
+      int kind;
+      kind = $urandom % 100;
+      if (kind < 10) random_pulses(1 + $urandom % 4);
+      else if (kind < 40) rd(random_addr());
+      else if (kind < 55) wr(16'h0100 + 16'(4 * ($urandom % 64)), $urandom, 4'($urandom));
+      else if (kind < 60) wr(A_IRQ_STATUS, $urandom, 4'($urandom));
+      else if (kind < 63) wr(A_IRQ_MASK, $urandom, 4'($urandom));
+      else if (kind < 66) begin
+        wr(A_SOFT_RESET, $urandom % 4 == 0 ? $urandom : 0, 4'($urandom));
+      end else if (kind < 68) begin
+        logic [31:0] d;
+        d = $urandom;
+        wr(A_CNT_CLEAR, d, 4'($urandom));
+      end else if (kind < 70) begin
+        commit_all();
+      end else if (kind < 71) begin
+        rst_n = 1'b0;
+        idle(1 + $urandom % 3);
+        model_datapath_reset();
+        if ($urandom % 2) rd(random_addr());
+        rst_n = 1'b1;
+        if ($urandom % 2) rd(random_addr());
+        // instance resets are registered in the top, so events wait a cycle
+        idle(1);
+      end else if (kind < 72) begin
+        presetn = 1'b0;
+        idle(1 + $urandom % 3);
+        presetn = 1'b1;
+        model_apb_reset();
+      end else begin
+        logic [CFG_W-1:0] shadow_before;
+        logic             was_pending;
+        shadow_before = shadow_vec();
+        was_pending   = commit_m;
+        wr(random_addr(), $urandom, 4'($urandom));
+        if (commit_m && !was_pending) finish_commit(shadow_before);
+      end
+    end
+    wr(A_SOFT_RESET, 32'h0);
+    read_everything();
+    check_active();
+
+    $display("TEST PASSED %0d transfers (%0d with PSLVERR), %0d commits, %0d cycles", transfers,
+             errors_seen, commits, cycle);
+    $finish;
+  end
+
+  task automatic model_datapath_reset_inst(int i);
+    events_m[i]   = 0;
+    flagged_m[i]  = 0;
+    overruns_m[i] = 0;
+  endtask
+
+  function automatic logic [15:0] random_addr();
+    case ($urandom % 6)
+      0: return 16'(4 * ($urandom % 12));
+      1: return 16'h0100 + 16'(4 * ($urandom % 64));
+      2: return inst_addr($urandom % 6, 12'h800 + 12'(4 * ($urandom % 6)));
+      3: return inst_addr($urandom % 6, 12'h900 + 12'(4 * ($urandom % 64)));
+      4: return inst_addr($urandom % 6, 12'hA00 + 12'(4 * ($urandom % 64)));
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  logic [15:0] unmapped[] = '{
+      16'h0028,
+      16'h00FC,
+      16'h0002,
+      16'h0101,
+      16'h010C,
+      16'h013C,
+      16'h0180,
+      16'h01FC,
+      16'h0200,
+      16'h0800,
+      16'h0FFC,
+      16'h1000,
+      16'h1100,
+      16'h1810,
+      16'h19FC,
+      16'h1AD8,
+      16'h1B00,
+      16'h6FFC,
+      16'h7800,
+      16'hF000
+  };
+
+endmodule

@@ -1,0 +1,509 @@
+// Unit test of brm_inst_regs against a cycle model of the register map
+`include "brm_defs.vh"
+
+module tb_inst_regs;
+
+  localparam int CFG_W = `BRM_CFG_W;
+  localparam int N_LINKS = `BRM_N_LINKS;
+  localparam int N_LINK_CNT = 3 * `BRM_N_LINKS;
+  localparam int N_DROP_CNT = 3 * `BRM_N_REGIONS;
+  localparam int DROP_W = `BRM_DROP_W;
+  localparam int N_RES = `BRM_N_RES;
+  localparam int DRAIN = `BRM_COMMIT_DRAIN;
+  localparam longint COUNT_MAX = 64'hFFFF_FFFF;
+  localparam int WATCHDOG = 200000;
+
+  // Field widths of the configuration registers
+  localparam int CONE_BITS = 20;
+  localparam int EP_BITS = 16;
+  localparam int RES_BITS = 14;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                         rst_n;
+  logic                         presetn;
+  wire                          cfg_rst_n = rst_n | presetn;
+  logic                         reg_wr;
+  logic                         reg_rd;
+  logic [                 11:0] reg_addr;
+  logic [                 31:0] reg_wdata;
+  logic [                  3:0] reg_strb;
+  wire  [                 31:0] reg_rdata;
+  logic                         commit_req;
+  wire                          commit_ack;
+  logic                         cnt_clear;
+  wire                          epoch;
+  wire  [            CFG_W-1:0] bank0;
+  wire  [            CFG_W-1:0] bank1;
+  logic                         ev_event;
+  logic                         ev_flagged;
+  logic                         ev_overrun;
+  logic                         ev_link_valid;
+  logic [          N_LINKS-1:0] ev_link_crc;
+  logic [          N_LINKS-1:0] ev_link_framing;
+  logic [          N_LINKS-1:0] ev_link_id;
+  logic                         ev_drops_valid;
+  logic [N_DROP_CNT*DROP_W-1:0] ev_drops;
+
+  brm_inst_regs dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .presetn        (presetn),
+      .cfg_rst_n      (cfg_rst_n),
+      .s_reg_wr       (reg_wr),
+      .s_reg_rd       (reg_rd),
+      .s_reg_addr     (reg_addr),
+      .s_reg_wdata    (reg_wdata),
+      .s_reg_strb     (reg_strb),
+      .m_reg_rdata    (reg_rdata),
+      .cfg_commit_req (commit_req),
+      .m_commit_ack   (commit_ack),
+      .cnt_clear      (cnt_clear),
+      .cfg_epoch      (epoch),
+      .cfg_bank0      (bank0),
+      .cfg_bank1      (bank1),
+      .ev_event       (ev_event),
+      .ev_flagged     (ev_flagged),
+      .ev_overrun     (ev_overrun),
+      .ev_link_valid  (ev_link_valid),
+      .ev_link_crc    (ev_link_crc),
+      .ev_link_framing(ev_link_framing),
+      .ev_link_id     (ev_link_id),
+      .ev_drops_valid (ev_drops_valid),
+      .ev_drops       (ev_drops)
+  );
+
+  // Model state
+  logic   [     31:0] sh_link_cone;
+  logic   [     31:0] sh_muon_cone;
+  logic   [     31:0] sh_ep_window;
+  logic   [     31:0] sh_res       [     N_RES];
+  logic   [CFG_W-1:0] bank_m       [         2];
+  logic               epoch_m;
+  logic               ack_m;
+  longint             drain_free;
+  longint             cycle;
+  longint             events_m;
+  longint             flagged_m;
+  longint             overruns_m;
+  longint             link_m       [N_LINK_CNT];
+  longint             drop_m       [N_DROP_CNT];
+  int                 reads;
+  int                 writes;
+  int                 copies;
+  longint             last_copy;
+  longint             copy_gap;
+
+  function automatic logic [CFG_W-1:0] shadow_vec();
+    logic [CFG_W-1:0] v;
+    v[19:0]  = sh_link_cone[19:0];
+    v[39:20] = sh_muon_cone[19:0];
+    v[55:40] = sh_ep_window[15:0];
+    for (int n = 0; n < N_RES; n++) v[56+14*n+:14] = sh_res[n][13:0];
+    return v;
+  endfunction
+
+  task automatic shadow_defaults();
+    sh_link_cone = 529;
+    sh_muon_cone = 2116;
+    sh_ep_window = 32'h2008;
+    for (int n = 0; n < N_RES; n++) sh_res[n] = 8 + 4 * n;
+  endtask
+
+  function automatic logic [CFG_W-1:0] default_vec();
+    logic [CFG_W-1:0] v;
+    v[19:0]  = 20'd529;
+    v[39:20] = 20'd2116;
+    v[55:40] = 16'h2008;
+    for (int n = 0; n < N_RES; n++) v[56+14*n+:14] = 14'(8 + 4 * n);
+    return v;
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data, logic [3:0] strb,
+                                        int bits);
+    logic [31:0] r = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) r[8*b+:8] = data[8*b+:8];
+    return r & ((64'd1 << bits) - 1);
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] a);
+    int word = a[7:2];
+    case (a[11:8])
+      4'h1: begin
+        if (word == 0) return sh_link_cone;
+        if (word == 1) return sh_muon_cone;
+        if (word == 2) return sh_ep_window;
+        if (word >= 16 && word < 32) return sh_res[word-16];
+        return 0;
+      end
+      4'h8: begin
+        if (word == 0) return 32'(events_m);
+        if (word == 1) return 32'(flagged_m);
+        if (word == 2) return 32'(overruns_m);
+        if (word == 3) return {30'd0, commit_req && !ack_m, epoch_m};
+        return 0;
+      end
+      4'h9: return (word < N_LINK_CNT) ? 32'(link_m[word]) : 0;
+      4'hA: return (word < N_DROP_CNT) ? 32'(drop_m[word]) : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint sat_add(longint value, longint add);
+    return (value + add > COUNT_MAX) ? COUNT_MAX : value + add;
+  endfunction
+
+  // One clock edge: model the edge from the inputs now applied, then check
+  task automatic step();
+    logic             read_now;
+    logic [     31:0] read_expect;
+    logic [CFG_W-1:0] shadow_before;
+    logic             copy;
+
+    read_now = reg_rd;
+    read_expect = model_read(reg_addr);
+    shadow_before = shadow_vec();
+    copy = presetn && commit_req && !ack_m && (cycle >= drain_free);
+
+    if (!cfg_rst_n) begin
+      bank_m[0] = default_vec();
+      bank_m[1] = default_vec();
+      epoch_m   = 1'b0;
+    end else if (copy) begin
+      bank_m[!epoch_m] = shadow_before;
+      epoch_m = !epoch_m;
+    end
+    if (copy) begin
+      copies++;
+      copy_gap  = cycle - last_copy;
+      last_copy = cycle;
+    end
+
+    if (!presetn || !commit_req) ack_m = 1'b0;
+    else if (copy) ack_m = 1'b1;
+
+    if (!rst_n) drain_free = cycle + 1;
+    else if (copy) drain_free = cycle + DRAIN;
+
+    if (!rst_n || cnt_clear) begin
+      events_m   = 0;
+      flagged_m  = 0;
+      overruns_m = 0;
+      foreach (link_m[i]) link_m[i] = 0;
+      foreach (drop_m[i]) drop_m[i] = 0;
+    end else begin
+      events_m   = sat_add(events_m, ev_event);
+      flagged_m  = sat_add(flagged_m, ev_flagged);
+      overruns_m = sat_add(overruns_m, ev_overrun);
+      if (ev_link_valid)
+        for (int k = 0; k < N_LINKS; k++) begin
+          link_m[3*k]   = sat_add(link_m[3*k], ev_link_crc[k]);
+          link_m[3*k+1] = sat_add(link_m[3*k+1], ev_link_framing[k]);
+          link_m[3*k+2] = sat_add(link_m[3*k+2], ev_link_id[k]);
+        end
+      if (ev_drops_valid)
+        for (int i = 0; i < N_DROP_CNT; i++)
+        drop_m[i] = sat_add(drop_m[i], ev_drops[DROP_W*i+:DROP_W]);
+    end
+
+    if (!presetn) begin
+      shadow_defaults();
+    end else if (reg_wr && reg_addr[11:8] == 4'h1) begin
+      int word = reg_addr[7:2];
+      writes++;
+      if (word == 0) sh_link_cone = merge(sh_link_cone, reg_wdata, reg_strb, CONE_BITS);
+      if (word == 1) sh_muon_cone = merge(sh_muon_cone, reg_wdata, reg_strb, CONE_BITS);
+      if (word == 2) sh_ep_window = merge(sh_ep_window, reg_wdata, reg_strb, EP_BITS);
+      if (word >= 16 && word < 32)
+        sh_res[word-16] = merge(sh_res[word-16], reg_wdata, reg_strb, RES_BITS);
+    end
+
+    cycle++;
+    @(negedge clk);
+
+    if (read_now) begin
+      reads++;
+      if (reg_rdata !== read_expect)
+        $fatal(
+            1,
+            "cycle %0d read 0x%03h: expected 0x%08h, observed 0x%08h",
+            cycle,
+            reg_addr,
+            read_expect,
+            reg_rdata
+        );
+    end
+    if (cfg_rst_n || !$isunknown(epoch)) begin
+      if (epoch !== epoch_m || bank0 !== bank_m[0] || bank1 !== bank_m[1])
+        $fatal(
+            1,
+            "cycle %0d active config: expected epoch %0d bank0 %h bank1 %h, observed %0d %h %h",
+            cycle,
+            epoch_m,
+            bank_m[0],
+            bank_m[1],
+            epoch,
+            bank0,
+            bank1
+        );
+    end
+    if (commit_ack !== (ack_m && commit_req))
+      $fatal(
+          1,
+          "cycle %0d commit ack: req %0d expected %0d observed %0d",
+          cycle,
+          commit_req,
+          ack_m && commit_req,
+          commit_ack
+      );
+
+    reg_wr = 1'b0;
+    reg_rd = 1'b0;
+    cnt_clear = 1'b0;
+    ev_event = 1'b0;
+    ev_flagged = 1'b0;
+    ev_overrun = 1'b0;
+    ev_link_valid = 1'b0;
+    ev_drops_valid = 1'b0;
+  endtask
+
+  task automatic read_word(logic [11:0] a);
+    reg_rd   = 1'b1;
+    reg_addr = a;
+    step();
+  endtask
+
+  task automatic write_word(logic [11:0] a, logic [31:0] d, logic [3:0] s);
+    reg_wr    = 1'b1;
+    reg_addr  = a;
+    reg_wdata = d;
+    reg_strb  = s;
+    step();
+  endtask
+
+  task automatic read_all_config();
+    for (int w = 0; w < 64; w++) read_word(12'h100 + 12'(4 * w));
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) step();
+  endtask
+
+  task automatic random_events();
+    ev_event = ($urandom % 4) == 0;
+    ev_flagged = ($urandom % 4) == 0;
+    ev_overrun = ($urandom % 4) == 0;
+    ev_link_valid = ($urandom % 3) == 0;
+    ev_link_crc = 21'($urandom);
+    ev_link_framing = 21'($urandom);
+    ev_link_id = 21'($urandom);
+    ev_drops_valid = ($urandom % 3) == 0;
+    for (int i = 0; i < N_DROP_CNT; i++)
+      ev_drops[DROP_W*i+:DROP_W] = ($urandom % 4 == 0) ? 9'($urandom) : 9'($urandom % 3);
+  endtask
+
+  // Wait for the acknowledge and drop the request one cycle later, as brm_csr does
+  task automatic commit_and_wait(output longint wait_cycles);
+    longint start = cycle;
+    commit_req = 1'b1;
+    while (!commit_ack) step();
+    wait_cycles = cycle - start;
+    step();
+    commit_req = 1'b0;
+    step();
+  endtask
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG);
+  end
+
+  longint wait_cycles;
+  longint first_copy;
+  logic [CFG_W-1:0] bank_saved;
+
+  initial begin
+    void'($urandom(32'd4242));
+    {reg_wr, reg_rd, cnt_clear, commit_req} = '0;
+    {ev_event, ev_flagged, ev_overrun, ev_link_valid, ev_drops_valid} = '0;
+    {ev_link_crc, ev_link_framing, ev_link_id} = '0;
+    ev_drops = '0;
+    reg_addr = '0;
+    reg_wdata = '0;
+    reg_strb = '0;
+    reads = 0;
+    writes = 0;
+    copies = 0;
+    cycle = 0;
+    last_copy = 0;
+    copy_gap = 0;
+    drain_free = 0;
+    ack_m = 0;
+    epoch_m = 0;
+    events_m = 0;
+    flagged_m = 0;
+    overruns_m = 0;
+    foreach (link_m[i]) link_m[i] = 0;
+    foreach (drop_m[i]) drop_m[i] = 0;
+    shadow_defaults();
+    bank_m[0] = 'x;
+    bank_m[1] = 'x;
+
+    // Both resets together load the defaults
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    @(negedge clk);
+    idle(3);
+
+    // First cycle after reset: read a default and count an event
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    ev_event = 1'b1;
+    read_word(12'h100);
+    read_word(12'h800);
+    read_word(12'h80C);
+    read_all_config();
+
+    // Configuration writes with byte strobes
+    for (int i = 0; i < 400; i++) begin
+      int w;
+      w = ($urandom % 4 == 0) ? ($urandom % 64) :
+          (($urandom % 2) ? ($urandom % 3) : 16 + $urandom % 16);
+      write_word(12'h100 + 12'(4 * w), $urandom, 4'($urandom));
+      if (i % 7 == 0) read_word(12'h100 + 12'(4 * w));
+    end
+    read_all_config();
+
+    // First commit acknowledges at once, the second waits for the drain
+    commit_and_wait(wait_cycles);
+    if (wait_cycles != 1)
+      $fatal(1, "first commit: expected ack after 1 cycle, took %0d", wait_cycles);
+    first_copy = last_copy;
+    write_word(12'h140, 32'h1234, 4'hF);
+    commit_req = 1'b1;
+    step();
+    read_word(12'h80C);
+    if (reg_rdata[1] !== 1'b1) $fatal(1, "STATUS pending not set while draining");
+    while (!commit_ack) step();
+    if (last_copy - first_copy != DRAIN)
+      $fatal(1, "drain: copies %0d cycles apart, expected %0d", last_copy - first_copy, DRAIN);
+    step();
+    commit_req = 1'b0;
+    step();
+
+    // rst_n during the drain clears it, and the banks survive rst_n
+    write_word(12'h104, 32'h777, 4'h3);
+    commit_req = 1'b1;
+    idle(50);
+    if (commit_ack) $fatal(1, "commit acknowledged during the drain");
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    while (!commit_ack) step();
+    if (cycle - first_copy > DRAIN + 60) $fatal(1, "rst_n did not clear the drain");
+    step();
+    commit_req = 1'b0;
+    step();
+
+    // An instance held in reset acknowledges at once
+    write_word(12'h108, 32'h3311, 4'h1);
+    rst_n = 1'b0;
+    commit_and_wait(wait_cycles);
+    if (wait_cycles != 1) $fatal(1, "commit in reset: ack after %0d cycles", wait_cycles);
+    rst_n = 1'b1;
+    idle(2);
+
+    // presetn alone resets the shadow and keeps the active banks
+    bank_saved = epoch ? bank1 : bank0;
+    presetn = 1'b0;
+    idle(3);
+    presetn = 1'b1;
+    read_word(12'h100);
+    read_all_config();
+    if ((epoch ? bank1 : bank0) !== bank_saved) $fatal(1, "presetn changed the active bank");
+
+    // presetn with a commit pending in the drain abandons it
+    idle(DRAIN);
+    commit_and_wait(wait_cycles);
+    write_word(12'h100, 32'hABCDE, 4'hF);
+    commit_req = 1'b1;
+    idle(10);
+    commit_req = 1'b0;
+    presetn = 1'b0;
+    idle(2);
+    presetn = 1'b1;
+    idle(DRAIN);
+    read_word(12'h80C);
+
+    // Counter saturation, then clear
+    dut.u_events.count_reg = 32'hFFFF_FFFD;
+    events_m = 64'hFFFF_FFFD;
+    dut.g_drop[7].u_count.count_reg = 32'hFFFF_FF00;
+    drop_m[7] = 64'hFFFF_FF00;
+    dut.g_link[20].g_kind[2].u_count.count_reg = 32'hFFFF_FFFF;
+    link_m[62] = COUNT_MAX;
+    for (int i = 0; i < 6; i++) begin
+      ev_event = 1'b1;
+      ev_drops_valid = 1'b1;
+      ev_drops = '0;
+      ev_drops[DROP_W*7+:DROP_W] = 9'd200;
+      ev_link_valid = 1'b1;
+      ev_link_id = '1;
+      read_word(12'h800);
+    end
+    read_word(12'hA1C);
+    read_word(12'h9F8);
+    if (events_m != COUNT_MAX || drop_m[7] != COUNT_MAX) $fatal(1, "saturation not reached");
+    cnt_clear = 1'b1;
+    ev_event  = 1'b1;
+    step();
+    read_word(12'h800);
+    read_word(12'hA1C);
+
+    // Random traffic with resets and commits
+    for (int i = 0; i < 40000; i++) begin
+      int kind;
+      kind = $urandom % 100;
+      random_events();
+      if (commit_req && commit_ack) begin
+        step();
+        commit_req = 1'b0;
+      end else if (!commit_req && presetn && ($urandom % 300 == 0)) begin
+        commit_req = 1'b1;
+      end
+      if (kind < 30) begin
+        int g;
+        g = $urandom % 5;
+        reg_rd = 1'b1;
+        reg_addr = (g == 0) ? 12'h100 + 12'(4 * ($urandom % 64)) :
+            (g == 1) ? 12'h800 + 12'(4 * ($urandom % 8)) :
+            (g == 2) ? 12'h900 + 12'(4 * ($urandom % 64)) :
+            (g == 3) ? 12'hA00 + 12'(4 * ($urandom % 64)) : 12'($urandom & 32'hFFC);
+      end else if (kind < 40 && !commit_req && presetn) begin
+        reg_wr = 1'b1;
+        reg_addr = 12'h100 + 12'(4 * ($urandom % 64));
+        reg_wdata = $urandom;
+        reg_strb = 4'($urandom);
+      end else if (kind == 40 && ($urandom % 8 == 0)) begin
+        cnt_clear = 1'b1;
+      end
+      if (rst_n && ($urandom % 2500 == 0)) rst_n = 1'b0;
+      else if (!rst_n && ($urandom % 3 == 0)) rst_n = 1'b1;
+      if (presetn && ($urandom % 4000 == 0)) begin
+        presetn = 1'b0;
+        commit_req = 1'b0;
+      end else if (!presetn && ($urandom % 3 == 0)) presetn = 1'b1;
+      if (!presetn) begin
+        reg_wr = 1'b0;
+        reg_rd = 1'b0;
+      end
+      step();
+    end
+
+    $display("TEST PASSED %0d cycles, %0d reads, %0d config writes, %0d commits", cycle, reads,
+             writes, copies);
+    $finish;
+  end
+
+endmodule

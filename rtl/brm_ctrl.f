@@ -1,0 +1,3 @@
+rtl/brm_counter.v
+rtl/brm_inst_regs.v
+rtl/brm_csr.v

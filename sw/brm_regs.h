@@ -1,0 +1,80 @@
+/* Broome-PFC register map */
+#ifndef BRM_REGS_H
+#define BRM_REGS_H
+
+#include <stdint.h>
+
+/* Chip registers */
+#define BRM_ID                  0x0000u
+#define BRM_COMMIT              0x0004u
+#define BRM_SOFT_RESET          0x0008u
+#define BRM_CNT_CLEAR           0x000Cu
+#define BRM_IRQ_STATUS          0x0010u
+#define BRM_IRQ_MASK            0x0014u
+#define BRM_TM_ERRORS           0x0018u
+#define BRM_SUBSTITUTED         0x001Cu
+#define BRM_ORDER_ERRORS        0x0020u
+#define BRM_DISCARDED           0x0024u
+
+#define BRM_ID_VALUE            0x42524D31u
+
+/* COMMIT: write 1 to commit the shadow configuration, reads 1 while pending */
+#define BRM_COMMIT_GO           (1u << 0)
+
+/* SOFT_RESET and CNT_CLEAR: bit i is instance i */
+#define BRM_INST_BIT(i)         (1u << (i))
+#define BRM_CNT_CLEAR_CHIP      (1u << 8)
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_MASK */
+#define BRM_IRQ_INST_FLAGGED(i) (1u << (i))
+#define BRM_IRQ_TM_ERROR        (1u << 8)
+#define BRM_IRQ_ORDER_ERROR     (1u << 9)
+#define BRM_IRQ_SUBST           (1u << 10)
+#define BRM_IRQ_COMMIT_DONE     (1u << 11)
+#define BRM_IRQ_ALL             0x00000F3Fu
+
+/* Shadow configuration, written to every instance */
+#define BRM_LINK_CONE           0x0100u
+#define BRM_MUON_CONE           0x0104u
+#define BRM_EP_WINDOW           0x0108u
+#define BRM_RES_THR(n)          (0x0140u + 4u * (uint32_t)(n))
+#define BRM_N_RES_THR           16u
+
+#define BRM_CONE_MASK           0x000FFFFFu
+#define BRM_EP_MIN_SHIFT        0
+#define BRM_EP_MIN_MASK         0x000000FFu
+#define BRM_EP_MAX_SHIFT        8
+#define BRM_EP_MAX_MASK         0x0000FF00u
+#define BRM_RES_THR_MASK        0x00003FFFu
+
+#define BRM_LINK_CONE_DEFAULT   529u
+#define BRM_MUON_CONE_DEFAULT   2116u
+#define BRM_EP_WINDOW_DEFAULT   0x00002008u
+#define BRM_RES_THR_DEFAULT(n)  (8u + 4u * (uint32_t)(n))
+
+/* Instance registers, i = 0 to 5 */
+#define BRM_N_INST              6u
+#define BRM_INST_BASE(i)        (0x1000u * ((uint32_t)(i) + 1u))
+#define BRM_INST_EVENTS(i)      (BRM_INST_BASE(i) + 0x800u)
+#define BRM_INST_FLAGGED(i)     (BRM_INST_BASE(i) + 0x804u)
+#define BRM_INST_OVERRUNS(i)    (BRM_INST_BASE(i) + 0x808u)
+#define BRM_INST_STATUS(i)      (BRM_INST_BASE(i) + 0x80Cu)
+
+#define BRM_STATUS_EPOCH        (1u << 0)
+#define BRM_STATUS_PENDING      (1u << 1)
+
+/* LINK_ERR: link k = 0 to 20 (20 is the vertex link) */
+#define BRM_LINK_ERR_CRC        0u
+#define BRM_LINK_ERR_FRAMING    1u
+#define BRM_LINK_ERR_ID         2u
+#define BRM_INST_LINK_ERR(i, k, e) \
+  (BRM_INST_BASE(i) + 0x900u + 4u * (3u * (uint32_t)(k) + (uint32_t)(e)))
+
+/* TRUNC: region r = 0 to 17, objects dropped per type */
+#define BRM_TYPE_TRACK          0u
+#define BRM_TYPE_CLUSTER        1u
+#define BRM_TYPE_MUON           2u
+#define BRM_INST_TRUNC(i, r, t) \
+  (BRM_INST_BASE(i) + 0xA00u + 4u * (3u * (uint32_t)(r) + (uint32_t)(t)))
+
+#endif /* BRM_REGS_H */
