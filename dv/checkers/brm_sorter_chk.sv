@@ -1,0 +1,148 @@
+`include "brm_defs.vh"
+
+// Bound checks of the region sorter: schedule, token, and ranked output
+module brm_sorter_chk (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    in_start,
+    input logic [                             5:0] in_tok,
+    input logic [    `BRM_N_CAND*`BRM_WCAND_W-1:0] s_wcand,
+    input logic                                    out_start,
+    input logic [                             5:0] out_tok,
+    input logic [`BRM_N_OUT_CAND*`BRM_WCAND_W-1:0] m_rank,
+    input logic [             `BRM_N_OUT_CAND-1:0] m_rank_valid
+);
+
+  localparam int N_CAND = `BRM_N_CAND;
+  localparam int N_OUT = `BRM_N_OUT_CAND;
+  localparam int WCAND_W = `BRM_WCAND_W;
+  localparam int LATENCY = `BRM_L_SORT;
+  localparam int PERIOD = `BRM_SLOT_PERIOD;
+
+  function automatic int eligible_count(logic [N_CAND*WCAND_W-1:0] wcand);
+    int count = 0;
+    for (int i = 0; i < N_CAND; i++) begin
+      logic [WCAND_W-1:0] rec = wcand[WCAND_W*i+:WCAND_W];
+      if (rec[`BRM_CAND_VALID] && rec[`BRM_CAND_CORE] && (rec[`BRM_WCAND_WPT] != '0)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int valid_count(logic [N_OUT-1:0] valid);
+    int count = 0;
+    for (int i = 0; i < N_OUT; i++) count += int'(valid[i]);
+    return count;
+  endfunction
+
+  function automatic logic ranks_ordered(logic [N_OUT*WCAND_W-1:0] rank, logic [N_OUT-1:0] valid);
+    for (int r = 0; r + 1 < N_OUT; r++) begin
+      logic [WCAND_W-1:0] upper = rank[WCAND_W*r+:WCAND_W];
+      logic [WCAND_W-1:0] lower = rank[WCAND_W*(r+1)+:WCAND_W];
+      if (valid[r+1] && !valid[r]) return 1'b0;
+      if (valid[r+1] && (lower[`BRM_WCAND_WPT] > upper[`BRM_WCAND_WPT])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic ranks_eligible(logic [N_OUT*WCAND_W-1:0] rank, logic [N_OUT-1:0] valid);
+    for (int r = 0; r < N_OUT; r++) begin
+      logic [WCAND_W-1:0] rec = rank[WCAND_W*r+:WCAND_W];
+      if (valid[r] && !(rec[`BRM_CAND_VALID] && rec[`BRM_CAND_CORE] && (rec[`BRM_WCAND_WPT] != '0)))
+        return 1'b0;
+      if (!valid[r] && (rec != '0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // cycles since the last start, saturating
+  int unsigned since_start;
+  logic        started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_start <= 0;
+      started     <= 1'b0;
+    end else if (in_start) begin
+      since_start <= 1;
+      started     <= 1'b1;
+    end else if (since_start < 1000) begin
+      since_start <= since_start + 1;
+    end
+  end
+
+  // start and token history, index k holds the value of k cycles ago
+  logic [LATENCY:1] start_history;
+  logic [      5:0] tok_history   [1:LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_history <= '0;
+    end else begin
+      start_history <= {start_history[LATENCY-1:1], in_start};
+    end
+    tok_history[1] <= in_tok;
+    for (int k = 2; k <= LATENCY; k++) tok_history[k] <= tok_history[k-1];
+  end
+
+  int expected_count;
+  always_ff @(posedge clk) begin
+    if (in_start) expected_count <= eligible_count(s_wcand);
+  end
+
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start && started |-> since_start >= PERIOD)
+  else $error("sorter start %0d cycles after the previous one", since_start);
+
+  a_input_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && !in_start && since_start < PERIOD |-> $stable(
+      s_wcand
+  ) && $stable(
+      in_tok
+  ))
+  else $error("sorter input changed inside its window");
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start |-> ##LATENCY out_start)
+  else $error("sorter output not at start + %0d", LATENCY);
+
+  a_no_spurious_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> start_history[LATENCY])
+  else $error("sorter output without a start");
+
+  a_token :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> out_tok == tok_history[LATENCY])
+  else $error("sorter token %h, started with %h", out_tok, tok_history[LATENCY]);
+
+  a_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> ranks_ordered(
+      m_rank, m_rank_valid
+  ))
+  else $error("sorter output not in descending weighted pT");
+
+  a_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> ranks_eligible(
+      m_rank, m_rank_valid
+  ))
+  else $error("sorter sent an ineligible candidate or a non-zero empty rank");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> valid_count(
+      m_rank_valid
+  ) == ((expected_count > N_OUT) ? N_OUT : expected_count))
+  else
+    $error("sorter sent %0d candidates of %0d eligible", valid_count(m_rank_valid), expected_count);
+
+endmodule
+
+bind brm_sorter brm_sorter_chk u_sorter_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_start    (in_start),
+    .in_tok      (in_tok),
+    .s_wcand     (s_wcand),
+    .out_start   (out_start),
+    .out_tok     (out_tok),
+    .m_rank      (m_rank),
+    .m_rank_valid(m_rank_valid)
+);

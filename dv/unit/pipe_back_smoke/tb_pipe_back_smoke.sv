@@ -1,0 +1,403 @@
+`include "brm_defs.vh"
+
+// Smoke test of the back half of a region pipeline: weight stage, sorter and
+// packer on the fixed event schedule, checked against a model of the spec
+module tb_pipe_back_smoke;
+
+  localparam int N_CAND = `BRM_N_CAND;
+  localparam int N_OUT = `BRM_N_OUT_CAND;
+  localparam int CAND_W = `BRM_CAND_W;
+  localparam int WCAND_W = `BRM_WCAND_W;
+  localparam int N_SLOTS = 3;
+  localparam int PERIOD = `BRM_EVENT_PERIOD;
+  localparam int SLOT_PERIOD = `BRM_SLOT_PERIOD;
+  localparam int T_WEIGHT = `BRM_T_WEIGHT;
+  localparam int L_WEIGHT = `BRM_L_WEIGHT;
+  localparam int T_OUT_START = `BRM_T_OUT_FIRST - 1;
+  localparam int BEATS = `BRM_OUT_BEATS;
+  localparam int N_EVENTS_A = 30;
+  localparam int N_EVENTS_B = 170;
+  localparam int N_EVENTS = N_EVENTS_A + N_EVENTS_B;
+  localparam int N_REGIONS = N_EVENTS * N_SLOTS;
+  localparam int BASE_A = 20;
+  localparam int RESET_LEN = 12;
+  localparam int WATCHDOG = 40000;
+  localparam int MISSING_EVENT = 5;
+  localparam int MISSING_SLOT = 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // weight stage input
+  logic                      w_start;
+  logic [               5:0] w_tok;
+  logic [ N_CAND*CAND_W-1:0] w_cand;
+  logic                      s_start;
+  logic [               5:0] s_tok;
+  logic [N_CAND*WCAND_W-1:0] s_wcand;
+  logic                      p_start;
+  logic [               5:0] p_tok;
+  logic [ N_OUT*WCAND_W-1:0] p_rank;
+  logic [         N_OUT-1:0] p_rank_valid;
+  logic                      out_start;
+  logic [     `BRM_ID_W-1:0] out_id;
+  logic [  `BRM_FLAGS_W-1:0] out_flags;
+  logic [   `BRM_DATA_W-1:0] tdata;
+  logic                      tvalid;
+  logic                      tlast;
+  logic [  `BRM_TUSER_W-1:0] tuser;
+
+  brm_weight_slot u_weight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_start (w_start),
+      .in_tok   (w_tok),
+      .s_cand   (w_cand),
+      .out_start(s_start),
+      .out_tok  (s_tok),
+      .m_wcand  (s_wcand)
+  );
+
+  brm_sorter u_sorter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_start    (s_start),
+      .in_tok      (s_tok),
+      .s_wcand     (s_wcand),
+      .out_start   (p_start),
+      .out_tok     (p_tok),
+      .m_rank      (p_rank),
+      .m_rank_valid(p_rank_valid)
+  );
+
+  brm_packer u_packer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_start     (p_start),
+      .in_tok       (p_tok),
+      .s_rank       (p_rank),
+      .s_rank_valid (p_rank_valid),
+      .out_start    (out_start),
+      .out_id       (out_id),
+      .out_flags    (out_flags),
+      .m_axis_tdata (tdata),
+      .m_axis_tvalid(tvalid),
+      .m_axis_tlast (tlast),
+      .m_axis_tuser (tuser)
+  );
+
+  // stimulus store
+  logic [CAND_W-1:0] cand_store [N_REGIONS] [N_CAND];
+  int                case_of    [N_REGIONS];
+  int                event_t0   [ N_EVENTS];
+  logic [      31:0] event_id   [ N_EVENTS];
+  logic [      15:0] event_flags[ N_EVENTS];
+  logic [      63:0] expected   [ N_EVENTS] [ BEATS];
+  int                reset_at;
+  int                reset_end;
+
+  function automatic logic [CAND_W-1:0] make_cand(logic valid, logic core, logic [13:0] pt,
+                                                  int index);
+    logic [CAND_W-1:0] cand = '0;
+    logic [2:0] cand_type;
+    if (index < 24) cand_type = 3'($urandom_range(1, 3));
+    else cand_type = 3'($urandom_range(4, 5));
+    cand[`BRM_CAND_VALID] = valid;
+    cand[`BRM_CAND_TYPE] = cand_type;
+    cand[`BRM_CAND_PT] = pt;
+    cand[`BRM_CAND_ETA] = 11'($urandom);
+    cand[`BRM_CAND_PHI] = 11'($urandom);
+    cand[`BRM_CAND_LPHI] = 10'($urandom);
+    cand[`BRM_CAND_CHARGE] = (index < 24) ? 1'($urandom) : 1'b0;
+    cand[`BRM_CAND_Z0] = 10'($urandom);
+    cand[`BRM_CAND_CORE] = core;
+    cand[`BRM_CAND_PRIMARY] = 1'($urandom);
+    return cand;
+  endfunction
+
+  task automatic make_region(int region);
+    int kind = region % 10;
+    int picked[$];
+    case_of[region] = kind;
+    for (int i = 0; i < N_CAND; i++)
+      cand_store[region][i] = make_cand(1'b0, 1'b0, 14'($urandom), i);
+    case (kind)
+      // nothing valid
+      0: ;
+      // few core candidates
+      1, 2, 3: begin
+        int n = (kind == 1) ? 5 : (kind == 2) ? 16 : 17;
+        for (int i = 0; i < N_CAND; i++) picked.push_back(i);
+        picked.shuffle();
+        for (int k = 0; k < N_CAND; k++) begin
+          int i = picked[k];
+          cand_store[region][i] = make_cand(1'b1, k < n, 14'($urandom_range(1, 16383)), i);
+        end
+      end
+      // full region
+      4:
+      for (int i = 0; i < N_CAND; i++)
+        cand_store[region][i] = make_cand(1'b1, 1'b1, 14'($urandom_range(1, 16383)), i);
+      // all equal weighted pT
+      5: for (int i = 0; i < N_CAND; i++) cand_store[region][i] = make_cand(1'b1, 1'b1, 14'd100, i);
+      // hard halo, soft core
+      6:
+      for (int i = 0; i < N_CAND; i++) begin
+        logic core = (i % 4) == 1;
+        cand_store[region][i] = make_cand(
+            1'b1, core, core ? 14'($urandom_range(1, 50)) : 14'($urandom_range(10000, 16383)), i);
+      end
+      // zero pT and invalid core candidates
+      7:
+      for (int i = 0; i < N_CAND; i++) begin
+        case (i % 3)
+          0: cand_store[region][i] = make_cand(1'b1, 1'b1, 14'd0, i);
+          1: cand_store[region][i] = make_cand(1'b0, 1'b1, 14'($urandom_range(1, 16383)), i);
+          default: cand_store[region][i] = make_cand(1'b1, 1'b1, 14'($urandom_range(1, 16383)), i);
+        endcase
+      end
+      // saturated pT
+      8:
+      for (int i = 0; i < N_CAND; i++)
+        cand_store[region][i] = make_cand(1'b1, 1'b1, (i % 2 == 0) ? 14'h3fff : 14'($urandom), i);
+      // random with many ties
+      default:
+      for (int i = 0; i < N_CAND; i++)
+        cand_store[region][i] = make_cand($urandom_range(0, 9) < 7, $urandom_range(0, 9) < 6,
+                                          14'($urandom_range(0, 7)), i);
+    endcase
+  endtask
+
+  // model
+  function automatic logic [19:0] model_wpt(logic [CAND_W-1:0] cand);
+    int unsigned weight = cand[`BRM_CAND_VALID] ? 512 : 0;
+    int unsigned wpt = (int'(cand[`BRM_CAND_PT]) * weight + 4) >> 3;
+    return 20'(wpt);
+  endfunction
+
+  function automatic logic [9:0] model_weight(logic [CAND_W-1:0] cand);
+    return cand[`BRM_CAND_VALID] ? 10'd512 : 10'd0;
+  endfunction
+
+  task automatic model_region(int region, int event_index, int slot, logic flagged, logic missing);
+    int order[$];
+    for (int i = 0; i < N_CAND; i++) begin
+      logic [CAND_W-1:0] c = cand_store[region][i];
+      if (c[`BRM_CAND_VALID] && c[`BRM_CAND_CORE] && model_wpt(c) != 0) order.push_back(i);
+    end
+    // descending weighted pT, ties to the lower index
+    for (int a = 1; a < order.size(); a++) begin
+      int b = a;
+      while (b > 0 && (model_wpt(
+          cand_store[region][order[b]]
+      ) > model_wpt(
+          cand_store[region][order[b-1]]
+      ))) begin
+        int tmp = order[b];
+        order[b]   = order[b-1];
+        order[b-1] = tmp;
+        b--;
+      end
+    end
+    for (int r = 0; r < N_OUT; r++) begin
+      logic [63:0] word = '0;
+      if (r < order.size() && !flagged && !missing) begin
+        logic [CAND_W-1:0] c = cand_store[region][order[r]];
+        int t = int'(c[`BRM_CAND_TYPE]);
+        word[19:0] = model_wpt(c);
+        word[30:20] = c[`BRM_CAND_ETA];
+        word[41:31] = c[`BRM_CAND_PHI];
+        word[44:42] = c[`BRM_CAND_TYPE];
+        word[45] = c[`BRM_CAND_CHARGE];
+        word[55:46] = (t >= 1 && t <= 3) ? c[`BRM_CAND_Z0] : model_weight(c);
+      end
+      expected[event_index][N_OUT*slot+r] = word;
+    end
+  endtask
+
+  // schedule lookups
+  function automatic int weight_region_at(int cyc, output int slot, output int event_index);
+    for (int e = 0; e < N_EVENTS; e++) begin
+      for (int j = 0; j < N_SLOTS; j++) begin
+        int s = event_t0[e] + T_WEIGHT + SLOT_PERIOD * j;
+        if (cyc >= s && cyc < s + SLOT_PERIOD && !(e == MISSING_EVENT && j == MISSING_SLOT)) begin
+          slot = j;
+          event_index = e;
+          return cyc - s;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic event_live(int e);
+    // events cut by the reset are not driven at all
+    if (e < N_EVENTS_A) return event_t0[e] + T_OUT_START < reset_at;
+    return 1'b1;
+  endfunction
+
+  int cyc = 0;
+  int beats_checked = 0;
+  int events_checked = 0;
+  int regions_checked = 0;
+  int weight_checked = 0;
+  int cur_event = -1;
+  int cur_beat = BEATS;
+  logic null_event = 1'b0;
+  logic [47:0] null_tuser;
+  int reset_null_beats = 0;
+  int case_hits[10];
+
+  initial begin
+    process::self().srandom(32'd20261);
+    for (int e = 0; e < N_EVENTS_A; e++) event_t0[e] = BASE_A + PERIOD * e;
+    reset_at  = event_t0[N_EVENTS_A-1] + 200;
+    reset_end = reset_at + RESET_LEN;
+    // first weight start of the second run on the first cycle out of reset
+    for (int e = N_EVENTS_A; e < N_EVENTS; e++)
+    event_t0[e] = reset_end - T_WEIGHT + PERIOD * (e - N_EVENTS_A);
+    for (int e = 0; e < N_EVENTS; e++) begin
+      event_id[e] = 32'h1000 + 32'(6 * e);
+      event_flags[e] = '0;
+      event_flags[e][`BRM_FLAG_EPOCH] = (e / 4) % 2;
+      if (e % 7 == 3) begin
+        event_flags[e][`BRM_FLAG_ERROR] = 1'b1;
+        event_flags[e][`BRM_FLAG_CRC]   = 1'b1;
+      end
+      event_flags[e][`BRM_FLAG_TRUNC] = (e % 5 == 1);
+      for (int j = 0; j < N_SLOTS; j++) begin
+        make_region(N_SLOTS * e + j);
+        model_region(N_SLOTS * e + j, e, j, event_flags[e][`BRM_FLAG_ERROR],
+                     e == MISSING_EVENT && j == MISSING_SLOT);
+      end
+    end
+    null_tuser = {16'h0200, 32'hdead_beef};
+  end
+
+  // check the outputs of cycle cyc, then set its inputs
+  always @(negedge clk) begin
+    int slot;
+    int e;
+    int offset;
+
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) $fatal(1, "watchdog: cycle %0d", cyc);
+
+    // output stream
+    if (!rst_n && tvalid) $fatal(1, "TVALID high in reset at cycle %0d", cyc);
+    if (tvalid) begin
+      logic [63:0] exp_word;
+      logic [47:0] exp_user;
+      if (cur_beat >= BEATS) $fatal(1, "beat outside an event at cycle %0d", cyc);
+      exp_word = null_event ? 64'd0 : expected[cur_event][cur_beat];
+      exp_user = null_event ? null_tuser : {event_flags[cur_event], event_id[cur_event]};
+      if (tdata !== exp_word || tuser !== exp_user || tlast !== (cur_beat == BEATS - 1))
+        $fatal(
+            1,
+            "event %0d beat %0d cycle %0d region case %0d: expected %h/%h/%b, got %h/%h/%b",
+            cur_event,
+            cur_beat,
+            cyc,
+            null_event ? -1 : case_of[N_SLOTS*cur_event+cur_beat/N_OUT],
+            exp_word,
+            exp_user,
+            cur_beat == BEATS - 1,
+            tdata,
+            tuser,
+            tlast
+        );
+      beats_checked++;
+      if (null_event) reset_null_beats++;
+      if (cur_beat % N_OUT == N_OUT - 1 && !null_event) begin
+        regions_checked++;
+        case_hits[case_of[N_SLOTS*cur_event+cur_beat/N_OUT]]++;
+      end
+      if (cur_beat == BEATS - 1 && !null_event) events_checked++;
+      cur_beat++;
+    end else if (cur_beat < BEATS && rst_n) begin
+      $fatal(1, "TVALID low at beat %0d of event %0d, cycle %0d", cur_beat, cur_event, cyc);
+    end
+
+    // weight stage output against the model
+    if (s_start) begin
+      offset = weight_region_at(cyc - L_WEIGHT, slot, e);
+      if (offset != 0)
+        $fatal(1, "weight output at cycle %0d without a start %0d cycles before", cyc, L_WEIGHT);
+      if (s_tok !== {event_flags[e][`BRM_FLAG_EPOCH], 3'(e % 8), 2'(slot)})
+        $fatal(1, "weight token %h at cycle %0d", s_tok, cyc);
+      for (int i = 0; i < N_CAND; i++) begin
+        logic [ CAND_W-1:0] c;
+        logic [WCAND_W-1:0] got;
+        c   = cand_store[N_SLOTS*e+slot][i];
+        got = s_wcand[WCAND_W*i+:WCAND_W];
+        if (got !== {model_wpt(c), model_weight(c), c})
+          $fatal(
+              1,
+              "event %0d slot %0d cand %0d: weight stage expected %h, got %h",
+              e,
+              slot,
+              i,
+              {
+                model_wpt(c), model_weight(c), c
+              },
+              got
+          );
+      end
+      weight_checked++;
+    end
+
+    // reset in mid-traffic
+    if (cyc == 4) rst_n <= 1'b1;
+    if (cyc == reset_at) rst_n <= 1'b0;
+    if (cyc == reset_end) rst_n <= 1'b1;
+
+    // inputs
+    w_start   <= 1'b0;
+    out_start <= 1'b0;
+    offset = weight_region_at(cyc, slot, e);
+    if (cyc < 4 || (cyc >= reset_at && cyc < reset_end)) offset = -1;
+    if (offset >= 0 && event_live(e)) begin
+      w_start <= offset == 0;
+      w_tok   <= {event_flags[e][`BRM_FLAG_EPOCH], 3'(e % 8), 2'(slot)};
+      for (int i = 0; i < N_CAND; i++) w_cand[CAND_W*i+:CAND_W] <= cand_store[N_SLOTS*e+slot][i];
+    end else begin
+      w_tok <= 6'($urandom);
+      for (int i = 0; i < N_CAND; i++) w_cand[CAND_W*i+:CAND_W] <= CAND_W'({$urandom, $urandom});
+    end
+
+    // An output window on the first cycle out of reset finds an empty ring.
+    if (cyc == reset_end) begin
+      out_start <= 1'b1;
+      out_id <= null_tuser[31:0];
+      out_flags <= null_tuser[47:32];
+      null_event <= 1'b1;
+      cur_beat <= 0;
+    end
+    for (int k = 0; k < N_EVENTS; k++) begin
+      if (cyc == event_t0[k] + T_OUT_START && event_live(
+              k
+          ) && (k >= N_EVENTS_A || cyc < reset_at)) begin
+        out_start <= 1'b1;
+        out_id <= event_id[k];
+        out_flags <= event_flags[k];
+        cur_event <= k;
+        null_event <= 1'b0;
+        cur_beat <= 0;
+      end
+    end
+    if (cyc == reset_at) cur_beat <= BEATS;
+
+    if (cyc > event_t0[N_EVENTS-1] + T_OUT_START + BEATS + 10) begin
+      if (events_checked != N_EVENTS - 1 - 1 || reset_null_beats != BEATS)
+        $fatal(1, "ended with %0d events and %0d null beats", events_checked, reset_null_beats);
+      for (int k = 0; k < 10; k++)
+      if (case_hits[k] == 0) $fatal(1, "region case %0d never checked", k);
+      $display(
+          "TEST PASSED: %0d events, %0d regions, %0d beats, %0d weight outputs, reset in traffic",
+          events_checked, regions_checked, beats_checked, weight_checked);
+      $finish;
+    end
+  end
+
+endmodule
