@@ -1,0 +1,59 @@
+// Ingress queue and credit bounds of one link
+module brm_ingress_chk #(
+    parameter int DEPTH     = 42,
+    parameter int COUNT_W   = 6,
+    parameter int N_REGIONS = 18,
+    parameter int XP_DEPTH  = 4,
+    parameter int CREDIT_W  = 3
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_obj_valid,
+    input logic                          s_eoe,
+    input logic [           COUNT_W-1:0] count_reg,
+    input logic [         N_REGIONS-1:0] send,
+    input logic [         N_REGIONS-1:0] return_reg,
+    input logic [N_REGIONS*CREDIT_W-1:0] credit_reg
+);
+
+  one_item_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_obj_valid && s_eoe));
+
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_obj_valid || s_eoe) |-> (count_reg < DEPTH))
+  else $error("ingress queue overflow");
+
+  for (genvar r = 0; r < N_REGIONS; r++) begin : g_region
+    wire [CREDIT_W-1:0] credit = credit_reg[r*CREDIT_W+:CREDIT_W];
+
+    credit_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) credit <= XP_DEPTH)
+    else $error("credit %0d above depth in region %0d", credit, r);
+
+    send_needs_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) send[r] |-> (credit != 0))
+    else $error("send without credit in region %0d", r);
+
+    return_below_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) (return_reg[r] && !send[r]) |-> (credit < XP_DEPTH))
+    else $error("credit return above depth in region %0d", r);
+  end
+
+endmodule
+
+bind brm_ingress brm_ingress_chk #(
+    .DEPTH    (DEPTH),
+    .COUNT_W  (COUNT_W),
+    .N_REGIONS(N_REGIONS),
+    .XP_DEPTH (XP_DEPTH),
+    .CREDIT_W (CREDIT_W)
+) u_ingress_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_obj_valid(s_obj_valid),
+    .s_eoe      (s_eoe),
+    .count_reg  (count_reg),
+    .send       (send),
+    .return_reg (return_reg),
+    .credit_reg (credit_reg)
+);
