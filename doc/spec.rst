@@ -274,8 +274,11 @@ as an overrun, and its later objects are dropped.
 Region pipeline
 ~~~~~~~~~~~~~~~
 
-A region token (slot, context index, epoch parity) travels with the data from
-stage to stage, and a one-cycle start strobe marks the first cycle of every
+The load stage copies the region's bank and computes the region-local phi of
+every entry. From here on an entry's index in rank order replaces its key, so
+the load stage writes local phi (10 bits, signed) into the key field (bits
+56:47). A region token ``{epoch, context, slot}`` (6 bits) travels with the
+data from stage to stage, and a one-cycle start strobe marks the first cycle of every
 output register's contents. Configuration comes from the two active banks, and
 every stage picks the bank by the epoch parity of the region it is working on,
 so an event never sees a configuration swap.

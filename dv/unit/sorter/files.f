@@ -1,0 +1,5 @@
+-Irtl
+-Idv/checkers
+-f rtl/brm_pipe.f
+dv/checkers/brm_sorter_chk.sv
+dv/unit/sorter/tb_sorter.sv
