@@ -1,0 +1,597 @@
+// Regionizer unit testbench
+`include "brm_defs.vh"
+
+module tb_regionizer;
+  import brm_region_model_pkg::*;
+
+  localparam int Period = `BRM_EVENT_PERIOD;
+  localparam int NumLinks = `BRM_N_OBJ_LINKS;
+  localparam int EvtLast = `BRM_EVT_WINDOW - 1;
+  localparam int Deadline = `BRM_T_DEADLINE;
+  localparam int CloseTime = `BRM_T_CLOSE;
+  localparam int SlotPeriod = `BRM_SLOT_PERIOD;
+  localparam int PayloadW = `BRM_PAYLOAD_W;
+  localparam int RobjW = `BRM_ROBJ_W;
+  localparam int DropW = `BRM_DROP_W;
+  localparam int ResetCycles = 6;
+  localparam int ReceiverLatency = 2;
+  localparam int WatchdogCycles = 400_000;
+  localparam int DefaultSeed = 20_003;
+
+  typedef enum int {
+    TIME_EARLY,
+    TIME_LATE,
+    TIME_RANDOM,
+    TIME_RECEIVER
+  } timing_e;
+
+  typedef enum int {
+    GEO_ONE_REGION,
+    GEO_RANDOM,
+    GEO_BOUNDARY,
+    GEO_CORNER
+  } geometry_e;
+
+  localparam int ItemNone = 0;
+  localparam int ItemObject = 1;
+  localparam int ItemClose = 2;
+
+  // Receiver-side items of one event, by link and cycle
+  class rgn_event;
+    string label;
+    int item[NumLinks][Period];
+    logic [PayloadW-1:0] data[NumLinks][Period];
+    int pos[NumLinks][Period];
+    brm_region_model model;
+
+    function new(string name);
+      label = name;
+      model = new();
+      foreach (item[k, t]) item[k][t] = ItemNone;
+    endfunction
+
+    function string region_stimulus(int region, int kind);
+      string s = "";
+      for (int k = 0; k < NumLinks; k++)
+        for (int t = 0; t < Period; t++)
+          if (item[k][t] == ItemObject && link_type(k) == kind) begin
+            logic [NumRegions-1:0] mask;
+            int core;
+            geometry(data[k][t], mask, core);
+            if (mask[region])
+              s = {s, $sformatf("\n    t=%0d link %0d pos %0d pt %0d eta %0d phi %0d", t, k,
+                                pos[k][t], data[k][t][`BRM_OBJ_PT], payload_eta(data[k][t]),
+                                payload_phi(data[k][t]))};
+          end
+      return s;
+    endfunction
+  endclass
+
+  // Geometry pools
+  int boundary_q[$];
+  int boundary_eta[$];
+
+  function automatic void make_pools();
+    for (int k = 0; k < `BRM_N_SECTORS; k++) begin
+      int edges[8] = '{
+          SectorWidth * k - Halo - 1,
+          SectorWidth * k - Halo,
+          SectorWidth * k - 1,
+          SectorWidth * k,
+          SectorWidth * (k + 1) - 1,
+          SectorWidth * (k + 1),
+          SectorWidth * (k + 1) + Halo - 1,
+          SectorWidth * (k + 1) + Halo
+      };
+      foreach (edges[i]) boundary_q.push_back(modulo(edges[i], PhiPeriod));
+    end
+    boundary_eta = '{
+        -EtaSplit - Halo - 1,
+        -EtaSplit - Halo,
+        -EtaSplit - 1,
+        -EtaSplit,
+        -EtaSplit + Halo - 1,
+        -EtaSplit + Halo,
+        EtaSplit - Halo - 1,
+        EtaSplit - Halo,
+        EtaSplit - 1,
+        EtaSplit,
+        EtaSplit + Halo - 1,
+        EtaSplit + Halo
+    };
+  endfunction
+
+  // Phi field for q, sometimes one period out of the nominal range
+  function automatic int phi_of_q(int q, bit alias_ok);
+    int phi = q - PhiHalf;
+    if (alias_ok && $urandom_range(3) == 0) begin
+      if (phi + PhiPeriod <= 1023) phi += PhiPeriod;
+      else if (phi - PhiPeriod >= -1024) phi -= PhiPeriod;
+    end
+    return phi;
+  endfunction
+
+  function automatic int pick_pt(bit ties);
+    if (ties) return 8 * $urandom_range(5);
+    case ($urandom_range(7))
+      0: return 0;
+      1: return (1 << `BRM_PT_W) - 1;
+      2: return $urandom_range(63);
+      default: return $urandom_range((1 << `BRM_PT_W) - 1);
+    endcase
+  endfunction
+
+  function automatic logic [PayloadW-1:0] make_payload(int link, geometry_e geo, int region,
+                                                       bit ties);
+    logic [PayloadW-1:0] payload = '0;
+    int q;
+    int eta;
+    int phi;
+    int sector = region / `BRM_N_BANDS;
+    int band = region % `BRM_N_BANDS;
+
+    case (geo)
+      GEO_ONE_REGION: begin
+        q = $urandom_range(SectorWidth * (sector + 1) - Halo - 1, SectorWidth * sector + Halo);
+        case (band)
+          0: eta = -1024 + int'($urandom_range(1024 - EtaSplit - Halo - 1));
+          1: eta = -EtaSplit + Halo + int'($urandom_range(2 * (EtaSplit - Halo) - 1));
+          default: eta = EtaSplit + Halo + int'($urandom_range(1023 - EtaSplit - Halo));
+        endcase
+        phi = phi_of_q(q, 1'b0);
+      end
+      GEO_BOUNDARY: begin
+        q = boundary_q[$urandom_range(boundary_q.size()-1)];
+        eta = boundary_eta[$urandom_range(boundary_eta.size()-1)];
+        phi = phi_of_q(q, 1'b1);
+      end
+      // Four regions at the phi wrap, on the corner itself or inside the overlap
+      GEO_CORNER: begin
+        bit upper = $urandom_range(1);
+        if ($urandom_range(1) == 0) begin
+          q = ($urandom_range(1) == 0) ? 0 : PhiPeriod - 1;
+          eta = (upper ? EtaSplit : -EtaSplit) - int'($urandom_range(1));
+        end else begin
+          q = ($urandom_range(1) == 0) ? int'($urandom_range(Halo - 1)) :
+              PhiPeriod - 1 - int'($urandom_range(Halo - 1));
+          eta = upper ? EtaSplit - Halo + int'($urandom_range(2 * Halo - 1)) :
+              -EtaSplit - Halo + int'($urandom_range(2 * Halo - 1));
+        end
+        phi = phi_of_q(q, 1'b1);
+      end
+      default: begin
+        q = $urandom_range(PhiPeriod - 1);
+        eta = ($urandom_range(7) == 0) ? int'($urandom_range(2047)) - 1024 :
+            int'($urandom_range(800)) - 400;
+        phi = phi_of_q(q, 1'b1);
+      end
+    endcase
+
+    payload[`BRM_OBJ_PT] = pick_pt(ties);
+    payload[`BRM_OBJ_ETA] = eta[`BRM_ETA_W-1:0];
+    payload[`BRM_OBJ_PHI] = phi[`BRM_PHI_W-1:0];
+    if (link_type(link) == TypeCluster) begin
+      payload[`BRM_OBJ_EM] = 1'($urandom_range(1));
+    end else begin
+      payload[`BRM_OBJ_Z0] = 10'($urandom());
+      payload[`BRM_OBJ_CHARGE] = 1'($urandom_range(1));
+    end
+    return payload;
+  endfunction
+
+  function automatic int link_limit(int link);
+    return (link_type(link) == TypeMuon) ? `BRM_MAX_MU_OBJ : `BRM_MAX_OBJ;
+  endfunction
+
+  // One event: every link sends its objects and then its close marker
+  function automatic rgn_event make_event(string name, timing_e timing, geometry_e geo,
+                                          int region, bit full, bit ties);
+    rgn_event ev = new(name);
+    for (int k = 0; k < NumLinks; k++) begin
+      int count = full ? link_limit(k) : $urandom_range(link_limit(k));
+      int t_close;
+      int t;
+      int slack;
+      case (timing)
+        TIME_EARLY: begin
+          t = 1;
+          t_close = count + 1;
+        end
+        TIME_LATE: begin
+          t = EvtLast - count;
+          t_close = EvtLast + $urandom_range(1);
+        end
+        // Latest items a receiver can send: two cycles of its own latency after the window
+        TIME_RECEIVER: begin
+          t = EvtLast + ReceiverLatency - count;
+          t_close = Deadline + ReceiverLatency - $urandom_range(1);
+        end
+        default: begin
+          t_close = $urandom_range(Deadline, count + 1);
+          t = $urandom_range(t_close - count, 1);
+        end
+      endcase
+      slack = t_close - t - count;
+      for (int i = 0; i < count; i++) begin
+        if (slack > 0 && timing == TIME_RANDOM && $urandom_range(3) == 0) begin
+          int gap = $urandom_range(slack, 1);
+          t += gap;
+          slack -= gap;
+        end
+        ev.item[k][t] = ItemObject;
+        ev.data[k][t] = make_payload(k, geo, region, ties);
+        ev.pos[k][t] = i;
+        ev.model.add(k, i, ev.data[k][t]);
+        t++;
+      end
+      if (t > t_close) $fatal(1, "stimulus error: link %0d close at %0d after object at %0d", k,
+                              t_close, t - 1);
+      ev.item[k][t_close] = ItemClose;
+    end
+    ev.model.finish();
+    return ev;
+  endfunction
+
+  // Clock, reset and ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [NumLinks-1:0] s_obj_valid = '0;
+  logic [NumLinks*PayloadW-1:0] s_obj_data = '0;
+  logic [NumLinks*`BRM_POS_W-1:0] s_obj_pos = '0;
+  logic [NumLinks-1:0] s_eoe = '0;
+  logic close = 1'b0;
+  logic [NumRegions-1:0] s_bank_pop = '0;
+  logic rpt_valid;
+  logic [NumRegions-1:0] rpt_overrun;
+  logic [NumRegions*3*DropW-1:0] rpt_drops;
+  logic [NumRegions*`BRM_CAP_TRK*RobjW-1:0] m_bank_trk;
+  logic [NumRegions*`BRM_CAP_CLU*RobjW-1:0] m_bank_clu;
+  logic [NumRegions*`BRM_CAP_MU*RobjW-1:0] m_bank_mu;
+  logic [NumRegions*5-1:0] m_bank_trk_cnt;
+  logic [NumRegions*5-1:0] m_bank_clu_cnt;
+  logic [NumRegions*3-1:0] m_bank_mu_cnt;
+
+  always #1 clk = ~clk;
+
+  brm_regionizer u_regionizer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_obj_valid   (s_obj_valid),
+      .s_obj_data    (s_obj_data),
+      .s_obj_pos     (s_obj_pos),
+      .s_eoe         (s_eoe),
+      .close         (close),
+      .rpt_valid     (rpt_valid),
+      .rpt_overrun   (rpt_overrun),
+      .rpt_drops     (rpt_drops),
+      .m_bank_trk    (m_bank_trk),
+      .m_bank_clu    (m_bank_clu),
+      .m_bank_mu     (m_bank_mu),
+      .m_bank_trk_cnt(m_bank_trk_cnt),
+      .m_bank_clu_cnt(m_bank_clu_cnt),
+      .m_bank_mu_cnt (m_bank_mu_cnt),
+      .s_bank_pop    (s_bank_pop)
+  );
+
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  int checked_banks = 0;
+  int checked_events = 0;
+  int stored_objects = 0;
+  int dropped_objects = 0;
+  int input_objects = 0;
+  int region_copies = 0;
+  logic [NumRegions*3*DropW-1:0] rpt_drops_seen[4];
+
+  // Bank readout
+  function automatic int bank_count(int region, int kind);
+    case (kind)
+      TypeTrack: return int'(m_bank_trk_cnt[5*region+:5]);
+      TypeCluster: return int'(m_bank_clu_cnt[5*region+:5]);
+      default: return int'(m_bank_mu_cnt[3*region+:3]);
+    endcase
+  endfunction
+
+  function automatic robj_t bank_entry(int region, int kind, int index);
+    case (kind)
+      TypeTrack: return m_bank_trk[(`BRM_CAP_TRK*region+index)*RobjW+:RobjW];
+      TypeCluster: return m_bank_clu[(`BRM_CAP_CLU*region+index)*RobjW+:RobjW];
+      default: return m_bank_mu[(`BRM_CAP_MU*region+index)*RobjW+:RobjW];
+    endcase
+  endfunction
+
+  function automatic string entry_text(robj_t entry);
+    return $sformatf("link %0d pos %0d pt %0d core %0b payload %012h", entry[`BRM_ROBJ_LINK],
+                     entry[`BRM_ROBJ_POS], entry[`BRM_OBJ_PT], entry[`BRM_ROBJ_CORE],
+                     entry[`BRM_ROBJ_PAYLOAD]);
+  endfunction
+
+  // Compare one region's bank with the model, return an empty string on a match
+  function automatic string check_bank(rgn_event ev, int region);
+    for (int kind = 0; kind < NumTypes; kind++) begin
+      int count = bank_count(region, kind);
+      int cap = type_cap(kind);
+      bit bad = (count != ev.model.kept[region][kind].size());
+      for (int i = 0; i < cap; i++) begin
+        robj_t expected = '0;
+        if (i < ev.model.kept[region][kind].size()) expected = ev.model.kept[region][kind][i];
+        if (bank_entry(region, kind, i) !== expected) bad = 1;
+      end
+      if (bad) begin
+        string s;
+        s = $sformatf("region %0d type %0d: expected %0d entries, observed count %0d", region,
+                      kind, ev.model.kept[region][kind].size(), count);
+        s = {s, "\n  expected:"};
+        foreach (ev.model.kept[region][kind][i])
+          s = {s, $sformatf("\n    %0d: %s", i, entry_text(ev.model.kept[region][kind][i]))};
+        s = {s, "\n  observed:"};
+        for (int i = 0; i < cap; i++)
+          s = {s, $sformatf("\n    %0d: %s", i, entry_text(bank_entry(region, kind, i)))};
+        s = {s, "\n  stimulus held by this region:", ev.region_stimulus(region, kind)};
+        return s;
+      end
+    end
+    return "";
+  endfunction
+
+  function automatic string check_report(rgn_event ev);
+    string s = "";
+    for (int r = 0; r < NumRegions; r++) begin
+      if (rpt_overrun[r]) s = {s, $sformatf("\n  region %0d: overrun set, expected clear", r)};
+      for (int kind = 0; kind < NumTypes; kind++) begin
+        int observed = int'(rpt_drops[(3*r+kind)*DropW+:DropW]);
+        if (observed != ev.model.drops[r][kind])
+          s = {s, $sformatf("\n  region %0d type %0d: drops expected %0d observed %0d", r, kind,
+                            ev.model.drops[r][kind], observed)};
+      end
+    end
+    return s;
+  endfunction
+
+  // Run a list of events back to back from reset. With strict set a mismatch is fatal,
+  // otherwise the run stops and reports the first one.
+  task automatic run_events(input rgn_event events[$], input int close_t, input bit strict,
+                            input int reset_event, output bit ok, output string why);
+    int first_t0 = ResetCycles + 4;
+    int reset_at = -1;
+    int reset_end = -1;
+    int last_cycle = first_t0 + (events.size() - 1) * Period + close_t + 1 +
+        2 * SlotPeriod + 4;
+    bit killed[];
+    killed = new[events.size()];
+    ok = 1;
+    why = "";
+    if (reset_event > 0) begin
+      reset_at = first_t0 + reset_event * Period + 45;
+      reset_end = first_t0 + (reset_event + 1) * Period;
+      foreach (events[e]) begin
+        int t0 = first_t0 + e * Period;
+        killed[e] = (t0 < reset_end) && (t0 + close_t + 1 + 2 * SlotPeriod >= reset_at);
+      end
+    end
+
+    for (int c = 0; c < last_cycle && ok; c++) begin
+      bit in_reset;
+      bit rpt_expected;
+      @(negedge clk);
+      in_reset = (c < ResetCycles) || (c >= reset_at && c <= reset_end && reset_at >= 0);
+
+      // Outputs of this cycle
+      rpt_expected = 0;
+      if (!in_reset && c > ResetCycles) begin
+        bit rpt_unknown = 0;
+        foreach (events[e]) begin
+          int t = c - first_t0 - e * Period;
+          if (t == close_t + 1) begin
+            if (killed[e]) rpt_unknown = 1;
+            else begin
+              string s;
+              rpt_expected = 1;
+              rpt_drops_seen[e%4] = rpt_drops;
+              if (rpt_valid !== 1'b1) s = "\n  rpt_valid low at the report cycle";
+              else s = check_report(events[e]);
+              if (s != "") begin
+                ok = 0;
+                why = $sformatf("event %0d (%s) report at t=%0d:%s", e, events[e].label, t, s);
+              end else if (strict) checked_events++;
+            end
+          end
+          for (int j = 0; j < `BRM_N_BANDS && ok; j++)
+            if (t == close_t + 1 + SlotPeriod * j && !killed[e])
+              for (int r = j; r < NumRegions && ok; r += `BRM_N_BANDS) begin
+                string s = check_bank(events[e], r);
+                if (s != "") begin
+                  ok = 0;
+                  why = $sformatf("event %0d (%s) bank pop at t=%0d, %s", e, events[e].label, t, s);
+                end else if (strict) begin
+                  checked_banks++;
+                  for (int kind = 0; kind < NumTypes; kind++) begin
+                    stored_objects += bank_count(r, kind);
+                    dropped_objects += int'(rpt_drops_seen[e % 4][(3*r+kind)*DropW+:DropW]);
+                  end
+                  if (j == `BRM_N_BANDS - 1 && r == NumRegions - 1) begin
+                    input_objects += events[e].model.arrivals;
+                    region_copies += events[e].model.copies;
+                  end
+                end
+              end
+        end
+        if (ok && !rpt_unknown && !rpt_expected && rpt_valid !== 1'b0) begin
+          ok = 0;
+          why = $sformatf("rpt_valid high at cycle %0d, outside every report cycle", c);
+        end
+      end
+      if (!ok && strict) begin
+        $display("MISMATCH at close t=%0d: %s", close_t, why);
+        $fatal(1, "regionizer mismatch");
+      end
+
+      // Inputs of this cycle
+      rst_n = !in_reset;
+      s_obj_valid = '0;
+      s_eoe = '0;
+      s_obj_data = {NumLinks * PayloadW / 32 + 1{$urandom()}};
+      s_obj_pos = {NumLinks * `BRM_POS_W / 32 + 1{$urandom()}};
+      close = 1'b0;
+      s_bank_pop = '0;
+      if (!in_reset)
+        foreach (events[e]) begin
+          int t = c - first_t0 - e * Period;
+          bit live = !(killed[e] && c >= reset_at);
+          if (t >= 0 && t < Period && live)
+            for (int k = 0; k < NumLinks; k++) begin
+              if (events[e].item[k][t] == ItemObject) begin
+                s_obj_valid[k] = 1'b1;
+                s_obj_data[k*PayloadW+:PayloadW] = events[e].data[k][t];
+                s_obj_pos[k*`BRM_POS_W+:`BRM_POS_W] = events[e].pos[k][t][`BRM_POS_W-1:0];
+              end
+              if (events[e].item[k][t] == ItemClose) s_eoe[k] = 1'b1;
+            end
+          if (t == close_t && live) close = 1'b1;
+          for (int j = 0; j < `BRM_N_BANDS; j++)
+            if (t == close_t + 1 + SlotPeriod * j && live)
+              for (int r = j; r < NumRegions; r += `BRM_N_BANDS) s_bank_pop[r] = 1'b1;
+        end
+    end
+  endtask
+
+  // Earliest close that still completes every event of the list
+  task automatic earliest_close(input string name, input rgn_event events[$], output int best);
+    int low = Deadline + 1;
+    int high = CloseTime;
+    bit ok;
+    string why;
+    run_events(events, CloseTime, 1'b1, -1, ok, why);
+    while (low < high) begin
+      int mid = (low + high) / 2;
+      run_events(events, mid, 1'b0, -1, ok, why);
+      if (ok) high = mid;
+      else low = mid + 1;
+    end
+    best = high;
+    $display("completion %-26s earliest close with no overrun and matching banks: t=%0d", name,
+             best);
+  endtask
+
+  initial begin
+    rgn_event stream[$];
+    rgn_event part[$];
+    bit ok;
+    string why;
+    int worst;
+    int best;
+    int seed;
+    worst = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
+    void'($urandom(seed));
+    make_pools();
+
+    // Light warm-up events
+    for (int i = 0; i < 3; i++)
+      stream.push_back(make_event($sformatf("warm-up %0d", i), TIME_RANDOM, GEO_RANDOM, 0, 0, 0));
+
+    // Every object of an event in one region, full occupancy
+    for (int i = 0; i < 50; i++)
+      stream.push_back(make_event($sformatf("one region %0d early", i % NumRegions), TIME_EARLY,
+                                  GEO_ONE_REGION, i % NumRegions, 1, i % 3 == 0));
+    for (int i = 0; i < 50; i++)
+      stream.push_back(make_event($sformatf("one region %0d late", (5 * i) % NumRegions),
+                                  TIME_LATE, GEO_ONE_REGION, (5 * i) % NumRegions, 1, i % 3 == 1));
+
+    // Same region in every event, so each event's drain starts behind the previous one
+    for (int i = 0; i < 50; i++)
+      stream.push_back(make_event("one region 7 repeated early", TIME_EARLY, GEO_ONE_REGION, 7, 1,
+                                  0));
+    for (int i = 0; i < 50; i++)
+      stream.push_back(make_event("one region 15 repeated late", TIME_LATE, GEO_ONE_REGION, 15, 1,
+                                  0));
+
+    // Late then early into one region, so the ingress queues hold parts of two events
+    for (int i = 0; i < 20; i++)
+      stream.push_back(make_event("one region 10 late then early", (i % 2 == 0) ? TIME_LATE :
+                                  TIME_EARLY, GEO_ONE_REGION, 10, 1, 0));
+
+    // Region boundaries and the corner at the phi wrap
+    for (int i = 0; i < 30; i++)
+      stream.push_back(make_event($sformatf("boundary %0d", i), timing_e'(i % 3), GEO_BOUNDARY, 0,
+                                  i % 2 == 0, i % 4 < 2));
+
+    for (int i = 0; i < 20; i++)
+      stream.push_back(make_event($sformatf("corner %0d", i), timing_e'(i % 3), GEO_CORNER, 0,
+                                  1, i % 2 == 0));
+
+    // Random events, full occupancy first
+    for (int i = 0; i < 80; i++)
+      stream.push_back(make_event($sformatf("random full %0d", i), timing_e'(i % 3), GEO_RANDOM, 0,
+                                  1, i % 5 == 0));
+    for (int i = 0; i < 40; i++)
+      stream.push_back(make_event($sformatf("random partial %0d", i), TIME_RANDOM, GEO_RANDOM, 0, 0,
+                                  i % 5 == 0));
+
+    run_events(stream, CloseTime, 1'b1, -1, ok, why);
+    $display("main stream: %0d events passed", stream.size());
+
+    // Datapath reset in mid-traffic, then resync at the next event
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event($sformatf("reset stream %0d", i), timing_e'(i % 3), GEO_RANDOM, 0,
+                                1, 0));
+    run_events(part, CloseTime, 1'b1, 3, ok, why);
+    $display("reset in mid-traffic: stream after reset passed");
+
+    // Completion: sweep the close earlier until some region is not complete
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event("sweep one region early", TIME_EARLY, GEO_ONE_REGION, 3 * i % 18, 1,
+                                0));
+    earliest_close("one region, early", part, best);
+    if (best > worst) worst = best;
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event("sweep one region late", TIME_LATE, GEO_ONE_REGION, 3 * i % 18 + 1,
+                                1, 0));
+    earliest_close("one region, late", part, best);
+    if (best > worst) worst = best;
+    part.delete();
+    for (int i = 0; i < 16; i++)
+      part.push_back(make_event("sweep one region repeated late", TIME_LATE, GEO_ONE_REGION, 4, 1,
+                                0));
+    earliest_close("one region repeated, late", part, best);
+    if (best > worst) worst = best;
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event("sweep one region receiver", TIME_RECEIVER, GEO_ONE_REGION,
+                                3 * i % 18 + 2, 1, 0));
+    earliest_close("one region, receiver timing", part, best);
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event("sweep random full late", TIME_LATE, GEO_RANDOM, 0, 1, 0));
+    earliest_close("random full, late", part, best);
+    if (best > worst) worst = best;
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event("sweep corner late", TIME_LATE, GEO_CORNER, 0, 1, 1));
+    earliest_close("corner, late", part, best);
+    if (best > worst) worst = best;
+    part.delete();
+    for (int i = 0; i < 8; i++)
+      part.push_back(make_event("sweep boundary late", TIME_LATE, GEO_BOUNDARY, 0, 1, 1));
+    earliest_close("boundary, late", part, best);
+    if (best > worst) worst = best;
+
+    $display("seed %0d", seed);
+    $display("checked events: objects in %0d, region copies %0d, stored %0d, dropped %0d",
+             input_objects, region_copies, stored_objects, dropped_objects);
+    if (stored_objects + dropped_objects != region_copies)
+      $fatal(1, "stored plus dropped %0d differs from region copies %0d",
+             stored_objects + dropped_objects, region_copies);
+    $display("TEST PASSED %0d events, %0d banks checked, latest close needed t=%0d (schedule %0d)",
+             checked_events, checked_banks, worst, CloseTime);
+    $finish;
+  end
+
+endmodule
