@@ -61,7 +61,7 @@ module brm_concentrator #(
 
   always @* begin
     for (j = 0; j < N_XP; j = j + 1) begin
-      idx = {{(32 - PTR_W) {1'b0}}, ptr_reg} + j;
+      idx = $signed({{(32 - PTR_W) {1'b0}}, ptr_reg}) + j;
       if (idx >= N_XP) idx = idx - N_XP;
       rotated[j] = eligible[idx];
     end
@@ -78,7 +78,7 @@ module brm_concentrator #(
     end
 
     for (i = 0; i < N_XP; i = i + 1) begin
-      idx = i - {{(32 - PTR_W) {1'b0}}, ptr_reg};
+      idx = i - $signed({{(32 - PTR_W) {1'b0}}, ptr_reg});
       if (idx < 0) idx = idx + N_XP;
       pick[i] = rotated_pick[idx];
       slot_of[i*SLOT_W+:SLOT_W] = rotated_slot[idx*SLOT_W+:SLOT_W];

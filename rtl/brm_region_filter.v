@@ -20,13 +20,13 @@ module brm_region_filter (
   localparam signed [Q_W-1:0] HALF_Q = `BRM_PHI_HALF;
   localparam signed [Q_W-1:0] PERIOD_Q = `BRM_PHI_PERIOD;
 
-  wire signed [Q_W-1:0] shifted = {s_phi[`BRM_PHI_W-1], s_phi} + HALF_Q;
+  wire signed [Q_W-1:0] shifted = $signed({s_phi[`BRM_PHI_W-1], s_phi}) + HALF_Q;
   reg         [Q_W-1:0] q;
 
   always @* begin
-    if (shifted[Q_W-1]) q = shifted + PERIOD_Q;
-    else if (shifted >= PERIOD_Q) q = shifted - PERIOD_Q;
-    else q = shifted;
+    if (shifted[Q_W-1]) q = $unsigned(shifted + PERIOD_Q);
+    else if (shifted >= PERIOD_Q) q = $unsigned(shifted - PERIOD_Q);
+    else q = $unsigned(shifted);
   end
 
   // sectors
@@ -66,12 +66,12 @@ module brm_region_filter (
   localparam integer HIGH_HOLD_RAW = SPLIT - HALO;
   localparam integer MID_LOW_RAW = -SPLIT - HALO;
   localparam integer MID_HIGH_RAW = SPLIT + HALO;
-  localparam signed [`BRM_ETA_W-1:0] LOW_CORE = LOW_CORE_RAW[`BRM_ETA_W-1:0];
-  localparam signed [`BRM_ETA_W-1:0] HIGH_CORE = SPLIT[`BRM_ETA_W-1:0];
-  localparam signed [`BRM_ETA_W-1:0] LOW_HOLD = LOW_HOLD_RAW[`BRM_ETA_W-1:0];
-  localparam signed [`BRM_ETA_W-1:0] HIGH_HOLD = HIGH_HOLD_RAW[`BRM_ETA_W-1:0];
-  localparam signed [`BRM_ETA_W-1:0] MID_LOW_HOLD = MID_LOW_RAW[`BRM_ETA_W-1:0];
-  localparam signed [`BRM_ETA_W-1:0] MID_HIGH_HOLD = MID_HIGH_RAW[`BRM_ETA_W-1:0];
+  localparam signed [`BRM_ETA_W-1:0] LOW_CORE = $signed(LOW_CORE_RAW[`BRM_ETA_W-1:0]);
+  localparam signed [`BRM_ETA_W-1:0] HIGH_CORE = $signed(SPLIT[`BRM_ETA_W-1:0]);
+  localparam signed [`BRM_ETA_W-1:0] LOW_HOLD = $signed(LOW_HOLD_RAW[`BRM_ETA_W-1:0]);
+  localparam signed [`BRM_ETA_W-1:0] HIGH_HOLD = $signed(HIGH_HOLD_RAW[`BRM_ETA_W-1:0]);
+  localparam signed [`BRM_ETA_W-1:0] MID_LOW_HOLD = $signed(MID_LOW_RAW[`BRM_ETA_W-1:0]);
+  localparam signed [`BRM_ETA_W-1:0] MID_HIGH_HOLD = $signed(MID_HIGH_RAW[`BRM_ETA_W-1:0]);
 
   wire [NBAND-1:0] band_hold;
   wire [NBAND-1:0] band_core;

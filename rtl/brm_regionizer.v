@@ -56,8 +56,8 @@ module brm_regionizer (
       wire [4:0] core;
 
       brm_region_filter u_filter (
-          .s_eta (payload[`BRM_OBJ_ETA]),
-          .s_phi (payload[`BRM_OBJ_PHI]),
+          .s_eta ($signed(payload[`BRM_OBJ_ETA])),
+          .s_phi ($signed(payload[`BRM_OBJ_PHI])),
           .m_mask(mask),
           .m_core(core)
       );

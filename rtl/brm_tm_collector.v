@@ -1,5 +1,13 @@
 `include "brm_defs.vh"
 
+// s_cand_tlast is ignored because TLAST is made from our own beat count.
+// Verible cannot parse a pragma inside the port list, so the slang unused-port
+// check is off for this whole module.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+
 // Chip-level time-multiplex collector. Every started event is queued per
 // output lane with the cycle its first beat is due from the instance. At that
 // cycle we forward the instance's 48 beats if all six streams show the
@@ -235,3 +243,7 @@ module brm_tm_collector (
   );
 
 endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

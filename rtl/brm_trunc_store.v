@@ -102,7 +102,7 @@ module brm_trunc_store #(
 
   always @* begin
     count_base = restart ? {CNT_W{1'b0}} : count_reg;
-    for (i = 0; i < CAP; i = i + 1) base_valid[i] = i < count_base;
+    for (i = 0; i < CAP; i = i + 1) base_valid[i] = i[CNT_W-1:0] < count_base;
     for (j = 0; j < N_IN; j = j + 1) new_ok[j] = s_valid[j] && !drop_bundle;
 
     // one compare layer

@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who had no part
+in it and saw only the requirements and the plan. They worked concrete cases
+through it: operations meeting on the same state, full queues, errors and
+resets in the middle of an event, and recomputed budgets. A second reading of
+the plan and the requirements found six more cases (S1 to S6). Every finding
+below held for the plan, and the design as built carries the fix.
+
+The "covered by" column names the test or run that exercises the case. Where a
+case has no test yet, it says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The instance took T0 from the first header it saw. A missing header on
+       the earliest link, a soft reset released in a header window or varying
+       skew moved T0 by up to 7 cycles, and the next event then collided with
+       the previous one's region slots.
+     - critical
+     - A per-slot 60-cycle grid in the distributor. The instance takes T0
+       from the distributor's event start, which carries the offset of the
+       claiming header from the grid point.
+     - ``tm_distributor`` cases a and e (random fixed offsets, earliest header
+       wrong), ``event_seq`` (starts with offsets 0 to 7). Soft reset released
+       at each cycle of a header window is not tested yet.
+   * - R2
+     - A particle in the halo of two regions was sent by both, and halo
+       objects could push core particles out of a region's top 16.
+     - critical
+     - Each stored object keeps a core bit. The sorter ranks only core
+       candidates. Halo objects serve linking only.
+     - ``inst_corner`` (corner at the phi wrap, sector boundary, halo jet next
+       to 16 core particles), ``sorter``.
+   * - R3
+     - A soft reset in the middle of an instance's output window cut the event
+       short on the chip ports, without TLAST or error flag.
+     - critical
+     - Once an event has started on a lane, the collector owns all 48 beats
+       and completes it with flagged null beats and TLAST.
+     - ``tm_collector`` (instance stops mid-event). Soft reset at the first,
+       a middle and the last output beat at chip level is not tested yet.
+   * - R4
+     - COMMIT waited for every stage of every instance. An instance held in
+       soft reset never loaded, so COMMIT never cleared and the next shadow
+       write stalled the bus forever.
+     - critical
+     - Two active banks per instance chosen by the epoch parity each event
+       carries. A commit copies the shadow into the other bank once the old
+       epoch has drained. A datapath reset clears the drain, so an instance in
+       reset acknowledges at once.
+     - ``csr`` (commit with one instance in soft reset, ``s_apb_presetn``
+       during a pending commit, shadow write held by COMMIT, access in the
+       first cycle after each reset), ``inst_regs``.
+   * - R5
+     - A played-back event carried its recorded id, so the collector replaced
+       it and flagged the next live event.
+     - major
+     - Played events keep the live grid point and id.
+     - Not covered: the spy and playback memory is not built yet.
+   * - R6
+     - The rule "id equals previous plus 6" flagged the first good event after
+       every reset, discard or missing event.
+     - major
+     - The distributor keeps an expected id and a valid bit per slot. The id
+       advances by 6 at every grid point, and the first event after a lock
+       loads it.
+     - ``tm_distributor`` cases a, b and d.
+   * - R7
+     - The vertex was framed as a three-word link, and z of the primary vertex
+       had no storage per event.
+     - major
+     - One vertex word per event with its own CRC-8 and the low id bits. The
+       event context holds z for every event in flight.
+     - ``vtx_rx`` (missing, repeated, late, corrupt, wrong id). The use of z
+       waits for vertex association, which is not built yet.
+   * - R8
+     - Stages of 20 cycles with one input copy could not hold the linker's
+       fill, and the pile-up engine's lane count was open.
+     - major
+     - Each stage takes a region every 20 cycles, has its own latency and
+       output register. The schedule is a fixed sum in ``brm_defs.vh``.
+     - ``linker``, ``inst_random``. Timing of the linker at 2.5 ns has not
+       been run through synthesis.
+   * - R9
+     - The region's event completed at the last marker pop, so an object
+       selected in the same cycle could reach the store after its bank had
+       been handed on.
+     - minor
+     - Completion is the later of the last marker pop and the last store
+       write.
+     - Bound checker ``brm_trunc_store_chk`` and ``regionizer``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - After a reset released in a window, a slot could lock to a late link's
+       header. The earliest link then fell before the grid point in every
+       event, so the slot lost its events and relocked to the same wrong
+       header.
+     - critical
+     - A slot locks only to a header that follows at least 8 cycles without
+       any header naming it, counted from the reset or unlock.
+     - ``tm_distributor`` case b (reset three cycles into a window, links at
+       offsets 0 and 5).
+   * - S2
+     - One pT format with an LSB of 0.25 GeV rounds a weighted neutral of
+       2.25 GeV and weight 0.6 to 1.25 or 1.50 GeV, missing the 3 % target
+       whatever the weight.
+     - major
+     - Weighted pT has its own format, 20 bits with an LSB of 1/256 GeV, from
+       the weight stage to the output word.
+     - ``pipe_back_smoke``, ``inst_random`` (format). The accuracy target
+       itself needs the weight engine, which is not built yet.
+   * - S3
+     - A stage that copied its configuration at its first new-epoch event
+       changed tables under the previous event's last region while that
+       region was still in the stage.
+     - major
+     - Configuration is never copied into a bank that an event in flight can
+       read. Every stage selects the bank by the epoch parity that travels
+       with its data.
+     - ``inst_regs`` (drain), ``inst_config`` (commit during traffic).
+   * - S4
+     - One corrupt event id in a header reloaded the expected id, so the next
+       healthy event was flagged too, and the first event left under the
+       corrupt id.
+     - major
+     - The expected id is kept on a mismatch and reloaded only when the next
+       event continues from the mismatching id. The event leaves with the
+       expected id.
+     - ``tm_distributor`` cases c and d.
+   * - S5
+     - A wrong slot field in the earliest header made the lane's event either
+       disappear or start, depending on which rule won.
+     - major
+     - A lane is claimed by any header that names a slot inside that slot's
+       window. The stray header is discarded and the instance flags the event,
+       so it leaves at the fixed latency.
+     - ``tm_distributor`` case e.
+   * - S6
+     - A datapath reset loaded the active configuration from a half-written
+       shadow, so one instance ran an uncommitted table.
+     - major
+     - The active banks survive ``rst_n``, ``s_apb_presetn`` and soft reset.
+       They load only on COMMIT, or the defaults while both resets are
+       asserted.
+     - ``csr``, ``inst_regs``.

@@ -1,0 +1,7 @@
+read_slang -Irtl -f rtl/brm.f --top brm_instance
+hierarchy -check -top brm_instance
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+stat
