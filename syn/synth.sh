@@ -1,0 +1,152 @@
+#!/usr/bin/env bash
+# Synthesize each unit with the ORFS flow on ASAP7 and time it at the slow corner
+set -u
+cd "$(dirname "$0")/.."
+root=$PWD
+
+# abc hangs when TMPDIR is a long path
+export TMPDIR=/tmp
+export TERM=${TERM:-dumb}
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FAIL synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1
+fi
+for tool in yosys openroad sta; do
+  command -v "$tool" > /dev/null || { echo "FAIL synth: $tool not found"; exit 1; }
+done
+
+build=${SYNTH_BUILD:-build/synth}
+jobs=${SYNTH_JOBS:-3}
+time_limit=${SYNTH_TIMEOUT:-1800}
+min_free_gb=${SYNTH_MIN_FREE_GB:-3}
+
+units=("$@")
+if [ ${#units[@]} -eq 0 ]; then
+  units=(brm_link_rx brm_event_seq brm_tm_slot brm_tm_collector brm_concentrator
+         brm_trunc_store brm_linker brm_pf_builder brm_sorter brm_packer
+         brm_inst_regs brm_csr)
+fi
+
+# Sources of a unit: the block file list that names it
+unit_files() {
+  local list
+  list=$(grep -l -x "rtl/$1.v" rtl/*.f | grep -v -x rtl/brm.f | head -1)
+  [ -n "$list" ] || return 1
+  grep -v -e '^-' -e '^+' -e '^[[:space:]]*$' "$list"
+}
+
+flow() {
+  make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" "$@"
+}
+
+wait_for_memory() {
+  local free_kb
+  while :; do
+    free_kb=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
+    [ "$free_kb" -ge $((min_free_gb * 1024 * 1024)) ] && return
+    sleep 10
+  done
+}
+
+run_unit() {
+  local unit=$1
+  local dir=$root/$build/$unit
+  local result=$dir/result.txt
+  rm -rf "$dir"
+  mkdir -p "$dir"
+
+  local files
+  if ! files=$(unit_files "$unit"); then
+    echo "FAIL $unit: not in any rtl/*.f list" > "$result"; return
+  fi
+  local vars=(UNIT="$unit" UNIT_FILES="$(echo $files)" WORK_HOME="$dir")
+
+  # Synthesis
+  timeout "$time_limit" make --no-print-directory -C "$FLOW_HOME" \
+    DESIGN_CONFIG="$root/syn/config.mk" "${vars[@]}" synth > "$dir/flow.log" 2>&1
+  local status=$?
+  local netlist=$dir/results/asap7/$unit/base/1_2_yosys.v
+  if [ $status -ne 0 ] || [ ! -s "$netlist" ]; then
+    local reason="synthesis failed"
+    [ $status -eq 124 ] && reason="synthesis timed out after ${time_limit}s"
+    local first_error
+    first_error=$(grep -m1 -E "error:|ERROR" "$dir/flow.log" | cut -c1-150)
+    echo "FAIL $unit: $reason${first_error:+ ($first_error)}" > "$result"; return
+  fi
+
+  # Post-synthesis timing
+  local libs
+  libs=$(flow "${vars[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')
+  cat > "$dir/timing.tcl" <<EOF
+suppress_msg 1212
+foreach lib {$libs} {
+  read_liberty \$lib
+}
+read_verilog $netlist
+link_design $unit
+read_sdc $root/syn/constraint.sdc
+
+# Reset nets get their buffer tree only at placement, so until then we time
+# data pins alone and leave out every path from a reset port.
+set reset_ports [get_ports -quiet {rst_n cfg_rst_n presetn}]
+if { [llength \$reset_ports] > 0 } {
+  set_false_path -from \$reset_ports
+}
+
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \\
+  -fields {fanout} -digits 1 > $dir/paths.rpt
+report_checks -path_delay max -group_path_count 50 -format end -digits 1 > $dir/endpoints.rpt
+
+set cell_count [llength [get_cells *]]
+set worst [find_timing_paths -path_delay max -group_path_count 1]
+if { [llength \$worst] == 0 } {
+  puts "RESULT \$cell_count none none none"
+} else {
+  set path [lindex \$worst 0]
+  puts [format "RESULT %d %.1f %s %s" \$cell_count [get_property \$path slack] \\
+    [get_full_name [get_property \$path startpoint]] \\
+    [get_full_name [get_property \$path endpoint]]]
+}
+EOF
+  timeout 900 sta -no_init -no_splash -exit "$dir/timing.tcl" > "$dir/timing.log" 2>&1
+  status=$?
+
+  local line
+  line=$(grep '^RESULT ' "$dir/timing.log" | tail -1)
+  if [ $status -ne 0 ] || [ -z "$line" ] || [ ! -s "$dir/paths.rpt" ]; then
+    echo "FAIL $unit: no timing report (see $build/$unit/timing.log)" > "$result"; return
+  fi
+  local cells slack start end
+  read -r _ cells slack start end <<< "$line"
+  if ! [[ $slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    echo "FAIL $unit: cells $cells, no constrained path" > "$result"; return
+  fi
+  local verdict=PASS
+  awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && verdict=FAIL
+  printf "%s %s: cells %s, slack %s ps, %s -> %s\n" \
+    "$verdict" "$unit" "$cells" "$slack" "$start" "$end" > "$result"
+}
+
+# Up to $jobs units at a time, each started once memory allows
+for unit in "${units[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  wait_for_memory
+  run_unit "$unit" &
+  sleep 5
+done
+wait
+
+failed=0
+for unit in "${units[@]}"; do
+  result=$root/$build/$unit/result.txt
+  if [ -s "$result" ]; then
+    cat "$result"
+    grep -q '^PASS ' "$result" || failed=1
+  else
+    echo "FAIL $unit: no result"
+    failed=1
+  fi
+done
+exit $failed
