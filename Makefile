@@ -9,7 +9,8 @@ export TMPDIR := /tmp
 
 RTL_F        := rtl/brm.f
 VFLAGS_TB    := --binary --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
-                -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique -j $(JOBS)
+                -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique -j $(JOBS) \
+                --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all lint test elab mutants formal synth clean test-units test-top $(addprefix test-,$(UNIT_TESTS))

@@ -345,7 +345,10 @@ Resets
        kept. Events in flight in it leave as substituted events (bit 38).
 
 An APB access to an instance register while that instance is in soft reset,
-or while ``rst_n`` is asserted, completes with PSLVERR and has no effect.
+or while ``rst_n`` is asserted, completes with PSLVERR and has no effect. The
+same holds for the chip counters, SOFT_RESET and CNT_CLEAR while ``rst_n`` is
+asserted, because they belong to the datapath reset. Configuration registers
+stay accessible during ``rst_n``.
 
 Registers
 ---------

@@ -184,12 +184,26 @@ applies, for a beat at cycle ``t``:
      - any
      - Framing flag
 
-Beats after cycle 31 set the framing flag. A link not closed at cycle 32
+A late header that carries TLAST closes the link at once. Beats at cycles 32
+to 34 set the framing flag. Later beats belong to no event, because the flags
+are sampled at cycle 36 and a beat takes two cycles to reach the flag
+register. A link not closed at cycle 32
 closes then with the framing flag. Flags are sampled at cycle 36 and counted per
 link. The vertex receiver takes the first beat of the event window: TLAST low,
 a CRC-8 error or an id mismatch flag the event (vertex flag; the link counters
 count CRC, framing and id), and so do a second beat, a beat after cycle 31 or no
 beat at all (framing).
+
+Event starts
+~~~~~~~~~~~~
+
+An event start carries the offset of the claiming header from the grid point,
+so consecutive starts of one slot can lie 53 to 67 cycles apart while their
+grid points are exactly 60 apart. The instance therefore accepts a start when
+its grid point is at least 60 cycles after the previous accepted one, and
+ignores it otherwise. A beat that reaches the instance before its event start
+belongs to no event and is dropped. This can only happen to an event whose
+earliest header is missing, which is flagged anyway.
 
 Microarchitecture
 -----------------

@@ -24,18 +24,20 @@ for u in $units; do
   record "$u" $?
 done
 
-# Top-level tests: one line per test, name then runner arguments
-while read -r name args; do
+# Top-level tests: one line per test, name then the runner and its arguments.
+# The first instance test builds the testbench and the others reuse it.
+while read -r name runner args; do
   [[ -z $name || $name == \#* ]] && continue
-  bash dv/tb/run_tb.sh $args > "build/top_$name.log" 2>&1
+  bash "$runner" $args > "build/top_$name.log" 2>&1
   rc=$?
+  [[ $runner == dv/tb/run_tb.sh ]] && export TB_NOBUILD=1
   if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "build/top_$name.log"; then
     echo "PASS $name: $(grep '^TEST PASSED' "build/top_$name.log" | head -1 | cut -c13-)"; rc=0
   else
     echo "FAIL $name (exit $rc)"; tail -15 "build/top_$name.log"; rc=1
   fi
   record "$name" $rc
-done < dv/top_tests.txt
+done < <(grep -v '^#' dv/top_tests.txt)
 
 passed=$(grep -c '^pass' "$results")
 failed=$(grep -c '^fail' "$results")

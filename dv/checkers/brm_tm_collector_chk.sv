@@ -50,11 +50,11 @@ module brm_tm_collector_chk (
 
       // Streams of a lane are beat-aligned
       a_aligned :
-      assert property (valid == '0 || valid == '1);
+      assert property (disable iff (!rst_n) valid == '0 || valid == '1);
       a_last_aligned :
-      assert property (last == '0 || last == '1);
+      assert property (disable iff (!rst_n) last == '0 || last == '1);
       a_last_valid :
-      assert property ((last & ~valid) == '0);
+      assert property (disable iff (!rst_n) (last & ~valid) == '0);
 
       // Every event is 48 consecutive beats with TLAST on the last
       a_last_beat :
@@ -75,9 +75,9 @@ module brm_tm_collector_chk (
       for (p = 0; p < N_STREAMS; p = p + 1) begin : g_stream
         wire [USER_W-1:0] user = m_axis_cand_tuser[(s*N_STREAMS+p)*USER_W+:USER_W];
         a_subst_error :
-        assert property (valid[p] && user[32+`BRM_FLAG_SUBST] |-> user[32+`BRM_FLAG_ERROR]);
+        assert property (disable iff (!rst_n) valid[p] && user[32+`BRM_FLAG_SUBST] |-> user[32+`BRM_FLAG_ERROR]);
         a_same_id :
-        assert property (valid[p] |-> user[`BRM_TUSER_ID] == user0[`BRM_TUSER_ID]);
+        assert property (disable iff (!rst_n) valid[p] |-> user[`BRM_TUSER_ID] == user0[`BRM_TUSER_ID]);
       end
     end
   endgenerate

@@ -31,7 +31,7 @@ module brm_tm_distributor_chk (
   a_reset_quiet :
   assert property (!rst_n |=> m_evt_valid == '0 && m_link_tvalid == '0);
   a_discard_range :
-  assert property (ev_discard_cnt <= N_LANES * `BRM_N_LINKS);
+  assert property (disable iff (!rst_n) ev_discard_cnt <= N_LANES * `BRM_N_LINKS);
 
   // Error pulses never pile up to the saturation of their pending count
   a_tm_pending :
@@ -39,7 +39,7 @@ module brm_tm_distributor_chk (
 
   // Schedule copy
   a_sched :
-  assert property (m_sched_valid == m_evt_valid &&
+  assert property (disable iff (!rst_n) m_sched_valid == m_evt_valid &&
                              (m_evt_valid == '0 ||
                               (m_sched_id == m_evt_id && m_sched_offset == m_evt_offset)));
 

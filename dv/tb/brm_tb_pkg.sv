@@ -1,0 +1,1603 @@
+// Testbench classes and transaction-level reference model for one instance
+package brm_tb_pkg;
+
+  `include "brm_defs.vh"
+
+  // Sizes
+  localparam int NTrk = `BRM_N_TRK_LINKS;
+  localparam int NClu = `BRM_N_CLU_LINKS;
+  localparam int NObjLinks = `BRM_N_OBJ_LINKS;
+  localparam int VtxLink = `BRM_VTX_LINK;
+  localparam int NLinks = `BRM_N_LINKS;
+  localparam int NRegions = `BRM_N_REGIONS;
+  localparam int NSectors = `BRM_N_SECTORS;
+  localparam int NBands = `BRM_N_BANDS;
+  localparam int NStreams = `BRM_N_STREAMS;
+  localparam int OutBeats = `BRM_OUT_BEATS;
+  localparam int RegionBeats = `BRM_N_OUT_CAND;
+  localparam int NRes = `BRM_N_RES;
+
+  // Geometry
+  localparam int PhiPeriod = `BRM_PHI_PERIOD;
+  localparam int PhiHalf = `BRM_PHI_HALF;
+  localparam int SectorW = `BRM_SECTOR_W;
+  localparam int Halo = `BRM_HALO;
+  localparam int EtaSplit = `BRM_ETA_SPLIT;
+  localparam int SectorSpan = SectorW + 2 * Halo;
+  localparam int LphiOrigin = PhiHalf - SectorW / 2;
+  localparam int TrkCandBase = `BRM_CAP_TRK;
+
+  // Timing
+  localparam int EventPeriod = `BRM_EVENT_PERIOD;
+  localparam int HdrLast = `BRM_HDR_WINDOW - 1;
+  localparam int EvtLast = `BRM_EVT_WINDOW - 1;
+  localparam int TFlags = `BRM_T_FLAGS;
+  // Beats count for their event up to two cycles before the flags are sampled
+  localparam int TLastBeat = TFlags - 2;
+  localparam int TOutFirst = `BRM_T_OUT_FIRST;
+  localparam int TOutLast = `BRM_T_OUT_LAST;
+  localparam int InstLatency = `BRM_L_INST;
+
+  // Object kinds, also the type index of the drop counters
+  localparam int KindTrk = 0;
+  localparam int KindClu = 1;
+  localparam int KindMu = 2;
+
+  // Receiver states
+  localparam int RxWait = 0;
+  localparam int RxBody = 1;
+  localparam int RxDiscard = 2;
+  localparam int RxClosed = 3;
+
+  typedef struct {
+    int t;
+    bit [63:0] data;
+    bit last;
+  } beat_t;
+
+  typedef struct {
+    int kind;
+    int pt;
+    int eta;
+    int phi;
+    int z0;
+    bit charge;
+    bit em;
+  } gobj_t;
+
+  typedef struct {
+    bit [46:0] payload;
+    int key;
+    int pt;
+    bit core;
+  } robj_t;
+
+  typedef struct {
+    int index;
+    int ctype;
+    int pt;
+    int wpt;
+    int eta;
+    int phi;
+    int charge;
+    int z0w;
+    bit core;
+  } cand_t;
+
+  // Field helpers
+  function automatic int sext(longint unsigned value, int width);
+    longint x;
+    x = longint'(value & ((64'd1 << width) - 1));
+    if (x >= (longint'(1) << (width - 1))) x -= (longint'(1) << width);
+    return int'(x);
+  endfunction
+
+  function automatic int pmod(int a, int m);
+    int r;
+    r = a % m;
+    if (r < 0) r += m;
+    return r;
+  endfunction
+
+  function automatic int wrap_phi(int phi);
+    return pmod(phi + PhiHalf, PhiPeriod) - PhiHalf;
+  endfunction
+
+  function automatic int clamp(int v, int lo, int hi);
+    if (v < lo) return lo;
+    if (v > hi) return hi;
+    return v;
+  endfunction
+
+  function automatic int link_kind(int link);
+    if (link < NTrk) return KindTrk;
+    if (link < NTrk + NClu) return KindClu;
+    return KindMu;
+  endfunction
+
+  function automatic int link_limit(int link);
+    return (link_kind(link) == KindMu) ? `BRM_MAX_MU_OBJ : `BRM_MAX_OBJ;
+  endfunction
+
+  function automatic int kind_cap(int kind);
+    case (kind)
+      KindTrk: return `BRM_CAP_TRK;
+      KindClu: return `BRM_CAP_CLU;
+      default: return `BRM_CAP_MU;
+    endcase
+  endfunction
+
+  // CRCs
+  function automatic bit [31:0] crc32_word(bit [31:0] crc, bit [63:0] word);
+    for (int i = 63; i >= 0; i--) begin
+      crc = {crc[30:0], 1'b0} ^ ((crc[31] ^ word[i]) ? `BRM_CRC32_POLY : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [7:0] crc8_vtx(bit [55:0] bits);
+    bit [7:0] crc;
+    crc = `BRM_CRC8_INIT;
+    for (int i = 55; i >= 0; i--) begin
+      crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ bits[i]) ? `BRM_CRC8_POLY : 8'h0);
+    end
+    return crc;
+  endfunction
+
+  // Link words
+  function automatic bit [63:0] header_word(bit [31:0] id, bit [2:0] slot);
+    bit [63:0] w;
+    w = '0;
+    w[`BRM_HDR_MARK] = `BRM_HDR_MARKER;
+    w[`BRM_HDR_SLOT] = slot;
+    w[`BRM_HDR_ID] = id;
+    return w;
+  endfunction
+
+  function automatic bit [63:0] trailer_word(bit [31:0] crc);
+    bit [63:0] w;
+    w = '0;
+    w[`BRM_TRL_MARK] = `BRM_TRL_MARKER;
+    w[`BRM_TRL_CRC] = crc;
+    return w;
+  endfunction
+
+  function automatic bit [63:0] object_word(gobj_t o);
+    bit [63:0] w;
+    w = '0;
+    w[`BRM_OBJ_PT] = o.pt[`BRM_PT_W-1:0];
+    w[`BRM_OBJ_ETA] = o.eta[`BRM_ETA_W-1:0];
+    w[`BRM_OBJ_PHI] = o.phi[`BRM_PHI_W-1:0];
+    if (o.kind == KindClu) begin
+      w[`BRM_OBJ_EM] = o.em;
+    end else begin
+      w[`BRM_OBJ_Z0] = o.z0[`BRM_Z0_W-1:0];
+      w[`BRM_OBJ_CHARGE] = o.charge;
+    end
+    return w;
+  endfunction
+
+  function automatic bit [63:0] vertex_word(int z0, bit valid, bit [31:0] id);
+    bit [63:0] w;
+    w = '0;
+    w[`BRM_VTX_Z0] = z0[`BRM_Z0_W-1:0];
+    w[`BRM_VTX_VALID] = valid;
+    w[`BRM_VTX_ID] = id[7:0];
+    w[`BRM_VTX_CRC] = crc8_vtx(w[`BRM_VTX_CRC_COVER]);
+    return w;
+  endfunction
+
+  // Region geometry
+  function automatic int phi_q(int phi);
+    return pmod(phi + PhiHalf, PhiPeriod);
+  endfunction
+
+  function automatic bit sector_holds(int q, int sector);
+    return pmod(q - SectorW * sector + Halo, PhiPeriod) < SectorSpan;
+  endfunction
+
+  function automatic bit band_holds(int eta, int band);
+    case (band)
+      0: return eta < -(EtaSplit - Halo);
+      1: return (eta >= -(EtaSplit + Halo)) && (eta < EtaSplit + Halo);
+      default: return eta >= EtaSplit - Halo;
+    endcase
+  endfunction
+
+  function automatic int core_band(int eta);
+    if (eta < -EtaSplit) return 0;
+    if (eta < EtaSplit) return 1;
+    return 2;
+  endfunction
+
+  function automatic int region_lphi(int q, int sector);
+    return wrap_phi((q - PhiHalf) - (SectorW * sector - LphiOrigin));
+  endfunction
+
+  // Candidate word
+  function automatic bit [63:0] cand_word(cand_t c);
+    bit [63:0] w;
+    w = '0;
+    w[`BRM_OUT_WPT] = c.wpt[`BRM_WPT_W-1:0];
+    w[`BRM_OUT_ETA] = c.eta[`BRM_ETA_W-1:0];
+    w[`BRM_OUT_PHI] = c.phi[`BRM_PHI_W-1:0];
+    w[`BRM_OUT_TYPE] = c.ctype[`BRM_TYPE_W-1:0];
+    w[`BRM_OUT_CHARGE] = c.charge[0];
+    w[`BRM_OUT_Z0W] = c.z0w[`BRM_Z0_W-1:0];
+    return w;
+  endfunction
+
+  function automatic string flag_text(bit [15:0] flags);
+    string s;
+    s = $sformatf("%03h", flags[9:0]);
+    if (flags[`BRM_FLAG_ERROR]) s = {s, " err"};
+    if (flags[`BRM_FLAG_CRC]) s = {s, " crc"};
+    if (flags[`BRM_FLAG_FRAMING]) s = {s, " framing"};
+    if (flags[`BRM_FLAG_ID]) s = {s, " id"};
+    if (flags[`BRM_FLAG_VERTEX]) s = {s, " vertex"};
+    if (flags[`BRM_FLAG_OVERRUN]) s = {s, " overrun"};
+    if (flags[`BRM_FLAG_SUBST]) s = {s, " subst"};
+    if (flags[`BRM_FLAG_TRUNC]) s = {s, " trunc"};
+    if (flags[`BRM_FLAG_EPOCH]) s = {s, " epoch1"};
+    return s;
+  endfunction
+
+  // Configuration image
+  class brm_cfg;
+    int link_cone;
+    int muon_cone;
+    int ep_min;
+    int ep_max;
+    int res_thr[NRes];
+
+    function new();
+      set_defaults();
+    endfunction
+
+    function void set_defaults();
+      link_cone = int'(`BRM_DEF_LINK_CONE);
+      muon_cone = int'(`BRM_DEF_MUON_CONE);
+      ep_min = int'(`BRM_DEF_EP_MIN);
+      ep_max = int'(`BRM_DEF_EP_MAX);
+      for (int n = 0; n < NRes; n++) res_thr[n] = 8 + 4 * n;
+    endfunction
+
+    function brm_cfg copy();
+      brm_cfg c;
+      c = new();
+      c.link_cone = link_cone;
+      c.muon_cone = muon_cone;
+      c.ep_min = ep_min;
+      c.ep_max = ep_max;
+      c.res_thr = res_thr;
+      return c;
+    endfunction
+
+    static function bit is_cfg_addr(bit [11:0] addr);
+      return (addr == 12'h100) || (addr == 12'h104) || (addr == 12'h108) ||
+             ((addr >= 12'h140) && (addr < 12'h180) && (addr[1:0] == 2'b00));
+    endfunction
+
+    function bit [31:0] read(bit [11:0] addr);
+      if (addr == 12'h100) return 32'(link_cone);
+      if (addr == 12'h104) return 32'(muon_cone);
+      if (addr == 12'h108) return 32'(ep_min | (ep_max << 8));
+      if ((addr >= 12'h140) && (addr < 12'h180)) return 32'(res_thr[(addr-12'h140)>>2]);
+      return 32'h0;
+    endfunction
+
+    static function bit [31:0] field_mask(bit [11:0] addr);
+      if ((addr == 12'h100) || (addr == 12'h104)) return 32'h000F_FFFF;
+      if (addr == 12'h108) return 32'h0000_FFFF;
+      return 32'h0000_3FFF;
+    endfunction
+
+    function void write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] value;
+      bit [31:0] keep;
+      if (!is_cfg_addr(addr)) return;
+      keep  = {{8{~strb[3]}}, {8{~strb[2]}}, {8{~strb[1]}}, {8{~strb[0]}}};
+      value = (read(addr) & keep) | (data & ~keep);
+      value &= field_mask(addr);
+      if (addr == 12'h100) link_cone = int'(value);
+      else if (addr == 12'h104) muon_cone = int'(value);
+      else if (addr == 12'h108) begin
+        ep_min = int'(value[7:0]);
+        ep_max = int'(value[15:8]);
+      end else res_thr[(addr-12'h140)>>2] = int'(value);
+    endfunction
+
+    function string text();
+      return $sformatf(
+          "link_cone=%0d muon_cone=%0d ep=%0d..%0d res_thr[0]=%0d res_thr[15]=%0d",
+          link_cone,
+          muon_cone,
+          ep_min,
+          ep_max,
+          res_thr[0],
+          res_thr[NRes-1]
+      );
+    endfunction
+  endclass
+
+  // One event as driven on the links
+  class brm_event;
+    int seq;
+    string kind;
+    bit [31:0] id;
+    bit [2:0] slot;
+    longint t0;
+    int start_off;
+    bit [31:0] start_id;
+    bit [2:0] start_slot;
+    beat_t beats[NLinks][$];
+    int zpv;
+    int unique_pts[$];
+    int halo_region;
+    longint start_cycle;
+    int epoch_lo;
+    int epoch_hi;
+
+    function new(int seq, bit [31:0] id, bit [2:0] slot, longint t0, int start_off);
+      this.seq = seq;
+      this.id = id;
+      this.slot = slot;
+      this.t0 = t0;
+      this.start_off = start_off;
+      start_id = id;
+      start_slot = slot;
+      kind = "clean";
+      halo_region = -1;
+    endfunction
+
+    function void sort_link(int k);
+      beat_t tmp;
+      for (int i = 1; i < beats[k].size(); i++) begin
+        for (int j = i; j > 0 && beats[k][j-1].t > beats[k][j].t; j--) begin
+          tmp = beats[k][j];
+          beats[k][j] = beats[k][j-1];
+          beats[k][j-1] = tmp;
+        end
+      end
+    endfunction
+
+    function bit busy(int k, int t);
+      foreach (beats[k][i]) if (beats[k][i].t == t) return 1;
+      return 0;
+    endfunction
+
+    function void print();
+      string line;
+      $display(
+          "  stimulus: event %0d kind %s id %08h slot %0d T0 %0d start T0+%0d (start id %08h slot %0d)",
+          seq, kind, id, slot, t0, start_off, start_id, start_slot);
+      for (int k = 0; k < NLinks; k++) begin
+        line = $sformatf("    link %2d:", k);
+        foreach (beats[k][i]) begin
+          line = {
+            line,
+            $sformatf(" %0d:%016h%s", beats[k][i].t, beats[k][i].data, beats[k][i].last ? "L" : "")
+          };
+          if (i % 5 == 4) begin
+            $display("%s", line);
+            line = "            ";
+          end
+        end
+        if (line != "            ") $display("%s", line);
+      end
+    endfunction
+  endclass
+
+  // Expected outcome of one event
+  class brm_result;
+    bit [15:0] flags;
+    bit [63:0] words[NStreams][OutBeats];
+    bit link_crc[NLinks];
+    bit link_framing[NLinks];
+    bit link_id[NLinks];
+    int drops[NRegions][3];
+    int forwarded[NObjLinks];
+    int held_by[5];
+    int cands_out[NRegions];
+    int type_out[8];
+    int muon_linked;
+    int electrons;
+    int residuals;
+    int residuals_cut;
+    int clusters_free;
+  endclass
+
+  // Bit-exact reference model
+  class brm_model;
+    robj_t fwd_obj[$];
+    int fwd_link[$];
+    robj_t region_list[NRegions][3][$];
+
+    local function bit ranks_above(robj_t a, robj_t b);
+      return (a.pt > b.pt) || ((a.pt == b.pt) && (a.key < b.key));
+    endfunction
+
+    // Object link receiver, one packet
+    local function void rx_object(brm_event ev, int k, brm_result res);
+      int state;
+      int count;
+      bit [31:0] crc;
+      bit [63:0] d;
+      int t;
+      robj_t o;
+      state = RxWait;
+      count = 0;
+      crc   = `BRM_CRC32_INIT;
+      foreach (ev.beats[k][i]) begin
+        t = ev.beats[k][i].t;
+        d = ev.beats[k][i].data;
+        if (t < ev.start_off || t > TLastBeat) continue;
+        if (t > EvtLast) begin
+          res.link_framing[k] = 1;
+          continue;
+        end
+        case (state)
+          RxWait: begin
+            if (d[`BRM_HDR_MARK] == `BRM_HDR_MARKER) begin
+              if (t > HdrLast) begin
+                res.link_framing[k] = 1;
+                state = RxDiscard;
+              end else if (ev.beats[k][i].last) begin
+                res.link_framing[k] = 1;
+                state = RxClosed;
+              end else begin
+                if (d[`BRM_HDR_ID] != ev.start_id || d[`BRM_HDR_SLOT] != ev.start_slot)
+                  res.link_id[k] = 1;
+                crc   = crc32_word(`BRM_CRC32_INIT, d);
+                state = RxBody;
+              end
+            end else begin
+              res.link_framing[k] = 1;
+            end
+          end
+          RxBody: begin
+            if (ev.beats[k][i].last) begin
+              if (d[`BRM_TRL_MARK] != `BRM_TRL_MARKER) res.link_framing[k] = 1;
+              if (d[`BRM_TRL_CRC] != crc) res.link_crc[k] = 1;
+              state = RxClosed;
+            end else if (count < link_limit(k)) begin
+              o.payload = d[`BRM_OBJ_PAYLOAD];
+              o.key = 32 * k + count;
+              o.pt = int'(d[`BRM_OBJ_PT]);
+              o.core = 0;
+              fwd_obj.push_back(o);
+              fwd_link.push_back(k);
+              crc = crc32_word(crc, d);
+              count++;
+            end else begin
+              res.link_framing[k] = 1;
+              state = RxDiscard;
+            end
+          end
+          RxDiscard: begin
+            if (ev.beats[k][i].last) state = RxClosed;
+          end
+          default: res.link_framing[k] = 1;
+        endcase
+      end
+      if (state != RxClosed) res.link_framing[k] = 1;
+      res.forwarded[k] = count;
+    endfunction
+
+    // Vertex receiver
+    local function void rx_vertex(brm_event ev, brm_result res);
+      int n;
+      bit [63:0] d;
+      n = 0;
+      foreach (ev.beats[VtxLink][i]) begin
+        if (ev.beats[VtxLink][i].t < ev.start_off || ev.beats[VtxLink][i].t > TLastBeat) continue;
+        if (ev.beats[VtxLink][i].t > EvtLast) begin
+          res.link_framing[VtxLink] = 1;
+          continue;
+        end
+        n++;
+        d = ev.beats[VtxLink][i].data;
+        if (n > 1) begin
+          res.link_framing[VtxLink] = 1;
+        end else begin
+          if (!ev.beats[VtxLink][i].last) res.link_framing[VtxLink] = 1;
+          if (crc8_vtx(d[`BRM_VTX_CRC_COVER]) != d[`BRM_VTX_CRC]) res.link_crc[VtxLink] = 1;
+          if (d[`BRM_VTX_ID] != ev.start_id[7:0]) res.link_id[VtxLink] = 1;
+        end
+      end
+      if (n == 0) res.link_framing[VtxLink] = 1;
+    endfunction
+
+    // Regionizer: region lists per type, in rank order, up to the caps
+    local function void regionize(brm_result res);
+      int q;
+      int eta;
+      int kind;
+      int core_r;
+      int nheld;
+      int pos;
+      robj_t o;
+      for (int r = 0; r < NRegions; r++) for (int t = 0; t < 3; t++) region_list[r][t].delete();
+      foreach (fwd_obj[i]) begin
+        q = phi_q(sext(fwd_obj[i].payload[`BRM_OBJ_PHI], `BRM_PHI_W));
+        eta = sext(fwd_obj[i].payload[`BRM_OBJ_ETA], `BRM_ETA_W);
+        kind = link_kind(fwd_link[i]);
+        core_r = 3 * (q / SectorW) + core_band(eta);
+        nheld = 0;
+        for (int s = 0; s < NSectors; s++) begin
+          if (!sector_holds(q, s)) continue;
+          for (int b = 0; b < NBands; b++) begin
+            if (!band_holds(eta, b)) continue;
+            o = fwd_obj[i];
+            o.core = (3 * s + b == core_r);
+            pos = region_list[3*s+b][kind].size();
+            while (pos > 0 && ranks_above(o, region_list[3*s+b][kind][pos-1])) pos--;
+            region_list[3*s+b][kind].insert(pos, o);
+            nheld++;
+          end
+        end
+        if (nheld >= 1 && nheld <= 4) res.held_by[nheld]++;
+        else res.held_by[0]++;
+      end
+      for (int r = 0; r < NRegions; r++) begin
+        for (int t = 0; t < 3; t++) begin
+          res.drops[r][t] = 0;
+          while (region_list[r][t].size() > kind_cap(
+              t
+          )) begin
+            void'(region_list[r][t].pop_back());
+            res.drops[r][t]++;
+          end
+        end
+      end
+    endfunction
+
+    // Linker, builder, weights and sorter for one region
+    local function void build_region(int r, brm_cfg cfg, brm_result res);
+      int sector;
+      int band;
+      int nt;
+      int nc;
+      int nm;
+      int teta[$];
+      int tlp[$];
+      int ceta[$];
+      int clp[$];
+      int muon_linked[$];
+      int cluster_of[$];
+      int sum[$];
+      int nlinked[$];
+      int best;
+      longint bestd;
+      longint d2;
+      int mpt;
+      cand_t cands[$];
+      cand_t c;
+      int pos;
+      bit [46:0] p;
+      int ct;
+      sector = r / 3;
+      band = r % 3;
+      nt = region_list[r][KindTrk].size();
+      nc = region_list[r][KindClu].size();
+      nm = region_list[r][KindMu].size();
+
+      for (int t = 0; t < nt; t++) begin
+        p = region_list[r][KindTrk][t].payload;
+        teta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
+        tlp.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
+        muon_linked.push_back(0);
+        cluster_of.push_back(-1);
+      end
+      for (int k = 0; k < nc; k++) begin
+        p = region_list[r][KindClu][k].payload;
+        ceta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
+        clp.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
+        sum.push_back(0);
+        nlinked.push_back(0);
+      end
+
+      // Muon to track
+      for (int m = 0; m < nm; m++) begin
+        int meta;
+        int mlp;
+        p = region_list[r][KindMu][m].payload;
+        meta = sext(p[`BRM_OBJ_ETA], `BRM_ETA_W);
+        mlp = region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector);
+        best = -1;
+        bestd = 0;
+        for (int t = 0; t < nt; t++) begin
+          d2 = longint'(meta - teta[t]) * longint'(meta - teta[t]) +
+               longint'(mlp - tlp[t]) * longint'(mlp - tlp[t]);
+          if (d2 <= longint'(cfg.muon_cone) && (best < 0 || d2 < bestd)) begin
+            best  = t;
+            bestd = d2;
+          end
+        end
+        if (best >= 0) muon_linked[best] = 1;
+      end
+
+      // Track to cluster
+      for (int t = 0; t < nt; t++) begin
+        if (muon_linked[t]) continue;
+        best  = -1;
+        bestd = 0;
+        for (int k = 0; k < nc; k++) begin
+          d2 = longint'(teta[t] - ceta[k]) * longint'(teta[t] - ceta[k]) +
+               longint'(tlp[t] - clp[k]) * longint'(tlp[t] - clp[k]);
+          if (d2 <= longint'(cfg.link_cone) && (best < 0 || d2 < bestd)) begin
+            best  = k;
+            bestd = d2;
+          end
+        end
+        cluster_of[t] = best;
+        if (best >= 0) begin
+          sum[best] += region_list[r][KindTrk][t].pt;
+          nlinked[best]++;
+        end
+      end
+
+      // Track candidates
+      for (int t = 0; t < nt; t++) begin
+        p = region_list[r][KindTrk][t].payload;
+        c.index = t;
+        c.pt = region_list[r][KindTrk][t].pt;
+        c.eta = teta[t];
+        c.phi = phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)) - PhiHalf;
+        c.charge = int'(p[`BRM_OBJ_CHARGE]);
+        c.z0w = int'(p[`BRM_OBJ_Z0]);
+        c.core = region_list[r][KindTrk][t].core;
+        if (muon_linked[t]) begin
+          c.ctype = int'(`BRM_TYPE_MUON);
+          res.muon_linked++;
+        end else if (cluster_of[t] >= 0 &&
+                     region_list[r][KindClu][cluster_of[t]].payload[`BRM_OBJ_EM] &&
+                     cfg.ep_min * c.pt <= 16 * region_list[r][KindClu][cluster_of[t]].pt &&
+                     16 * region_list[r][KindClu][cluster_of[t]].pt <= cfg.ep_max * c.pt) begin
+          c.ctype = int'(`BRM_TYPE_ELECTRON);
+          res.electrons++;
+        end else begin
+          c.ctype = int'(`BRM_TYPE_CHARGED);
+        end
+        cands.push_back(c);
+      end
+
+      // Cluster candidates
+      for (int k = 0; k < nc; k++) begin
+        p = region_list[r][KindClu][k].payload;
+        c.index = TrkCandBase + k;
+        c.eta = ceta[k];
+        c.phi = phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)) - PhiHalf;
+        c.charge = 0;
+        c.core = region_list[r][KindClu][k].core;
+        c.ctype = p[`BRM_OBJ_EM] ? int'(`BRM_TYPE_PHOTON) : int'(`BRM_TYPE_NEUTRAL);
+        mpt = region_list[r][KindClu][k].pt;
+        if (nlinked[k] == 0) begin
+          c.pt = mpt;
+          res.clusters_free++;
+        end else begin
+          int n;
+          n = sum[k] >> 4;
+          if (n > NRes - 1) n = NRes - 1;
+          if (mpt - sum[k] > cfg.res_thr[n]) begin
+            c.pt = mpt - sum[k];
+            res.residuals++;
+          end else begin
+            res.residuals_cut++;
+            continue;
+          end
+        end
+        cands.push_back(c);
+      end
+
+      // Weights, all 1.0 until the weight engine exists
+      foreach (cands[i]) begin
+        cands[i].wpt = (cands[i].pt * int'(`BRM_WEIGHT_ONE) + 4) >> 3;
+        ct = cands[i].ctype;
+        if (ct == int'(`BRM_TYPE_NEUTRAL) || ct == int'(`BRM_TYPE_PHOTON))
+          cands[i].z0w = int'(`BRM_WEIGHT_ONE);
+      end
+
+      // Sort eligible candidates, ties to the lower index
+      begin
+        cand_t ranked[$];
+        foreach (cands[i]) begin
+          if (!cands[i].core || cands[i].wpt == 0) continue;
+          pos = ranked.size();
+          while (pos > 0 && (cands[i].wpt > ranked[pos-1].wpt ||
+                             (cands[i].wpt == ranked[pos-1].wpt &&
+                              cands[i].index < ranked[pos-1].index)))
+          pos--;
+          ranked.insert(pos, cands[i]);
+        end
+        for (int b = 0; b < RegionBeats; b++) begin
+          if (b < ranked.size()) begin
+            res.words[sector][RegionBeats*band+b] = cand_word(ranked[b]);
+            res.type_out[ranked[b].ctype]++;
+          end else begin
+            res.words[sector][RegionBeats*band+b] = '0;
+          end
+        end
+        res.cands_out[r] = (ranked.size() > RegionBeats) ? RegionBeats : ranked.size();
+      end
+    endfunction
+
+    function brm_result predict(brm_event ev, brm_cfg cfg, bit parity);
+      brm_result res;
+      bit any_trunc;
+      res = new();
+      fwd_obj.delete();
+      fwd_link.delete();
+      for (int k = 0; k < NObjLinks; k++) rx_object(ev, k, res);
+      rx_vertex(ev, res);
+      regionize(res);
+
+      res.flags = '0;
+      for (int k = 0; k < NObjLinks; k++) begin
+        if (res.link_crc[k]) res.flags[`BRM_FLAG_CRC] = 1;
+        if (res.link_framing[k]) res.flags[`BRM_FLAG_FRAMING] = 1;
+        if (res.link_id[k]) res.flags[`BRM_FLAG_ID] = 1;
+      end
+      if (res.link_crc[VtxLink] || res.link_framing[VtxLink] || res.link_id[VtxLink])
+        res.flags[`BRM_FLAG_VERTEX] = 1;
+      any_trunc = 0;
+      for (int r = 0; r < NRegions; r++)
+      for (int t = 0; t < 3; t++) if (res.drops[r][t] != 0) any_trunc = 1;
+      res.flags[`BRM_FLAG_TRUNC] = any_trunc;
+      res.flags[`BRM_FLAG_EPOCH] = parity;
+      res.flags[`BRM_FLAG_ERROR] = |res.flags[`BRM_FLAG_SUBST:`BRM_FLAG_CRC];
+
+      for (int r = 0; r < NRegions; r++) build_region(r, cfg, res);
+      if (res.flags[`BRM_FLAG_ERROR]) begin
+        for (int s = 0; s < NStreams; s++) for (int b = 0; b < OutBeats; b++) res.words[s][b] = '0;
+        for (int i = 0; i < 8; i++) res.type_out[i] = 0;
+        for (int r = 0; r < NRegions; r++) res.cands_out[r] = 0;
+      end
+      return res;
+    endfunction
+  endclass
+
+  // Event generator: jets, pile-up and link packing
+  class brm_generator;
+    int pileup;
+    bit full;
+    int hdr_off[NObjLinks];
+    int min_off;
+    bit [2:0] slot;
+    bit [31:0] next_id;
+    int seq;
+    int zpv;
+    gobj_t objs[3][$];
+    int late_last;
+
+    function new(int pileup, bit full, int skew);
+      this.pileup = pileup;
+      this.full = full;
+      late_last = TLastBeat;
+      min_off = HdrLast;
+      for (int k = 0; k < NObjLinks; k++) begin
+        hdr_off[k] = $urandom_range(HdrLast, skew);
+        if (hdr_off[k] < min_off) min_off = hdr_off[k];
+      end
+      slot = 3'($urandom_range(`BRM_N_SLOTS - 1, 0));
+      next_id = $urandom & 32'h00FF_FFF0 | 32'(slot);
+      seq = 0;
+    endfunction
+
+    // Chip lanes: the earliest header is the grid point, and ids follow the slot
+    function void set_slot(bit [2:0] new_slot, bit [31:0] first_id);
+      slot = new_slot;
+      next_id = first_id;
+      if (min_off != 0) begin
+        hdr_off[$urandom_range(NObjLinks-1, 0)] = 0;
+        min_off = 0;
+      end
+    endfunction
+
+    function int tri_offset(int width);
+      return $urandom_range(width, 0) - $urandom_range(width, 0);
+    endfunction
+
+    function int rand_pt(int lo, int hi);
+      return $urandom_range(hi, lo);
+    endfunction
+
+    function void add(int kind, int pt, int eta, int phi, int z0, bit charge, bit em);
+      gobj_t o;
+      o.kind = kind;
+      o.pt = clamp(pt, 1, (1 << `BRM_PT_W) - 1);
+      o.eta = clamp(eta, -1023, 1023);
+      o.phi = wrap_phi(phi);
+      o.z0 = clamp(z0, -(1 << (`BRM_Z0_W - 1)), (1 << (`BRM_Z0_W - 1)) - 1);
+      o.charge = charge;
+      o.em = (kind == KindClu) ? em : 1'b0;
+      objs[kind].push_back(o);
+    endfunction
+
+    // Object whose phi field is sent as given, also outside -720 to 719
+    function void add_raw(int kind, int pt, int eta, int phi, bit em);
+      add(kind, pt, eta, 0, 0, 0, em);
+      objs[kind][objs[kind].size()-1].phi = phi;
+    endfunction
+
+    // Particles around a jet axis and from pile-up vertices
+    function void physics_event();
+      int njets;
+      for (int t = 0; t < 3; t++) objs[t].delete();
+      zpv   = $urandom_range(400, 0) - 200;
+      njets = $urandom_range(4, 1);
+      for (int j = 0; j < njets; j++) begin
+        int eta0;
+        int phi0;
+        int np;
+        eta0 = $urandom_range(1800, 0) - 900;
+        phi0 = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
+        np   = $urandom_range(16, 4);
+        for (int i = 0; i < np; i++) begin
+          int eta;
+          int phi;
+          int pt;
+          int what;
+          bit q;
+          eta = eta0 + tri_offset(40);
+          phi = phi0 + tri_offset(40);
+          pt = 8 + (($urandom_range(1023, 0) * $urandom_range(1023, 0)) >> 9);
+          q = 1'($urandom);
+          what = $urandom_range(99, 0);
+          if (what < 55) begin
+            add(KindTrk, pt, eta, phi, zpv + tri_offset(8), q, 0);
+            if ($urandom_range(4, 0) != 0)
+              add(KindClu, pt * $urandom_range(160, 40) / 100, eta + tri_offset(6),
+                  phi + tri_offset(6), 0, 0, 0);
+          end else if (what < 65) begin
+            add(KindTrk, pt, eta, phi, zpv + tri_offset(8), q, 0);
+            add(KindClu, pt * $urandom_range(125, 80) / 100, eta + tri_offset(4), phi + tri_offset(4
+                ), 0, 0, 1);
+          end else if (what < 80) begin
+            add(KindClu, pt, eta, phi, 0, 0, 1);
+          end else if (what < 95) begin
+            add(KindClu, pt, eta, phi, 0, 0, 0);
+          end else begin
+            add(KindTrk, pt, eta, phi, zpv + tri_offset(8), q, 0);
+            add(KindMu, pt * $urandom_range(110, 90) / 100, eta + tri_offset(12), phi + tri_offset(
+                12), zpv, q, 0);
+          end
+        end
+      end
+      for (int v = 0; v < pileup; v++) begin
+        int z;
+        z = $urandom_range(800, 0) - 400;
+        repeat ($urandom_range(
+            3, 0
+        )) begin
+          add(KindTrk, rand_pt(4, 60), $urandom_range(2046, 0) - 1023, $urandom_range(
+              PhiPeriod - 1, 0) - PhiHalf, z + tri_offset(4), 1'($urandom), 0);
+        end
+        if ($urandom_range(2, 0) == 0) begin
+          add(KindClu, rand_pt(2, 40), $urandom_range(2046, 0) - 1023, $urandom_range(
+              PhiPeriod - 1, 0) - PhiHalf, 0, 0, 1'($urandom));
+        end
+      end
+    endfunction
+
+    // Every object of the event in the core of one region
+    function void one_region_event(int region);
+      int sector;
+      int band;
+      int eta_lo;
+      int eta_hi;
+      for (int t = 0; t < 3; t++) objs[t].delete();
+      zpv = 0;
+      sector = region / 3;
+      band = region % 3;
+      eta_lo = (band == 0) ? -1023 : (band == 1) ? -EtaSplit : EtaSplit;
+      eta_hi = (band == 0) ? -EtaSplit - 1 : (band == 1) ? EtaSplit - 1 : 1023;
+      for (int kind = 0; kind < 3; kind++) begin
+        int n;
+        n = (kind == KindTrk) ? NTrk * `BRM_MAX_OBJ : (kind == KindClu) ? NClu * `BRM_MAX_OBJ :
+            `BRM_N_MU_LINKS * `BRM_MAX_MU_OBJ;
+        for (int i = 0; i < n; i++) begin
+          add(kind, ($urandom_range(3, 0) == 0) ? 50 : rand_pt(1, 2000), $urandom_range(
+              eta_hi, eta_lo), SectorW * sector + $urandom_range(SectorW - 1, 0) - PhiHalf,
+              tri_offset(30), 1'($urandom), 1'($urandom));
+        end
+      end
+    endfunction
+
+    // Header, objects and trailer with TVALID gaps, all within the event window
+    function void pack_link(brm_event ev, int k, bit [63:0] words[$], int hdr_t, bit dense);
+      bit [31:0] crc;
+      beat_t b;
+      int t;
+      int slack;
+      ev.beats[k].delete();
+      crc = crc32_word(`BRM_CRC32_INIT, header_word(ev.id, ev.slot));
+      foreach (words[i]) crc = crc32_word(crc, words[i]);
+      slack = EvtLast - hdr_t - (words.size() + 1);
+      t = hdr_t;
+      b.t = t;
+      b.data = header_word(ev.id, ev.slot);
+      b.last = 0;
+      ev.beats[k].push_back(b);
+      for (int i = 0; i <= words.size(); i++) begin
+        t++;
+        if (!dense && slack > 0 && $urandom_range(3, 0) == 0) begin
+          int gap;
+          gap = $urandom_range((slack > 3) ? 3 : slack, 1);
+          t += gap;
+          slack -= gap;
+        end
+        b.t = t;
+        b.data = (i < words.size()) ? words[i] : trailer_word(crc);
+        b.last = (i == words.size());
+        ev.beats[k].push_back(b);
+      end
+    endfunction
+
+    function void pack_vertex(brm_event ev);
+      beat_t b;
+      ev.beats[VtxLink].delete();
+      b.t = $urandom_range(EvtLast, ev.start_off);
+      b.data = vertex_word(zpv, 1, ev.id);
+      b.last = 1;
+      ev.beats[VtxLink].push_back(b);
+    endfunction
+
+    // Spread the objects over the links of their type
+    function void pack_event(brm_event ev);
+      bit [63:0] words[NObjLinks][$];
+      int first;
+      int nlinks;
+      int k;
+      for (int kind = 0; kind < 3; kind++) begin
+        first  = (kind == KindTrk) ? 0 : (kind == KindClu) ? NTrk : NTrk + NClu;
+        nlinks = (kind == KindTrk) ? NTrk : (kind == KindClu) ? NClu : `BRM_N_MU_LINKS;
+        objs[kind].shuffle();
+        foreach (objs[kind][i]) begin
+          k = first + $urandom_range(nlinks - 1, 0);
+          for (int tries = 0; tries < nlinks && words[k].size() >= link_limit(k); tries++)
+          k = first + (k - first + 1) % nlinks;
+          if (words[k].size() < link_limit(k)) words[k].push_back(object_word(objs[kind][i]));
+        end
+        if (full) begin
+          for (k = first; k < first + nlinks; k++) begin
+            while (words[k].size() < link_limit(
+                k
+            )) begin
+              gobj_t o;
+              o.kind = kind;
+              o.pt = ($urandom_range(3, 0) == 0) ? 12 : rand_pt(1, 80);
+              o.eta = $urandom_range(2046, 0) - 1023;
+              o.phi = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
+              o.z0 = $urandom_range(800, 0) - 400;
+              o.charge = 1'($urandom);
+              o.em = (kind == KindClu) ? 1'($urandom) : 1'b0;
+              words[k].push_back(object_word(o));
+            end
+          end
+        end
+      end
+      for (k = 0; k < NObjLinks; k++)
+      pack_link(ev, k, words[k], hdr_off[k], $urandom_range(1, 0) == 0);
+      pack_vertex(ev);
+    endfunction
+
+    function brm_event new_event(longint t0);
+      brm_event ev;
+      ev = new(seq, next_id, slot, t0, min_off);
+      seq++;
+      next_id += `BRM_N_SLOTS;
+      return ev;
+    endfunction
+
+    function brm_event physics(longint t0);
+      brm_event ev;
+      ev = new_event(t0);
+      physics_event();
+      pack_event(ev);
+      return ev;
+    endfunction
+
+    function brm_event one_region(longint t0, int region);
+      brm_event ev;
+      ev = new_event(t0);
+      ev.kind = $sformatf("one_region_%0d", region);
+      one_region_event(region);
+      pack_event(ev);
+      return ev;
+    endfunction
+
+    // Event from a hand-built object list, placed on the links in order
+    function brm_event directed(longint t0, string kind);
+      brm_event ev;
+      ev = new_event(t0);
+      ev.kind = kind;
+      pack_event(ev);
+      return ev;
+    endfunction
+
+    // Link errors, applied to a packed event
+    function int pick_link(int first, int count);
+      return first + $urandom_range(count - 1, 0);
+    endfunction
+
+    function void repack_words(brm_event ev, int k, int extra, int hdr_t);
+      bit [63:0] words[$];
+      gobj_t o;
+      for (int i = 1; i < ev.beats[k].size() - 1; i++) words.push_back(ev.beats[k][i].data);
+      repeat (extra) begin
+        o.kind = link_kind(k);
+        o.pt = rand_pt(1, 500);
+        o.eta = $urandom_range(2046, 0) - 1023;
+        o.phi = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
+        o.z0 = 0;
+        o.charge = 0;
+        o.em = 0;
+        words.push_back(object_word(o));
+      end
+      pack_link(ev, k, words, hdr_t, 1);
+    endfunction
+
+    function void inject(brm_event ev, string what);
+      int k;
+      int i;
+      int bit_index;
+      beat_t b;
+      ev.kind = what;
+      k = pick_link(0, NObjLinks);
+      bit_index = 0;
+      case (what)
+        "crc_object": begin
+          if (ev.beats[k].size() < 3) begin
+            ev.beats[k][ev.beats[k].size()-1].data[0] ^= 1'b1;
+          end else begin
+            i = $urandom_range(ev.beats[k].size() - 2, 1);
+            bit_index = $urandom_range(46, 0);
+            ev.beats[k][i].data[bit_index] ^= 1'b1;
+          end
+        end
+        "crc_trailer": begin
+          bit_index = $urandom_range(31, 0);
+          ev.beats[k][ev.beats[k].size()-1].data[bit_index] ^= 1'b1;
+        end
+        "missing_header": void'(ev.beats[k].pop_front());
+        "late_header": repack_words(ev, k, 0, $urandom_range(10, 8));
+        "missing_trailer": void'(ev.beats[k].pop_back());
+        "too_many":
+        repack_words(ev, k, link_limit(k) + $urandom_range(2, 1) - (ev.beats[k].size() - 2),
+                     ev.beats[k][0].t);
+        "header_last": ev.beats[k][0].last = 1;
+        "header_id": begin
+          bit [31:0] crc;
+          bit_index = $urandom_range(31, 0);
+          ev.beats[k][0].data[bit_index] ^= 1'b1;
+          crc = `BRM_CRC32_INIT;
+          for (i = 0; i < ev.beats[k].size() - 1; i++) crc = crc32_word(crc, ev.beats[k][i].data);
+          ev.beats[k][ev.beats[k].size()-1].data[`BRM_TRL_CRC] = crc;
+        end
+        "header_slot": begin
+          bit [31:0] crc;
+          ev.beats[k][0].data[`BRM_HDR_SLOT] = ev.slot + 3'($urandom_range(5, 1));
+          crc = `BRM_CRC32_INIT;
+          for (i = 0; i < ev.beats[k].size() - 1; i++) crc = crc32_word(crc, ev.beats[k][i].data);
+          ev.beats[k][ev.beats[k].size()-1].data[`BRM_TRL_CRC] = crc;
+        end
+        "trailer_marker": ev.beats[k][ev.beats[k].size()-1].data[`BRM_TRL_MARK] = 8'h5B;
+        "stray_closed", "stray_late", "stray_between": begin
+          int lo;
+          int hi;
+          lo = (what == "stray_closed") ? ev.beats[k][ev.beats[k].size()-1].t + 1 :
+               (what == "stray_late") ? EvtLast + 1 : TFlags + 4;
+          hi = (what == "stray_closed") ? EvtLast : (what == "stray_late") ? late_last : EventPeriod - 5;
+          if (lo > hi) begin
+            repack_words(ev, k, 0, ev.beats[k][0].t);
+            lo = ev.beats[k][ev.beats[k].size()-1].t + 1;
+          end
+          b.t = $urandom_range(hi, lo);
+          b.data = {$urandom, $urandom};
+          b.last = 1'($urandom);
+          ev.beats[k].push_back(b);
+        end
+        "vertex_missing": ev.beats[VtxLink].delete();
+        "vertex_repeated": begin
+          b   = ev.beats[VtxLink][0];
+          b.t = (b.t == EvtLast) ? b.t - 1 : $urandom_range(EvtLast, b.t + 1);
+          ev.beats[VtxLink].push_back(b);
+        end
+        "vertex_crc": begin
+          bit_index = $urandom_range(55, 0);
+          ev.beats[VtxLink][0].data[bit_index] ^= 1'b1;
+        end
+        "vertex_id": begin
+          bit_index = $urandom_range(255, 1);
+          ev.beats[VtxLink][0].data[`BRM_VTX_ID] += 8'(bit_index);
+          ev.beats[VtxLink][0].data[`BRM_VTX_CRC] =
+              crc8_vtx(ev.beats[VtxLink][0].data[`BRM_VTX_CRC_COVER]);
+        end
+        "vertex_nolast": ev.beats[VtxLink][0].last = 0;
+        "vertex_late": ev.beats[VtxLink][0].t = $urandom_range(late_last, EvtLast + 1);
+        default: $fatal(1, "unknown error kind %s", what);
+      endcase
+      for (int j = 0; j < NLinks; j++) ev.sort_link(j);
+    endfunction
+  endclass
+
+  // Link driver: per-cycle values of the instance inputs
+  class brm_link_driver;
+    typedef struct {
+      longint cycle;
+      bit [63:0] data;
+      bit last;
+    } abs_beat_t;
+
+    abs_beat_t queue[NLinks][$];
+    brm_event starts[$];
+
+    bit [NObjLinks*64-1:0] obj_tdata;
+    bit [NObjLinks-1:0] obj_tvalid;
+    bit [NObjLinks-1:0] obj_tlast;
+    bit [63:0] vtx_tdata;
+    bit vtx_tvalid;
+    bit vtx_tlast;
+    bit evt_valid;
+    bit [31:0] evt_id;
+    bit [2:0] evt_slot;
+    bit [2:0] evt_offset;
+    brm_event started;
+
+    function void add(brm_event ev);
+      abs_beat_t a;
+      for (int k = 0; k < NLinks; k++) begin
+        foreach (ev.beats[k][i]) begin
+          a.cycle = ev.t0 + ev.beats[k][i].t;
+          a.data  = ev.beats[k][i].data;
+          a.last  = ev.beats[k][i].last;
+          queue[k].push_back(a);
+        end
+      end
+      starts.push_back(ev);
+    endfunction
+
+    function void flush();
+      for (int k = 0; k < NLinks; k++) queue[k].delete();
+      starts.delete();
+    endfunction
+
+    function bit idle();
+      if (starts.size() != 0) return 0;
+      for (int k = 0; k < NLinks; k++) if (queue[k].size() != 0) return 0;
+      return 1;
+    endfunction
+
+    function void drive(longint cycle);
+      obj_tvalid = '0;
+      obj_tlast = '0;
+      obj_tdata = '0;
+      vtx_tvalid = 0;
+      vtx_tlast = 0;
+      vtx_tdata = '0;
+      evt_valid = 0;
+      started = null;
+      for (int k = 0; k < NLinks; k++) begin
+        while (queue[k].size() != 0 && queue[k][0].cycle < cycle) void'(queue[k].pop_front());
+        if (queue[k].size() != 0 && queue[k][0].cycle == cycle) begin
+          if (k == VtxLink) begin
+            vtx_tvalid = 1;
+            vtx_tdata  = queue[k][0].data;
+            vtx_tlast  = queue[k][0].last;
+          end else begin
+            obj_tvalid[k] = 1;
+            obj_tdata[64*k+:64] = queue[k][0].data;
+            obj_tlast[k] = queue[k][0].last;
+          end
+          void'(queue[k].pop_front());
+        end
+      end
+      while (starts.size() != 0 && starts[0].t0 + starts[0].start_off < cycle)
+      void'(starts.pop_front());
+      if (starts.size() != 0 && starts[0].t0 + starts[0].start_off == cycle) begin
+        evt_valid = 1;
+        evt_id = starts[0].start_id;
+        evt_slot = starts[0].start_slot;
+        evt_offset = 3'(starts[0].start_off);
+        started = starts.pop_front();
+      end else begin
+        evt_id = $urandom;
+        evt_slot = 3'($urandom);
+        evt_offset = 3'($urandom);
+      end
+    endfunction
+  endclass
+
+  // Coverage counters
+  class brm_coverage;
+    int kinds[string];
+    int flag_bits[16];
+    int occupancy[3][5];
+    int held_by[5];
+    int types[8];
+    int full_regions;
+    int empty_regions;
+    int truncated_regions;
+    int muon_linked;
+    int electrons;
+    int residuals;
+    int residuals_cut;
+    int clusters_free;
+    int offsets[8];
+    int parity[2];
+
+    function void sample (brm_event ev, brm_result res, bit [15:0] flags);
+      int bin;
+      int lim;
+      if (kinds.exists(ev.kind)) kinds[ev.kind]++;
+      else kinds[ev.kind] = 1;
+      for (int i = 0; i < 16; i++) if (flags[i]) flag_bits[i]++;
+      for (int k = 0; k < NObjLinks; k++) begin
+        lim = link_limit(k);
+        if (res.forwarded[k] == 0) bin = 0;
+        else if (res.forwarded[k] == lim) bin = 4;
+        else if (res.forwarded[k] < lim / 3) bin = 1;
+        else if (res.forwarded[k] < 2 * lim / 3) bin = 2;
+        else bin = 3;
+        occupancy[link_kind(k)][bin]++;
+      end
+      for (int i = 0; i < 5; i++) held_by[i] += res.held_by[i];
+      for (int i = 0; i < 8; i++) types[i] += res.type_out[i];
+      for (int r = 0; r < NRegions; r++) begin
+        if (res.cands_out[r] == RegionBeats) full_regions++;
+        if (res.cands_out[r] == 0) empty_regions++;
+        if (res.drops[r][0] + res.drops[r][1] + res.drops[r][2] != 0) truncated_regions++;
+      end
+      muon_linked += res.muon_linked;
+      electrons += res.electrons;
+      residuals += res.residuals;
+      residuals_cut += res.residuals_cut;
+      clusters_free += res.clusters_free;
+      offsets[ev.start_off]++;
+      parity[flags[`BRM_FLAG_EPOCH]]++;
+    endfunction
+
+    function void report();
+      string s;
+      $display("coverage: event kinds");
+      foreach (kinds[k]) $display("coverage:   %-22s %0d", k, kinds[k]);
+      $display(
+          "coverage: flags err %0d crc %0d framing %0d id %0d vertex %0d overrun %0d subst %0d trunc %0d epoch0/1 %0d/%0d",
+          flag_bits[0], flag_bits[1], flag_bits[2], flag_bits[3], flag_bits[4], flag_bits[5],
+          flag_bits[6], flag_bits[7], parity[0], parity[1]);
+      for (int t = 0; t < 3; t++) begin
+        $display("coverage: %s link occupancy empty %0d low %0d mid %0d high %0d at limit %0d",
+                 (t == 0) ? "track" : (t == 1) ? "cluster" : "muon", occupancy[t][0],
+                 occupancy[t][1], occupancy[t][2], occupancy[t][3], occupancy[t][4]);
+      end
+      $display("coverage: objects held by 1/2/3/4 regions %0d/%0d/%0d/%0d", held_by[1], held_by[2],
+               held_by[3], held_by[4]);
+      $display("coverage: output types charged %0d electron %0d muon %0d neutral %0d photon %0d",
+               types[1], types[2], types[3], types[4], types[5]);
+      $display("coverage: regions full %0d empty %0d truncated %0d", full_regions, empty_regions,
+               truncated_regions);
+      $display(
+          "coverage: muon-linked tracks %0d electrons %0d residuals %0d cut %0d unlinked clusters %0d",
+          muon_linked, electrons, residuals, residuals_cut, clusters_free);
+      s = "";
+      for (int i = 0; i < 8; i++) s = {s, $sformatf(" %0d", offsets[i])};
+      $display("coverage: start offsets 0..7:%s", s);
+    endfunction
+  endclass
+
+  // Scoreboard: expected events, epochs, output checks and counters
+  class brm_scoreboard;
+    brm_model model;
+    brm_coverage cov;
+    brm_event pending[$];
+
+    brm_event current;
+    brm_result expected;
+    bit [47:0] expected_tuser;
+    int beat;
+    bit [63:0] observed[NStreams][OutBeats];
+
+    // Configuration epochs
+    brm_cfg shadow;
+    brm_cfg epoch_cfg[$];
+    int acks;
+    bit commit_pending;
+    int parity0;
+    int last_epoch;
+    bit presetn_low;
+
+    // Port timing, instance or chip
+    int out_first;
+    int latency;
+
+    // Measurements
+    longint latency_min;
+    longint latency_max;
+    longint first_start;
+    longint last_start;
+    longint start_gap_min;
+    longint start_gap_max;
+    int events_started;
+    int events_out;
+    int events_flagged;
+    int beats_out;
+    int unique_checked;
+
+    // Counter image
+    longint cnt_events;
+    longint cnt_flagged;
+    longint cnt_overruns;
+    longint cnt_link_err[NLinks][3];
+    longint cnt_trunc[NRegions][3];
+
+    function new();
+      model = new();
+      cov = new();
+      out_first = TOutFirst;
+      latency = InstLatency;
+      shadow = new();
+      cfg_reset();
+      latency_min   = 1 << 30;
+      latency_max   = -1;
+      first_start   = -1;
+      start_gap_min = 1 << 30;
+      start_gap_max = -1;
+      clear_counters();
+    endfunction
+
+    function void clear_counters();
+      cnt_events   = 0;
+      cnt_flagged  = 0;
+      cnt_overruns = 0;
+      for (int k = 0; k < NLinks; k++) for (int e = 0; e < 3; e++) cnt_link_err[k][e] = 0;
+      for (int r = 0; r < NRegions; r++) for (int t = 0; t < 3; t++) cnt_trunc[r][t] = 0;
+    endfunction
+
+    function void cfg_reset();
+      epoch_cfg.delete();
+      epoch_cfg.push_back(shadow.copy());
+      epoch_cfg[0].set_defaults();
+      acks = 0;
+      commit_pending = 0;
+      parity0 = -1;
+      last_epoch = 0;
+    endfunction
+
+    // Hooks from the test
+    function void on_start(brm_event ev, longint cycle);
+      ev.start_cycle = cycle;
+      ev.epoch_lo = acks;
+      ev.epoch_hi = commit_pending ? acks + 1 : acks;
+      pending.push_back(ev);
+      events_started++;
+      cnt_events++;
+      if (first_start >= 0) begin
+        if (cycle - last_start < start_gap_min) start_gap_min = cycle - last_start;
+        if (cycle - last_start > start_gap_max) start_gap_max = cycle - last_start;
+      end else begin
+        first_start = cycle;
+      end
+      last_start = cycle;
+    endfunction
+
+    function void on_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (presetn_low) return;
+      shadow.write(addr, data, strb);
+    endfunction
+
+    function void on_commit_req();
+      commit_pending = 1;
+    endfunction
+
+    function void on_commit_ack();
+      epoch_cfg.push_back(shadow.copy());
+      acks++;
+      commit_pending = 0;
+    endfunction
+
+    function void on_presetn();
+      shadow.set_defaults();
+      commit_pending = 0;
+    endfunction
+
+    function void on_rst();
+      pending.delete();
+      current = null;
+      clear_counters();
+      first_start = -1;
+    endfunction
+
+    function bit idle();
+      return pending.size() == 0 && current == null;
+    endfunction
+
+    local function void fail(string what, int stream, int b, bit [63:0] exp_word,
+                             bit [63:0] obs_word, bit [47:0] obs_tuser);
+      int region;
+      $display("MISMATCH: %s", what);
+      if (current != null) begin
+        current.print();
+        $display("  expected flags %s, config %s", flag_text(expected.flags),
+                 epoch_cfg[last_epoch].text());
+        $display("  expected TUSER %012h observed %012h", expected_tuser, obs_tuser);
+        if (stream >= 0) begin
+          region = 3 * stream + b / RegionBeats;
+          $display("  stream %0d beat %0d (region %0d): expected %016h observed %016h", stream, b,
+                   region, exp_word, obs_word);
+          for (
+              int i = RegionBeats * (b / RegionBeats); i < RegionBeats * (b / RegionBeats + 1); i++
+          )
+          $display(
+              "    beat %2d expected %016h observed %016h%s",
+              i,
+              expected.words[stream][i],
+              (i <= b) ? observed[stream][i] : 64'h0,
+              (i > b) ? " (not yet seen)" : ""
+          );
+        end
+      end
+      $fatal(1, "scoreboard mismatch");
+    endfunction
+
+    local function int choose_epoch(brm_event ev, bit parity);
+      int e;
+      e = -1;
+      if (parity0 < 0) parity0 = int'(parity) ^ (ev.epoch_lo & 1);
+      for (int i = ev.epoch_lo; i <= ev.epoch_hi; i++)
+      if (((parity0 ^ i) & 1) == int'(parity)) e = i;
+      return e;
+    endfunction
+
+    // One output cycle
+    function void sample (longint cycle, bit [NStreams*64-1:0] tdata, bit [NStreams-1:0] tvalid,
+                          bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit rst_n_last);
+      bit [47:0] tu;
+      int e;
+      if (!rst_n_last) begin
+        if (tvalid != 0)
+          fail($sformatf("TVALID %b at cycle %0d, one cycle after rst_n low", tvalid, cycle), -1, 0,
+               0, 0, 0);
+        return;
+      end
+
+      if (tvalid == 0) begin
+        if (current != null)
+          fail($sformatf("output stopped after beat %0d at cycle %0d", beat - 1, cycle), -1, 0, 0,
+               0, 0);
+        if (pending.size() != 0 && cycle > pending[0].t0 + out_first) begin
+          current = pending[0];
+          fail($sformatf(
+               "no output for event %0d id %08h, beat 0 due at cycle %0d",
+               pending[0].seq,
+               pending[0].id,
+               pending[0].t0 + out_first
+               ), -1, 0, 0, 0, 0);
+        end
+        return;
+      end
+      if (tvalid != {NStreams{1'b1}})
+        fail($sformatf("streams not aligned, TVALID %b at cycle %0d", tvalid, cycle), -1, 0, 0, 0,
+             0);
+
+      tu = tuser[47:0];
+      if (current == null) begin
+        if (pending.size() == 0)
+          fail($sformatf("output beat with no event expected at cycle %0d, TUSER %012h", cycle, tu),
+               -1, 0, 0, 0, tu);
+        current = pending.pop_front();
+        beat = 0;
+        e = choose_epoch(current, tu[32+`BRM_FLAG_EPOCH]);
+        if (e < 0 || e < last_epoch || e > acks) begin
+          expected = model.predict(current, epoch_cfg[last_epoch], tu[32+`BRM_FLAG_EPOCH]);
+          fail($sformatf(
+               "epoch parity %0d not allowed (started with %0d acked commits, %0d pending, last epoch %0d)",
+               tu[32+`BRM_FLAG_EPOCH],
+               current.epoch_lo,
+               current.epoch_hi - current.epoch_lo,
+               last_epoch
+               ), -1, 0, 0, 0, tu);
+          e = last_epoch;
+        end
+        last_epoch = e;
+        expected = model.predict(current, epoch_cfg[e], tu[32+`BRM_FLAG_EPOCH]);
+        expected_tuser = {expected.flags, current.start_id};
+        if (cycle != current.t0 + out_first) begin
+          fail($sformatf(
+               "beat 0 at cycle %0d, expected T0 %0d + %0d = %0d",
+               cycle,
+               current.t0,
+               out_first,
+               current.t0 + out_first
+               ), -1, 0, 0, 0, tu);
+        end
+      end
+
+      for (int s = 0; s < NStreams; s++) begin
+        observed[s][beat] = tdata[64*s+:64];
+        if (tuser[48*s+:48] != expected_tuser)
+          fail($sformatf("TUSER on stream %0d beat %0d", s, beat), -1, 0, 0, 0, tuser[48*s+:48]);
+        if (tlast[s] != (beat == OutBeats - 1))
+          fail($sformatf("TLAST %0d on stream %0d beat %0d", tlast[s], s, beat), -1, 0, 0, 0, tu);
+        if (tdata[64*s+:64] != expected.words[s][beat])
+          fail($sformatf("candidate word, stream %0d beat %0d", s, beat), s, beat,
+               expected.words[s][beat], tdata[64*s+:64], tu);
+      end
+      beats_out++;
+      beat++;
+
+      if (beat == OutBeats) begin
+        if (cycle - current.t0 < latency_min) latency_min = cycle - current.t0;
+        if (cycle - current.t0 > latency_max) latency_max = cycle - current.t0;
+        if (cycle - current.t0 != latency)
+          fail($sformatf("last beat at T0 + %0d", cycle - current.t0), -1, 0, 0, 0, tu);
+        check_unique();
+        cov.sample(current, expected, expected.flags);
+        count(expected);
+        events_out++;
+        current = null;
+      end
+    endfunction
+
+    // Each listed pT must leave exactly once
+    local function void check_unique();
+      int n;
+      foreach (current.unique_pts[i]) begin
+        n = 0;
+        for (int s = 0; s < NStreams; s++)
+        for (int b = 0; b < OutBeats; b++)
+        if (observed[s][b][`BRM_OUT_WPT] == 20'(current.unique_pts[i] * 64)) n++;
+        if (n != 1)
+          fail($sformatf("object with pT %0d left %0d times", current.unique_pts[i], n), -1, 0, 0,
+               0, 0);
+        unique_checked++;
+      end
+      if (current.halo_region >= 0) begin
+        int sector;
+        int band;
+        sector = current.halo_region / 3;
+        band   = current.halo_region % 3;
+        for (int b = 0; b < RegionBeats; b++) begin
+          if (observed[sector][RegionBeats*band+b][`BRM_OUT_WPT] >= 20'(1000 * 64) ||
+              observed[sector][RegionBeats*band+b] == 64'h0)
+            fail($sformatf(
+                 "halo test: region %0d beat %0d is %016h",
+                 current.halo_region,
+                 b,
+                 observed[sector][RegionBeats*band+b]
+                 ), -1, 0, 0, 0, 0);
+        end
+      end
+    endfunction
+
+    local function void count(brm_result res);
+      if (res.flags[`BRM_FLAG_ERROR]) begin
+        cnt_flagged++;
+        events_flagged++;
+      end
+      if (res.flags[`BRM_FLAG_OVERRUN]) cnt_overruns++;
+      for (int k = 0; k < NLinks; k++) begin
+        if (res.link_crc[k]) cnt_link_err[k][0]++;
+        if (res.link_framing[k]) cnt_link_err[k][1]++;
+        if (res.link_id[k]) cnt_link_err[k][2]++;
+      end
+      for (int r = 0; r < NRegions; r++)
+      for (int t = 0; t < 3; t++) cnt_trunc[r][t] += res.drops[r][t];
+    endfunction
+
+    function bit [31:0] counter_value(bit [11:0] addr);
+      longint v;
+      v = -1;
+      if (addr == 12'h800) v = cnt_events;
+      else if (addr == 12'h804) v = cnt_flagged;
+      else if (addr == 12'h808) v = cnt_overruns;
+      else if (addr >= 12'h900 && addr < 12'h900 + 4 * 3 * NLinks)
+        v = cnt_link_err[((addr-12'h900)>>2)/3][((addr-12'h900)>>2)%3];
+      else if (addr >= 12'hA00 && addr < 12'hA00 + 4 * 3 * NRegions)
+        v = cnt_trunc[((addr-12'hA00)>>2)/3][((addr-12'hA00)>>2)%3];
+      if (v > 64'hFFFF_FFFF) v = 64'hFFFF_FFFF;
+      return 32'(v);
+    endfunction
+  endclass
+
+endpackage
