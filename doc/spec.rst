@@ -184,15 +184,18 @@ applies, for a beat at cycle ``t``:
      - any
      - Framing flag
 
-A late header that carries TLAST closes the link at once. Beats at cycles 32
-to 34 set the framing flag. Later beats belong to no event, because the flags
-are sampled at cycle 36 and a beat takes two cycles to reach the flag
-register. A link not closed at cycle 32
-closes then with the framing flag. Flags are sampled at cycle 36 and counted per
-link. The vertex receiver takes the first beat of the event window: TLAST low,
-a CRC-8 error or an id mismatch flag the event (vertex flag; the link counters
-count CRC, framing and id), and so do a second beat, a beat after cycle 31 or no
-beat at all (framing).
+A late header that carries TLAST closes the link at once. A link not closed
+at cycle 32 closes then with the framing flag. Beats at cycles 32 to 34 set the
+framing flag too. Later beats belong to no event, because the flags are
+sampled at cycle 36 and a beat takes two cycles to reach the flag register.
+The flags read zero after reset until an error is seen, and they are counted
+per link.
+
+The vertex receiver takes the first beat of the event window. TLAST low, a
+CRC-8 error or an id mismatch flag the event, and so do a second beat, a beat
+after cycle 31 or no beat at all. All of these set the vertex flag of the event
+only. The link counters of the vertex link count them as CRC, id or framing
+errors.
 
 Event starts
 ~~~~~~~~~~~~

@@ -415,6 +415,19 @@ module tb_link_rx;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
   end
 
+  // Flags read zero in the first cycle after every reset
+  logic rst_n_q = 1'b0;
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n && !rst_n_q) begin
+      for (int d = 0; d < NumDut; d++) begin
+        if (m_err_crc[d] || m_err_framing[d] || m_err_id[d])
+          $fatal(1, "dut %0d: flags crc %0b framing %0b id %0b after reset, expected all zero", d,
+                 m_err_crc[d], m_err_framing[d], m_err_id[d]);
+      end
+    end
+  end
+
   link_event events[NumEvents];
   rx_outcome observed[NumDut];
   int case_count[NUM_CASES];
