@@ -333,8 +333,9 @@ Resets
      - Effect
    * - ``rst_n``
      - Distributor, collector and every instance datapath, counter and soft
-       reset bit. Output TVALID is low while it is asserted. Every slot
-       unlocks. Events in flight are lost without output. TREADY is low while
+       reset bit. Output TVALID is low from the first clock edge at which it
+       is sampled low, so an event in its output window is cut short. Every
+       slot unlocks. Events in flight are lost without output. TREADY is low while
        it is asserted. Shadow and active configuration keep their values.
    * - ``s_apb_presetn``
      - APB slave, shadow configuration, IRQ mask and status. A pending COMMIT

@@ -1,0 +1,582 @@
+// Chip-level testbench classes for brm_top, built on the instance model
+package brm_chip_pkg;
+
+  import brm_tb_pkg::*;
+
+  // Chip sizes and timing
+  localparam int NLanes = `BRM_N_LANES;
+  localparam int LaneLinks = NLanes * NLinks;
+  localparam int OutStreams = NLanes * NStreams;
+  localparam int Latency = `BRM_LATENCY;
+  localparam int FirstBeat = Latency - OutBeats + 1;
+  localparam int SlotSpacing = EventPeriod / `BRM_N_SLOTS;
+  localparam int LockQuiet = `BRM_HDR_WINDOW;
+  localparam int TuserEpoch = `BRM_ID_W + `BRM_FLAG_EPOCH;
+  localparam int TuserSubst = `BRM_ID_W + `BRM_FLAG_SUBST;
+
+  // Chip registers
+  localparam bit [15:0] RegId = 16'h0000;
+  localparam bit [15:0] RegCommit = 16'h0004;
+  localparam bit [15:0] RegSoftReset = 16'h0008;
+  localparam bit [15:0] RegCntClear = 16'h000C;
+  localparam bit [15:0] RegIrqStatus = 16'h0010;
+  localparam bit [15:0] RegIrqMask = 16'h0014;
+  localparam bit [15:0] RegTmErrors = 16'h0018;
+  localparam bit [15:0] RegSubstituted = 16'h001C;
+  localparam bit [15:0] RegOrderErrors = 16'h0020;
+  localparam bit [15:0] RegDiscarded = 16'h0024;
+  localparam bit [15:0] RegLinkCone = 16'h0100;
+  localparam bit [15:0] RegMuonCone = 16'h0104;
+  localparam bit [15:0] RegEpWindow = 16'h0108;
+  localparam bit [15:0] RegResThr = 16'h0140;
+  localparam bit [31:0] ChipId = 32'h4252_4D31;
+
+  // Instance registers, offsets inside the instance page
+  localparam bit [11:0] InstEvents = 12'h800;
+  localparam bit [11:0] InstFlagged = 12'h804;
+  localparam bit [11:0] InstOverruns = 12'h808;
+  localparam bit [11:0] InstStatus = 12'h80C;
+  localparam bit [11:0] InstLinkErr = 12'h900;
+  localparam bit [11:0] InstTrunc = 12'hA00;
+
+  localparam int ErrCrc = 0;
+  localparam int ErrFraming = 1;
+  localparam int ErrId = 2;
+
+  function automatic bit [15:0] inst_reg(int inst, bit [11:0] offset);
+    return 16'(16'h1000 * (inst + 1)) + 16'(offset);
+  endfunction
+
+  function automatic bit [47:0] tuser_of(bit [31:0] id, bit [15:0] flags);
+    bit [47:0] t;
+    t = '0;
+    t[`BRM_TUSER_ID] = id;
+    t[`BRM_TUSER_FLAGS] = flags;
+    return t;
+  endfunction
+
+  // APB4 master, stepped once per cycle by the testbench
+  class brm_apb_driver;
+    localparam int Idle = 0;
+    localparam int Setup = 1;
+    localparam int Access = 2;
+
+    bit psel;
+    bit penable;
+    bit pwrite;
+    bit [15:0] paddr;
+    bit [31:0] pwdata;
+    bit [3:0] pstrb;
+
+    int phase;
+    bit done;
+    bit [31:0] rdata;
+    bit slverr;
+    int waits;
+    int max_waits;
+    longint setup_cycle;
+    longint end_cycle;
+    int transfers;
+
+    function new();
+      phase = Idle;
+      max_waits = 0;
+    endfunction
+
+    function bit busy();
+      return phase != Idle;
+    endfunction
+
+    function void start(bit write, bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (phase != Idle) $fatal(1, "APB driver: start of %04h while a transfer is open", addr);
+      pwrite = write;
+      paddr  = addr;
+      pwdata = write ? data : 32'($urandom);
+      pstrb  = write ? strb : 4'h0;
+      phase  = Setup;
+      done   = 0;
+      waits  = 0;
+    endfunction
+
+    // Pin values for this cycle; idle cycles carry random address and data
+    function void drive(longint cycle);
+      psel = (phase != Idle);
+      penable = (phase == Access);
+      if (phase == Setup) setup_cycle = cycle;
+      if (phase == Idle) begin
+        paddr  = 16'($urandom);
+        pwdata = 32'($urandom);
+        pwrite = 1'($urandom);
+        pstrb  = 4'($urandom);
+      end
+    endfunction
+
+    function void sample(longint cycle, bit pready, bit [31:0] prdata, bit pslverr);
+      case (phase)
+        Setup: phase = Access;
+        Access: begin
+          if (pready) begin
+            done = 1;
+            rdata = prdata;
+            slverr = pslverr;
+            end_cycle = cycle;
+            phase = Idle;
+            transfers++;
+            if (waits > max_waits) max_waits = waits;
+          end else begin
+            waits++;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
+
+  // Six input lanes, slot s on lane s, each slot on its own 60-cycle grid
+  class brm_lane_driver;
+    brm_generator gen[NLanes];
+    brm_link_driver link[NLanes];
+    longint next_grid[NLanes];
+    longint grid_base[NLanes];
+    int events_left;
+    int generated[NLanes];
+    string inject[NLanes][int];
+    int tm_stray;
+
+    bit [LaneLinks*64-1:0] tdata;
+    bit [LaneLinks-1:0] tvalid;
+    bit [LaneLinks-1:0] tlast;
+    brm_event started[NLanes];
+
+    function new(int pileup, bit full);
+      for (int s = 0; s < NLanes; s++) begin
+        gen[s] = new(pileup, full, 0);
+        gen[s].set_slot(3'(s), 32'h0010_0000 + 32'(s));
+        link[s] = new();
+      end
+    endfunction
+
+    function void start(longint first_grid, int count);
+      for (int s = 0; s < NLanes; s++) begin
+        next_grid[s] = first_grid + SlotSpacing * s;
+        grid_base[s] = next_grid[s];
+      end
+      events_left = count;
+    endfunction
+
+    function bit idle();
+      if (events_left != 0) return 0;
+      for (int s = 0; s < NLanes; s++) if (!link[s].idle()) return 0;
+      return 1;
+    endfunction
+
+    // Offset of the cycle from the lane's grid, 0 to 59
+    function int phase(int lane, longint cycle);
+      return int'((cycle - grid_base[lane]) % EventPeriod + EventPeriod) % EventPeriod;
+    endfunction
+
+    function int first_link(int lane);
+      for (int k = 0; k < NObjLinks; k++) if (gen[lane].hdr_off[k] == 0) return k;
+      return -1;
+    endfunction
+
+    local function void refresh_crc(brm_event ev, int k);
+      bit [31:0] crc;
+      int n;
+      n   = ev.beats[k].size();
+      crc = `BRM_CRC32_INIT;
+      for (int i = 0; i < n - 1; i++) crc = crc32_word(crc, ev.beats[k][i].data);
+      ev.beats[k][n-1].data[`BRM_TRL_CRC] = crc;
+    endfunction
+
+    // Error kinds applied to one packed event
+    function void apply(brm_event ev, int lane, string what);
+      int k;
+      int i;
+      int bit_index;
+      beat_t b;
+      case (what)
+        "crc": begin
+          k = $urandom_range(NObjLinks - 1, 0);
+          i = $urandom_range(ev.beats[k].size() - 2, 1);
+          bit_index = $urandom_range(46, 0);
+          ev.beats[k][i].data[bit_index] ^= 1'b1;
+          ev.kind = $sformatf("crc link %0d word %0d", k, i);
+        end
+        "hdr_id": begin
+          k = first_link(lane);
+          bit_index = $urandom_range(31, 0);
+          ev.beats[k][0].data[bit_index] ^= 1'b1;
+          refresh_crc(ev, k);
+          ev.kind = $sformatf("id in earliest header, link %0d", k);
+        end
+        "tm_stray": begin
+          // Header naming the slot opposite ours, far outside its header window
+          b.t = EventPeriod - 15;
+          b.data = header_word(ev.id + 3, 3'((lane + NLanes / 2) % NLanes));
+          b.last = 0;
+          ev.beats[0].push_back(b);
+          b.t++;
+          b.data = trailer_word(crc32_word(`BRM_CRC32_INIT, b.data));
+          b.last = 1;
+          ev.beats[0].push_back(b);
+          ev.kind = "stray header after the window";
+          tm_stray++;
+        end
+        default: $fatal(1, "unknown injection %s", what);
+      endcase
+    endfunction
+
+    function void drive(longint cycle);
+      brm_event ev;
+      for (int s = 0; s < NLanes; s++) begin
+        if (events_left > 0 && cycle + SlotSpacing >= next_grid[s]) begin
+          ev = gen[s].physics(next_grid[s]);
+          if (inject[s].exists(generated[s])) apply(ev, s, inject[s][generated[s]]);
+          link[s].add(ev);
+          next_grid[s] += EventPeriod;
+          generated[s]++;
+          events_left--;
+        end
+        link[s].drive(cycle);
+        started[s] = link[s].started;
+        for (int k = 0; k < NObjLinks; k++) begin
+          tdata[(NLinks*s+k)*64+:64] = link[s].obj_tdata[64*k+:64];
+          tvalid[NLinks*s+k] = link[s].obj_tvalid[k];
+          tlast[NLinks*s+k] = link[s].obj_tlast[k];
+        end
+        tdata[(NLinks*s+VtxLink)*64+:64] = link[s].vtx_tdata;
+        tvalid[NLinks*s+VtxLink] = link[s].vtx_tvalid;
+        tlast[NLinks*s+VtxLink] = link[s].vtx_tlast;
+      end
+    endfunction
+  endclass
+
+  // One event expected on an output lane
+  class brm_chip_expect;
+    brm_event ev;
+    int lane;
+    longint grid;
+    bit must_subst;
+    bit may_subst;
+    bit optional;
+
+    function new(brm_event ev, int lane, longint grid);
+      this.ev = ev;
+      this.lane = lane;
+      this.grid = grid;
+    endfunction
+
+    function longint due();
+      return grid + FirstBeat;
+    endfunction
+  endclass
+
+  // Chip scoreboard: per-lane order, ids, latency, words and configuration epochs
+  class brm_chip_scoreboard;
+    brm_model model;
+    brm_chip_expect queue[NLanes][$];
+    brm_chip_expect current[NLanes];
+    brm_result expected[NLanes];
+    bit [47:0] expected_tuser[NLanes];
+    bit [47:0] tuser_mask[NLanes];
+    int beat[NLanes];
+    bit [63:0] observed[NLanes][NStreams][OutBeats];
+
+    // Configuration epochs, index = commits acknowledged
+    brm_cfg shadow;
+    brm_cfg epoch_cfg[$];
+    int acks;
+    bit commit_pending;
+    int parity0;
+    int last_epoch[NLanes];
+    bit soft_active[NLanes];
+
+    // Results
+    int events_out;
+    int events_flagged;
+    int events_subst;
+    int events_trunc;
+    int lane_out[NLanes];
+    int parity_seen[2];
+    longint latency_min;
+    longint latency_max;
+    int tvalid_in_reset;
+
+    // Counter images per instance
+    longint cnt_events[NLanes];
+    longint cnt_flagged[NLanes];
+    longint cnt_link_err[NLanes][NLinks][3];
+    longint cnt_trunc[NLanes][NRegions][3];
+
+    function new();
+      model = new();
+      shadow = new();
+      epoch_cfg.push_back(shadow.copy());
+      parity0 = 0;
+      latency_min = 1 << 30;
+      latency_max = -1;
+      for (int s = 0; s < NLanes; s++) clear_counters(s);
+    endfunction
+
+    function void clear_counters(int lane);
+      cnt_events[lane]  = 0;
+      cnt_flagged[lane] = 0;
+      for (int k = 0; k < NLinks; k++) for (int e = 0; e < 3; e++) cnt_link_err[lane][k][e] = 0;
+      for (int r = 0; r < NRegions; r++) for (int t = 0; t < 3; t++) cnt_trunc[lane][r][t] = 0;
+    endfunction
+
+    function void fail(int lane, string what);
+      brm_chip_expect x;
+      $display("MISMATCH on output lane %0d: %s", lane, what);
+      x = current[lane];
+      if (x == null && queue[lane].size() != 0) x = queue[lane][0];
+      if (x != null) begin
+        $display("  expected event: id %08h grid point %0d, beat 0 due at %0d, last beat at %0d%s%s%s",
+                 x.ev.start_id, x.grid, x.due(), x.grid + Latency,
+                 x.must_subst ? ", substituted" : "", x.may_subst ? ", may be substituted" : "",
+                 x.optional ? ", optional" : "");
+        x.ev.print();
+        if (current[lane] != null)
+          $display("  expected TUSER %012h (mask %012h), flags %s, epoch %0d: %s",
+                   expected_tuser[lane], tuser_mask[lane],
+                   (expected[lane] != null) ? flag_text(expected[lane].flags) : "substituted",
+                   last_epoch[lane], epoch_cfg[last_epoch[lane]].text());
+      end
+      $fatal(1, "chip scoreboard mismatch");
+    endfunction
+
+    // Stimulus hooks
+    function brm_chip_expect add(int lane, brm_event ev, longint cycle);
+      brm_chip_expect x;
+      x = new(ev, lane, cycle);
+      ev.start_cycle = cycle;
+      ev.epoch_lo = acks;
+      ev.epoch_hi = commit_pending ? acks + 1 : acks;
+      x.must_subst = soft_active[lane];
+      queue[lane].push_back(x);
+      if (!soft_active[lane]) cnt_events[lane]++;
+      return x;
+    endfunction
+
+    function void on_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      if (addr[15:12] == 4'h0 && brm_cfg::is_cfg_addr(addr[11:0])) shadow.write(addr[11:0], data, strb);
+    endfunction
+
+    // Events whose grid point is a few cycles back may still start after the copy
+    function void on_commit_req(longint cycle);
+      epoch_cfg.push_back(shadow.copy());
+      commit_pending = 1;
+      for (int s = 0; s < NLanes; s++)
+      foreach (queue[s][i]) if (queue[s][i].grid >= cycle - 8) queue[s][i].ev.epoch_hi = acks + 1;
+    endfunction
+
+    function void on_commit_ack();
+      acks++;
+      commit_pending = 0;
+    endfunction
+
+    // s_apb_presetn: shadow to defaults, a pending COMMIT is dropped
+    function void on_presetn();
+      shadow.set_defaults();
+      if (commit_pending) void'(epoch_cfg.pop_back());
+      commit_pending = 0;
+    endfunction
+
+    // rst_n: every event in flight is lost, counters clear
+    function void on_rst();
+      for (int s = 0; s < NLanes; s++) begin
+        queue[s].delete();
+        current[s] = null;
+        clear_counters(s);
+      end
+    endfunction
+
+    function void soft_begin(int lane, longint cycle);
+      soft_active[lane] = 1;
+      foreach (queue[lane][i]) begin
+        if (queue[lane][i].due() > cycle + 3) queue[lane][i].must_subst = 1;
+        else if (queue[lane][i].due() >= cycle - 3) queue[lane][i].may_subst = 1;
+      end
+      clear_counters(lane);
+    endfunction
+
+    function void soft_end(int lane, longint cycle);
+      soft_active[lane] = 0;
+      foreach (queue[lane][i]) begin
+        if (queue[lane][i].grid > cycle - 4) begin
+          queue[lane][i].must_subst = 0;
+          queue[lane][i].may_subst  = 1;
+        end
+      end
+    endfunction
+
+    function bit idle();
+      for (int s = 0; s < NLanes; s++) if (queue[s].size() != 0 || current[s] != null) return 0;
+      return 1;
+    endfunction
+
+    local function int choose_epoch(int lane, brm_event ev, bit parity);
+      int e;
+      int hi;
+      e  = -1;
+      hi = ev.epoch_hi;
+      if (hi > epoch_cfg.size() - 1) hi = epoch_cfg.size() - 1;
+      for (int i = ev.epoch_lo; i <= hi; i++) if (((parity0 ^ i) & 1) == int'(parity)) e = i;
+      return e;
+    endfunction
+
+    local function void begin_event(int lane, longint cycle, bit [47:0] tu);
+      brm_chip_expect x;
+      int e;
+      bit [15:0] flags;
+      x = queue[lane].pop_front();
+      current[lane] = x;
+      beat[lane] = 0;
+      if (cycle != x.due())
+        fail(lane, $sformatf("beat 0 at cycle %0d, expected at grid %0d + %0d = %0d", cycle,
+                             x.grid, FirstBeat, x.due()));
+      if (tu[TuserSubst] && !(x.must_subst || x.may_subst))
+        fail(lane, $sformatf("substituted event (TUSER %012h) where the instance should deliver", tu));
+      if (!tu[TuserSubst] && x.must_subst)
+        fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tu));
+
+      if (tu[TuserSubst]) begin
+        expected[lane] = null;
+        flags = '0;
+        flags[`BRM_FLAG_ERROR] = 1;
+        flags[`BRM_FLAG_SUBST] = 1;
+        expected_tuser[lane] = tuser_of(x.ev.start_id, flags);
+        tuser_mask[lane] = ~(48'd1 << TuserEpoch);
+        return;
+      end
+
+      e = choose_epoch(lane, x.ev, tu[TuserEpoch]);
+      if (e < 0 || e < last_epoch[lane]) begin
+        expected[lane] = model.predict(x.ev, epoch_cfg[last_epoch[lane]], tu[TuserEpoch]);
+        fail(lane, $sformatf(
+             "epoch parity %0d not allowed: event started with %0d commits done, %0d pending, lane at epoch %0d",
+             tu[TuserEpoch], x.ev.epoch_lo, x.ev.epoch_hi - x.ev.epoch_lo, last_epoch[lane]));
+      end
+      last_epoch[lane] = e;
+      parity_seen[tu[TuserEpoch]]++;
+      expected[lane] = model.predict(x.ev, epoch_cfg[e], tu[TuserEpoch]);
+      expected_tuser[lane] = tuser_of(x.ev.start_id, expected[lane].flags);
+      tuser_mask[lane] = '1;
+    endfunction
+
+    local function void end_event(int lane, longint cycle);
+      brm_chip_expect x;
+      brm_result res;
+      x = current[lane];
+      res = expected[lane];
+      if (cycle - x.grid != Latency)
+        fail(lane, $sformatf("last beat at grid + %0d, expected + %0d", cycle - x.grid, Latency));
+      if (cycle - x.grid < latency_min) latency_min = cycle - x.grid;
+      if (cycle - x.grid > latency_max) latency_max = cycle - x.grid;
+      events_out++;
+      lane_out[lane]++;
+      if (res == null) begin
+        events_subst++;
+      end else begin
+        if (res.flags[`BRM_FLAG_ERROR]) begin
+          events_flagged++;
+          cnt_flagged[lane]++;
+        end
+        if (res.flags[`BRM_FLAG_TRUNC]) events_trunc++;
+        for (int k = 0; k < NLinks; k++) begin
+          if (res.link_crc[k]) cnt_link_err[lane][k][ErrCrc]++;
+          if (res.link_framing[k]) cnt_link_err[lane][k][ErrFraming]++;
+          if (res.link_id[k]) cnt_link_err[lane][k][ErrId]++;
+        end
+        for (int r = 0; r < NRegions; r++)
+        for (int t = 0; t < 3; t++) cnt_trunc[lane][r][t] += res.drops[r][t];
+      end
+      current[lane] = null;
+    endfunction
+
+    // One cycle of one output lane
+    function void sample(int lane, longint cycle, bit rst_n_last, bit [NStreams*64-1:0] tdata,
+                         bit [NStreams-1:0] tvalid, bit [NStreams-1:0] tlast,
+                         bit [NStreams*48-1:0] tuser);
+      bit [47:0] tu;
+      bit [63:0] exp_word;
+      if (!rst_n_last) begin
+        if (tvalid != 0) fail(lane, $sformatf("TVALID %b at cycle %0d, rst_n low in the cycle before", tvalid, cycle));
+        return;
+      end
+
+      if (current[lane] == null) begin
+        while (queue[lane].size() != 0 && queue[lane][0].optional && queue[lane][0].due() < cycle)
+          void'(queue[lane].pop_front());
+        if (tvalid == 0) begin
+          if (queue[lane].size() != 0 && queue[lane][0].due() < cycle)
+            fail(lane, $sformatf("no output at cycle %0d, beat 0 was due at %0d", cycle, queue[lane][0].due()));
+          return;
+        end
+        if (queue[lane].size() == 0)
+          fail(lane, $sformatf("output beat at cycle %0d with no event expected, TUSER %012h", cycle, tuser[47:0]));
+        if (queue[lane][0].optional && queue[lane][0].due() > cycle)
+          fail(lane, $sformatf("output beat at cycle %0d before the optional event due at %0d", cycle, queue[lane][0].due()));
+        begin_event(lane, cycle, tuser[47:0]);
+      end else if (tvalid == 0) begin
+        fail(lane, $sformatf("output stopped after beat %0d at cycle %0d", beat[lane] - 1, cycle));
+      end
+
+      if (tvalid != {NStreams{1'b1}})
+        fail(lane, $sformatf("streams not aligned, TVALID %b at cycle %0d beat %0d", tvalid, cycle, beat[lane]));
+      for (int p = 0; p < NStreams; p++) begin
+        tu = tuser[48*p+:48];
+        observed[lane][p][beat[lane]] = tdata[64*p+:64];
+        if ((tu & tuser_mask[lane]) != (expected_tuser[lane] & tuser_mask[lane]))
+          fail(lane, $sformatf("TUSER on stream %0d beat %0d: expected %012h observed %012h",
+                               p, beat[lane], expected_tuser[lane], tu));
+        if (tlast[p] != (beat[lane] == OutBeats - 1))
+          fail(lane, $sformatf("TLAST %0d on stream %0d beat %0d", tlast[p], p, beat[lane]));
+        exp_word = (expected[lane] == null) ? 64'h0 : expected[lane].words[p][beat[lane]];
+        if (tdata[64*p+:64] != exp_word) begin
+          for (int b = RegionBeats * (beat[lane] / RegionBeats); b <= beat[lane]; b++)
+            $display("    stream %0d beat %2d expected %016h observed %016h", p, b,
+                     (expected[lane] == null) ? 64'h0 : expected[lane].words[p][b], observed[lane][p][b]);
+          fail(lane, $sformatf("candidate word on stream %0d beat %0d at cycle %0d: expected %016h observed %016h",
+                               p, beat[lane], cycle, exp_word, tdata[64*p+:64]));
+        end
+      end
+      beat[lane]++;
+      if (beat[lane] == OutBeats) end_event(lane, cycle);
+    endfunction
+
+    function bit [31:0] counter_value(int lane, bit [11:0] addr);
+      longint v;
+      v = 0;
+      if (addr == InstEvents) v = cnt_events[lane];
+      else if (addr == InstFlagged) v = cnt_flagged[lane];
+      else if (addr >= InstLinkErr && addr < InstLinkErr + 4 * 3 * NLinks)
+        v = cnt_link_err[lane][((addr-InstLinkErr)>>2)/3][((addr-InstLinkErr)>>2)%3];
+      else if (addr >= InstTrunc && addr < InstTrunc + 4 * 3 * NRegions)
+        v = cnt_trunc[lane][((addr-InstTrunc)>>2)/3][((addr-InstTrunc)>>2)%3];
+      if (v > 64'hFFFF_FFFF) v = 64'hFFFF_FFFF;
+      return 32'(v);
+    endfunction
+  endclass
+
+  // Injection plans for the chip-level tests
+  class brm_chip_sequence;
+    // Sparse link errors: no lane gets two in a row, so the event after each one is clean
+    static function void link_errors(brm_lane_driver lanes, int per_lane_events, int every);
+      string kinds[3];
+      int n;
+      kinds = '{"crc", "crc", "hdr_id"};
+      n = 0;
+      for (int s = 0; s < NLanes; s++) begin
+        for (int e = 4 + s; e < per_lane_events - 6; e += every) begin
+          lanes.inject[s][e] = kinds[n % 3];
+          n++;
+        end
+      end
+      lanes.inject[2][7] = "tm_stray";
+      lanes.inject[5][13] = "tm_stray";
+    endfunction
+  endclass
+
+endpackage

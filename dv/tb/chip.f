@@ -1,0 +1,7 @@
+-f rtl/brm.f
+dv/checkers/brm_tm_distributor_chk.sv
+dv/checkers/brm_tm_collector_chk.sv
+dv/checkers/brm_csr_chk.sv
+dv/tb/brm_tb_pkg.sv
+dv/tb/brm_chip_pkg.sv
+dv/tb/tb_chip.sv

@@ -1,0 +1,452 @@
+// Chip-level testbench for brm_top
+module tb_chip;
+  import brm_tb_pkg::*;
+  import brm_chip_pkg::*;
+
+  // Clock, one cycle is 10 time units
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                     rst_n;
+  logic                     s_apb_presetn;
+  logic [ LaneLinks*64-1:0] s_axis_link_tdata;
+  logic [    LaneLinks-1:0] s_axis_link_tvalid;
+  logic [    LaneLinks-1:0] s_axis_link_tlast;
+  wire  [    LaneLinks-1:0] s_axis_link_tready;
+  wire  [OutStreams*64-1:0] m_axis_cand_tdata;
+  wire  [   OutStreams-1:0] m_axis_cand_tvalid;
+  wire  [   OutStreams-1:0] m_axis_cand_tlast;
+  wire  [OutStreams*48-1:0] m_axis_cand_tuser;
+  logic [             15:0] s_apb_paddr;
+  logic                     s_apb_psel;
+  logic                     s_apb_penable;
+  logic                     s_apb_pwrite;
+  logic [             31:0] s_apb_pwdata;
+  logic [              3:0] s_apb_pstrb;
+  logic [              2:0] s_apb_pprot;
+  wire  [             31:0] s_apb_prdata;
+  wire                      s_apb_pready;
+  wire                      s_apb_pslverr;
+  wire                      irq;
+
+  brm_top u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_presetn     (s_apb_presetn),
+      .s_axis_link_tdata (s_axis_link_tdata),
+      .s_axis_link_tvalid(s_axis_link_tvalid),
+      .s_axis_link_tlast (s_axis_link_tlast),
+      .s_axis_link_tready(s_axis_link_tready),
+      .m_axis_cand_tdata (m_axis_cand_tdata),
+      .m_axis_cand_tvalid(m_axis_cand_tvalid),
+      .m_axis_cand_tlast (m_axis_cand_tlast),
+      .m_axis_cand_tuser (m_axis_cand_tuser),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .irq               (irq)
+  );
+
+  string              test;
+  int                 seed;
+  int                 n_events;
+  int                 pileup;
+  bit                 full;
+  longint             cycle;
+  longint             max_cycles;
+  brm_apb_driver      apb;
+  brm_lane_driver     lanes;
+  brm_chip_scoreboard sb;
+
+  bit                 stage_rst_n;
+  bit                 stage_presetn;
+  bit                 rst_n_last;
+  longint             release_cycle;
+  bit                 locked            [NLanes];
+  int                 skipped_headers;
+  int                 reg_checks;
+  int                 commits_done;
+  longint             commit_wait_max;
+  int                 tvalid_first_reset_cycle;
+
+  // One clock cycle: drive at the falling edge, sample what the DUT shows before the next rise
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    if (cycle > max_cycles) $fatal(1, "watchdog: test %s still running at cycle %0d", test, cycle);
+    if (apb.waits > 4 * `BRM_COMMIT_DRAIN)
+      $fatal(1, "watchdog: APB access to %04h waited %0d cycles", apb.paddr, apb.waits);
+
+    rst_n_last = rst_n;
+    rst_n = stage_rst_n;
+    if (rst_n && !rst_n_last) release_cycle = cycle;
+    if (s_apb_presetn && !stage_presetn) sb.on_presetn();
+    s_apb_presetn = stage_presetn;
+
+    apb.drive(cycle);
+    s_apb_psel = apb.psel;
+    s_apb_penable = apb.penable;
+    s_apb_pwrite = apb.pwrite;
+    s_apb_paddr = apb.paddr;
+    s_apb_pwdata = apb.pwdata;
+    s_apb_pstrb = apb.pstrb;
+    s_apb_pprot = 3'($urandom);
+
+    lanes.drive(cycle);
+    s_axis_link_tdata  = lanes.tdata;
+    s_axis_link_tvalid = lanes.tvalid;
+    s_axis_link_tlast  = lanes.tlast;
+
+    #1;
+    for (int s = 0; s < NLanes; s++) if (lanes.started[s] != null) grid_point(s, lanes.started[s]);
+    for (int s = 0; s < NLanes; s++)
+    sb.sample(s, cycle, rst_n_last, m_axis_cand_tdata[NStreams*64*s+:NStreams*64],
+              m_axis_cand_tvalid[NStreams*s+:NStreams], m_axis_cand_tlast[NStreams*s+:NStreams],
+              m_axis_cand_tuser[NStreams*48*s+:NStreams*48]);
+    if (!rst_n && rst_n_last && m_axis_cand_tvalid != 0) tvalid_first_reset_cycle++;
+
+    if (rst_n && rst_n_last && s_axis_link_tready !== {LaneLinks{1'b1}})
+      $fatal(1, "s_axis_link_tready %h at cycle %0d with rst_n high", s_axis_link_tready, cycle);
+    if (!rst_n && !rst_n_last && s_axis_link_tready !== {LaneLinks{1'b0}})
+      $fatal(1, "s_axis_link_tready %h at cycle %0d with rst_n low", s_axis_link_tready, cycle);
+
+    apb.sample(cycle, s_apb_pready, s_apb_prdata, s_apb_pslverr);
+
+    if (!rst_n && rst_n_last) begin
+      sb.on_rst();
+      for (int s = 0; s < NLanes; s++) locked[s] = 0;
+    end
+  endtask
+
+  task automatic ticks(int n);
+    repeat (n) tick();
+  endtask
+
+  // Lock rule: after rst_n a slot takes the first header that follows 8 quiet cycles
+  function automatic void grid_point(int lane, brm_event ev);
+    brm_chip_expect x;
+    if (!rst_n) return;
+    if (!locked[lane]) begin
+      if (cycle - release_cycle < LockQuiet - 2) begin
+        skipped_headers++;
+        return;
+      end
+      locked[lane] = 1;
+      x = sb.add(lane, ev, cycle);
+      if (cycle - release_cycle < LockQuiet + 2) x.optional = 1;
+      return;
+    end
+    void'(sb.add(lane, ev, cycle));
+  endfunction
+
+  task automatic wait_phase(int lane, int phase);
+    while (lanes.phase(lane, cycle + 1) != phase) tick();
+  endtask
+
+  // APB transfers
+  task automatic apb_access(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                            output bit [31:0] rdata, output bit slverr);
+    if (!apb.busy()) apb.start(write, addr, wdata, strb);
+    do tick(); while (!apb.done);
+    rdata  = apb.rdata;
+    slverr = apb.slverr;
+    if (write && !slverr && s_apb_presetn) sb.on_write(addr, wdata, strb);
+  endtask
+
+  task automatic apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    bit [31:0] unused;
+    bit slverr;
+    apb_access(1, addr, data, strb, unused, slverr);
+    if (slverr) $fatal(1, "APB write %08h to %04h at cycle %0d: PSLVERR", data, addr, cycle);
+  endtask
+
+  task automatic apb_read(bit [15:0] addr, output bit [31:0] value);
+    bit slverr;
+    apb_access(0, addr, 0, 0, value, slverr);
+    if (slverr) $fatal(1, "APB read of %04h at cycle %0d: PSLVERR", addr, cycle);
+  endtask
+
+  task automatic apb_check(bit [15:0] addr, bit [31:0] expected, bit [31:0] mask, string what,
+                           bit expect_slverr = 0);
+    bit [31:0] value;
+    bit slverr;
+    apb_access(0, addr, 0, 0, value, slverr);
+    if (slverr != expect_slverr || (!expect_slverr && (value & mask) != (expected & mask)))
+      $fatal(1, "register %s at %04h, read at cycle %0d: expected %08h PSLVERR %0d, observed %08h PSLVERR %0d",
+             what, addr, cycle, expected & mask, expect_slverr, value & mask, slverr);
+    reg_checks++;
+  endtask
+
+  function automatic bit epoch_parity(int epoch);
+    return 1'(sb.parity0 ^ (epoch & 1));
+  endfunction
+
+  task automatic check_status(string when);
+    for (int i = 0; i < NLanes; i++)
+    apb_check(inst_reg(i, InstStatus), {30'h0, 1'b0, epoch_parity(sb.acks)}, 32'h3,
+              $sformatf("STATUS of instance %0d %s", i, when));
+  endtask
+
+  // COMMIT, then poll until every instance has copied
+  task automatic commit(bit expect_pending);
+    bit [31:0] value;
+    longint t0;
+    int polls;
+    t0 = cycle;
+    sb.on_commit_req(cycle);
+    apb_write(RegCommit, 32'h1);
+    polls = 0;
+    do begin
+      apb_read(RegCommit, value);
+      if (polls == 0 && expect_pending && !value[0])
+        $fatal(1, "COMMIT read 0 right after it was set within the drain of the previous commit");
+      polls++;
+    end while (value[0]);
+    sb.on_commit_ack();
+    commits_done++;
+    if (cycle - t0 > commit_wait_max) commit_wait_max = cycle - t0;
+    if (cycle - t0 > `BRM_COMMIT_DRAIN + 40)
+      $fatal(1, "COMMIT took %0d cycles to clear", cycle - t0);
+    check_status("after COMMIT cleared");
+  endtask
+
+  task automatic drain();
+    while (!(lanes.idle() && sb.idle())) tick();
+    ticks(20);
+  endtask
+
+  task automatic check_instance_counters(bit all_links);
+    for (int i = 0; i < NLanes; i++) begin
+      apb_check(inst_reg(i, InstEvents), sb.counter_value(i, InstEvents), '1,
+                $sformatf("EVENTS of instance %0d", i));
+      apb_check(inst_reg(i, InstFlagged), sb.counter_value(i, InstFlagged), '1,
+                $sformatf("FLAGGED of instance %0d", i));
+      apb_check(inst_reg(i, InstOverruns), 0, '1, $sformatf("OVERRUNS of instance %0d", i));
+      if (!all_links) continue;
+      for (int a = 0; a < 3 * NLinks; a++)
+      apb_check(inst_reg(i, InstLinkErr + 12'(4 * a)), sb.counter_value(i, InstLinkErr + 12'(4 * a)),
+                '1, $sformatf("LINK_ERR of instance %0d link %0d kind %0d", i, a / 3, a % 3));
+      for (int a = 0; a < 3 * NRegions; a++)
+      apb_check(inst_reg(i, InstTrunc + 12'(4 * a)), sb.counter_value(i, InstTrunc + 12'(4 * a)),
+                '1, $sformatf("TRUNC of instance %0d region %0d type %0d", i, a / 3, a % 3));
+    end
+  endtask
+
+  task automatic start_traffic(int count);
+    lanes.start(cycle + 40, count);
+  endtask
+
+  // Mode 1: random full-occupancy traffic on all lanes
+  task automatic run_random();
+    bit [31:0] value;
+    start_traffic(n_events);
+    drain();
+    check_instance_counters(1);
+    apb_check(RegTmErrors, 0, '1, "TM_ERRORS");
+    apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    apb_check(RegDiscarded, 0, '1, "DISCARDED");
+  endtask
+
+  // Mode 2: configuration writes and COMMIT under traffic
+  task automatic run_config();
+    bit [31:0] value;
+    int n;
+    start_traffic(n_events);
+    ticks(400);
+    while (!lanes.idle() && lanes.events_left > 60) begin
+      apb_write(RegLinkCone, $urandom_range(3000, 100));
+      n = $urandom_range(NRes - 1, 0);
+      apb_write(RegResThr + 16'(4 * n), $urandom_range(200, 0));
+      apb_write(RegEpWindow, {16'h0, 8'($urandom_range(64, 16)), 8'($urandom_range(16, 4))},
+                4'($urandom_range(15, 1)));
+      apb_check(RegLinkCone, sb.shadow.read(12'h100), 32'h000F_FFFF, "LINK_CONE shadow");
+      apb_check(RegResThr + 16'(4 * n), sb.shadow.read(12'h140 + 12'(4 * n)), 32'h0000_3FFF,
+                "RES_THR shadow");
+      commit(0);
+
+      // Second COMMIT inside the drain: reads 1, and a shadow write waits for it
+      if ($urandom_range(1, 0)) begin
+        apb_write(RegMuonCone, $urandom_range(4000, 500));
+        sb.on_commit_req(cycle);
+        apb_write(RegCommit, 32'h1);
+        apb_check(RegCommit, 32'h1, 32'h1, "COMMIT inside the drain");
+        apb_write(RegLinkCone, $urandom_range(3000, 100));
+        if (apb.waits == 0) $fatal(1, "shadow write during a pending COMMIT got no wait states");
+        sb.on_commit_ack();
+        commits_done++;
+        apb_check(RegCommit, 32'h0, 32'h1, "COMMIT after the held write");
+        check_status("after the held write");
+      end
+      ticks($urandom_range(500, 150));
+    end
+    drain();
+    check_instance_counters(0);
+    if (sb.parity_seen[0] == 0 || sb.parity_seen[1] == 0)
+      $fatal(1, "events saw only one epoch parity (%0d/%0d)", sb.parity_seen[0], sb.parity_seen[1]);
+  endtask
+
+  // Mode 3: rst_n in a window, s_apb_presetn, soft reset of one instance
+  task automatic run_reset();
+    bit [31:0] value;
+    int victim;
+    start_traffic(n_events);
+    ticks(500);
+    apb_write(RegLinkCone, 32'd900);
+    apb_write(RegResThr + 16'd12, 32'd5);
+    commit(0);
+    ticks(200);
+
+    // rst_n three cycles into slot 2's header window, an instance read while it is low
+    wait_phase(2, 3);
+    stage_rst_n = 0;
+    tick();
+    apb_check(inst_reg(1, InstEvents), 0, 0, "EVENTS of instance 1 while rst_n is low", 1);
+    apb_check(RegId, ChipId, '1, "ID while rst_n is low");
+    ticks(25 - 7);
+    stage_rst_n = 1;
+    apb.start(0, inst_reg(0, InstEvents), 0, 0);
+    apb_check(inst_reg(0, InstEvents), 0, '1, "EVENTS of instance 0 in the first cycle after rst_n");
+    if (apb.setup_cycle != release_cycle)
+      $fatal(1, "access after rst_n set up at cycle %0d, release at %0d", apb.setup_cycle, release_cycle);
+    ticks(700);
+
+    // s_apb_presetn alone: the shadow goes back to defaults, the active bank stays
+    apb_write(RegLinkCone, 32'd1234);
+    stage_presetn = 0;
+    ticks(4);
+    stage_presetn = 1;
+    apb.start(0, RegLinkCone, 0, 0);
+    apb_check(RegLinkCone, 32'(`BRM_DEF_LINK_CONE), '1, "LINK_CONE in the first cycle after s_apb_presetn");
+    apb_check(RegIrqMask, 0, '1, "IRQ_MASK after s_apb_presetn");
+    ticks(300);
+
+    // A COMMIT pending inside the drain is dropped by s_apb_presetn
+    apb_write(RegMuonCone, 32'd3000);
+    commit(0);
+    apb_write(RegLinkCone, 32'd300);
+    sb.on_commit_req(cycle);
+    apb_write(RegCommit, 32'h1);
+    apb_check(RegCommit, 32'h1, 32'h1, "COMMIT inside the drain");
+    stage_presetn = 0;
+    ticks(3);
+    stage_presetn = 1;
+    apb.start(0, RegCommit, 0, 0);
+    apb_check(RegCommit, 32'h0, 32'h1, "COMMIT in the first cycle after s_apb_presetn");
+    ticks(400);
+    check_status("after the dropped COMMIT");
+    ticks(300);
+
+    // Soft reset of one instance, switched in the gap between its output events
+    victim = 3;
+    wait_phase(victim, 4);
+    apb_write(RegSoftReset, 32'(1 << victim));
+    sb.soft_begin(victim, apb.end_cycle);
+    apb_check(inst_reg(victim, InstEvents), 0, 0, "EVENTS of the instance in soft reset", 1);
+    apb_check(inst_reg(victim - 1, InstEvents), 0, 0, "EVENTS of a running instance", 0);
+    ticks(250);
+    wait_phase(victim, 4);
+    apb_write(RegSoftReset, 32'h0);
+    sb.soft_end(victim, apb.end_cycle);
+    apb_check(inst_reg(victim, InstEvents), 0, '1, "EVENTS right after the soft reset");
+    drain();
+    if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+
+    // A slot that is not locked has no header window, so the headers it skips count once each
+    apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
+  endtask
+
+  // Mode 4: CRC errors, corrupt ids and stray headers
+  task automatic run_errors();
+    bit [31:0] value;
+    bit [31:0] irq_expected;
+    brm_chip_sequence::link_errors(lanes, n_events / NLanes, 9);
+    start_traffic(n_events);
+    drain();
+    check_instance_counters(1);
+    apb_check(RegTmErrors, lanes.tm_stray, '1, "TM_ERRORS");
+    apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    apb_read(RegDiscarded, value);
+    $display("DISCARDED reads %0d after %0d stray packets", value, lanes.tm_stray);
+
+    irq_expected = (lanes.tm_stray != 0) ? 32'h100 : 32'h0;
+    for (int i = 0; i < NLanes; i++) if (sb.cnt_flagged[i] != 0) irq_expected[i] = 1;
+    apb_check(RegIrqStatus, irq_expected, 32'hFFF, "IRQ_STATUS");
+    if (irq) $fatal(1, "irq high with IRQ_MASK zero");
+    apb_write(RegIrqMask, 32'hFFF);
+    ticks(2);
+    if (irq != (irq_expected != 0))
+      $fatal(1, "irq %0d with IRQ_STATUS %03h unmasked", irq, irq_expected);
+    apb_write(RegIrqStatus, irq_expected);
+    apb_check(RegIrqStatus, 0, 32'hFFF, "IRQ_STATUS after clearing");
+    ticks(2);
+    if (irq) $fatal(1, "irq high after IRQ_STATUS was cleared");
+  endtask
+
+  initial begin
+    bit [31:0] value;
+    if (!$value$plusargs("test=%s", test)) test = "chip_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
+    if (!$value$plusargs("events=%d", n_events)) n_events = (test == "chip_reset") ? 480 : 360;
+    full = !$test$plusargs("nofull");
+    process::self().srandom(seed);
+    max_cycles = 40000 + 20 * longint'(n_events);
+
+    apb = new();
+    lanes = new(pileup, full);
+    sb = new();
+    cycle = 0;
+    rst_n = 0;
+    s_apb_presetn = 0;
+    stage_rst_n = 0;
+    stage_presetn = 0;
+    $display("%s: seed %0d pileup %0d full %0d events %0d", test, seed, pileup, full, n_events);
+    for (int s = 0; s < NLanes; s++)
+      $display("lane %0d header offsets %p", s, lanes.gen[s].hdr_off);
+
+    // Both resets together load the default configuration
+    ticks(10);
+    stage_rst_n   = 1;
+    stage_presetn = 1;
+    apb.start(0, RegId, 0, 0);
+    apb_check(RegId, ChipId, '1, "ID in the first cycle after reset");
+    apb_read(inst_reg(0, InstStatus), value);
+    sb.parity0 = int'(value[0]);
+    check_status("after reset");
+    apb_check(RegLinkCone, 32'(`BRM_DEF_LINK_CONE), '1, "LINK_CONE default");
+    apb_check(RegResThr + 16'd60, 32'd68, '1, "RES_THR 15 default");
+
+    case (test)
+      "chip_random": run_random();
+      "chip_config": run_config();
+      "chip_reset": run_reset();
+      "chip_errors": run_errors();
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+
+    if (sb.events_out == 0) $fatal(1, "no event was checked");
+    $display("latency at the chip ports: %0d..%0d cycles from the grid point to beat 47",
+             sb.latency_min, sb.latency_max);
+    $display("events per lane: %0d %0d %0d %0d %0d %0d, flagged %0d, substituted %0d, truncated %0d, epoch parity 0/1 %0d/%0d",
+             sb.lane_out[0], sb.lane_out[1], sb.lane_out[2], sb.lane_out[3], sb.lane_out[4],
+             sb.lane_out[5], sb.events_flagged, sb.events_subst, sb.events_trunc,
+             sb.parity_seen[0], sb.parity_seen[1]);
+    $display("headers skipped by the lock rule %0d, commits %0d (longest %0d cycles), APB max wait %0d, TVALID in the first reset cycle %0d",
+             skipped_headers, commits_done, commit_wait_max, apb.max_waits, tvalid_first_reset_cycle);
+    $display("TEST PASSED %s: %0d events checked on %0d lanes, latency %0d..%0d, %0d register checks, %0d cycles",
+             test, sb.events_out, NLanes, sb.latency_min, sb.latency_max, reg_checks, cycle);
+    $finish;
+  end
+
+endmodule
