@@ -33,8 +33,9 @@ First review
        from the distributor's event start, which carries the offset of the
        claiming header from the grid point.
      - ``tm_distributor`` cases a and e (random fixed offsets, earliest header
-       wrong), ``event_seq`` (starts with offsets 0 to 7). Soft reset released
-       at each cycle of a header window is not tested yet.
+       wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``.
+       Soft reset released at each cycle of a header window is not tested
+       yet.
    * - R2
      - A particle in the halo of two regions was sent by both, and halo
        objects could push core particles out of a region's top 16.
@@ -49,8 +50,10 @@ First review
      - critical
      - Once an event has started on a lane, the collector owns all 48 beats
        and completes it with flagged null beats and TLAST.
-     - ``tm_collector`` (instance stops mid-event). Soft reset at the first,
-       a middle and the last output beat at chip level is not tested yet.
+     - ``tm_collector`` (instance stops mid-event), ``chip_reset`` (soft
+       reset with events in flight, which leave substituted). Soft reset at
+       the first, a middle and the last output beat at chip level is not
+       tested yet.
    * - R4
      - COMMIT waited for every stage of every instance. An instance held in
        soft reset never loaded, so COMMIT never cleared and the next shadow
@@ -62,7 +65,8 @@ First review
        reset acknowledges at once.
      - ``csr`` (commit with one instance in soft reset, ``s_apb_presetn``
        during a pending commit, shadow write held by COMMIT, access in the
-       first cycle after each reset), ``inst_regs``.
+       first cycle after each reset), ``inst_regs``, ``inst_config``,
+       ``chip_config``.
    * - R5
      - A played-back event carried its recorded id, so the collector replaced
        it and flagged the next live event.
@@ -76,23 +80,25 @@ First review
      - The distributor keeps an expected id and a valid bit per slot. The id
        advances by 6 at every grid point, and the first event after a lock
        loads it.
-     - ``tm_distributor`` cases a, b and d.
+     - ``tm_distributor`` cases a, b and d, ``chip_reset`` (resync after
+       ``rst_n`` inside a window).
    * - R7
      - The vertex was framed as a three-word link, and z of the primary vertex
        had no storage per event.
      - major
      - One vertex word per event with its own CRC-8 and the low id bits. The
        event context holds z for every event in flight.
-     - ``vtx_rx`` (missing, repeated, late, corrupt, wrong id). The use of z
-       waits for vertex association, which is not built yet.
+     - ``vtx_rx`` and ``inst_errors`` (missing, repeated, late, corrupt,
+       wrong id). The use of z waits for vertex association, which is not
+       built yet.
    * - R8
      - Stages of 20 cycles with one input copy could not hold the linker's
        fill, and the pile-up engine's lane count was open.
      - major
      - Each stage takes a region every 20 cycles, has its own latency and
        output register. The schedule is a fixed sum in ``brm_defs.vh``.
-     - ``linker``, ``inst_random``. Timing of the linker at 2.5 ns has not
-       been run through synthesis.
+     - ``linker``, ``inst_random``, and ``make synth`` (linker 1013 ps of
+       slack after synthesis). The weight engine's lanes are not built yet.
    * - R9
      - The region's event completed at the last marker pop, so an object
        selected in the same cycle could reach the store after its bank had
@@ -123,7 +129,7 @@ Second review
      - A slot locks only to a header that follows at least 8 cycles without
        any header naming it, counted from the reset or unlock.
      - ``tm_distributor`` case b (reset three cycles into a window, links at
-       offsets 0 and 5).
+       offsets 0 and 5), ``chip_reset``.
    * - S2
      - One pT format with an LSB of 0.25 GeV rounds a weighted neutral of
        2.25 GeV and weight 0.6 to 1.25 or 1.50 GeV, missing the 3 % target
@@ -141,7 +147,9 @@ Second review
      - Configuration is never copied into a bank that an event in flight can
        read. Every stage selects the bank by the epoch parity that travels
        with its data.
-     - ``inst_regs`` (drain), ``inst_config`` (commit during traffic).
+     - ``inst_regs`` (drain), ``inst_config`` and ``chip_config`` (commits
+       during traffic, every event checked against the configuration of its
+       epoch).
    * - S4
      - One corrupt event id in a header reloaded the expected id, so the next
        healthy event was flagged too, and the first event left under the
@@ -150,7 +158,7 @@ Second review
      - The expected id is kept on a mismatch and reloaded only when the next
        event continues from the mismatching id. The event leaves with the
        expected id.
-     - ``tm_distributor`` cases c and d.
+     - ``tm_distributor`` cases c and d, ``chip_errors``.
    * - S5
      - A wrong slot field in the earliest header made the lane's event either
        disappear or start, depending on which rule won.
@@ -166,4 +174,5 @@ Second review
      - The active banks survive ``rst_n``, ``s_apb_presetn`` and soft reset.
        They load only on COMMIT, or the defaults while both resets are
        asserted.
-     - ``csr``, ``inst_regs``.
+     - ``csr``, ``inst_regs``, ``inst_reset`` (``presetn`` alone and all
+       resets together).

@@ -168,7 +168,7 @@ module tb_pf_front_smoke;
   int seen_resid_kept = 0;
   int seen_resid_dropped = 0;
 
-  // Reference model from the specification, working on the object words
+  // Reference model, working on the object words
   typedef struct {
     int valid;
     int pt;

@@ -1,7 +1,6 @@
 `include "brm_defs.vh"
 
-// Smoke test of the back half of a region pipeline: weight stage, sorter and
-// packer on the fixed event schedule, checked against a model of the spec
+// Weight stage, sorter and packer on the fixed event schedule
 module tb_pipe_back_smoke;
 
   localparam int N_CAND = `BRM_N_CAND;
