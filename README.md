@@ -80,7 +80,7 @@ make lint test elab mutants
 |---|---|---|---|
 | Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event (360 to 447 events per mode) | `make test` (`chip_random`, `chip_config`, `chip_errors`, `chip_reset`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`) |
-| Throughput per instance | one event every 60 cycles | 2,000 consecutive events at full link occupancy, one every 60 cycles, all 96,000 beats per stream matched | `make test` (`inst_random`) |
+| Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, all 153,600 beats per stream matched | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer_smoke`, `regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
@@ -103,7 +103,6 @@ weakness.
 | `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
 | Full-size synthesis of the whole design has not been run | Only single units were synthesized. `brm_sorter` maps to about 202,000 cells per pipeline, most of it the record fetch after the key sort. |
 | CI takes about an hour, well over the ten-minute aim | The instance and chip testbenches each take several minutes to compile, and the regionizer testbench about as long. |
-| Throughput over 3,000 consecutive events is not run | The longest instance run is 2,000 events. |
 | Not tested: soft reset released in every cycle of a header window, soft reset at the first, a middle and the last output beat at chip level | The collector behaviour for a mid-event stop is tested at unit level only. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare, but it crosses two modules and has not seen wires. |
 | Late objects of a force-closed event are dropped but not counted | The overrun flag and the OVERRUNS counter record the event. Overruns never occurred within the link limits. |
