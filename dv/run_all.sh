@@ -32,7 +32,7 @@ while read -r name runner args; do
   rc=$?
   [[ $runner == dv/tb/run_tb.sh ]] && export TB_NOBUILD=1
   if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "build/top_$name.log"; then
-    echo "PASS $name: $(grep '^TEST PASSED' "build/top_$name.log" | head -1 | cut -c13-)"; rc=0
+    echo "PASS $(grep '^TEST PASSED' "build/top_$name.log" | head -1 | cut -c13-)"; rc=0
   else
     echo "FAIL $name (exit $rc)"; tail -15 "build/top_$name.log"; rc=1
   fi
