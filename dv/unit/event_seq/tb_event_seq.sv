@@ -445,7 +445,8 @@ module tb_event_seq;
 
   task automatic step();
     @(posedge clk);
-    check_cycle(cur);
+    // Outputs hold their random initial state until the first reset edge
+    if (cur > 0) check_cycle(cur);
     cur++;
     if (cur > Watchdog) $fatal(1, "tb_event_seq watchdog at cycle %0d", cur);
     drive_cycle(cur);

@@ -501,7 +501,8 @@ module tb_link_rx_smoke;
     drive_cycle(0);
     while (cur < Watchdog) begin
       @(posedge clk);
-      check_cycle(cur);
+      // Outputs hold their random initial state until the first reset edge
+      if (cur > 0) check_cycle(cur);
       cur++;
       drive_cycle(cur);
     end
