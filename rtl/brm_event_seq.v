@@ -231,11 +231,6 @@ module brm_event_seq (
         timer_next[ctx*TIMER_W+:TIMER_W] = start_time;
         ctx_id_next[ctx*ID_W+:ID_W]      = s_evt_id;
         ctx_epoch_next[ctx]              = cfg_epoch;
-        ctx_zpv_valid_next[ctx]          = 1'b0;
-        ctx_crc_next[ctx]                = 1'b0;
-        ctx_framing_next[ctx]            = 1'b0;
-        ctx_id_err_next[ctx]             = 1'b0;
-        ctx_vertex_next[ctx]             = 1'b0;
         ctx_overrun_next[ctx]            = 1'b0;
         ctx_trunc_next[ctx]              = 1'b0;
       end
