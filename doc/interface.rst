@@ -411,7 +411,11 @@ Chip registers:
      - Words discarded outside every event window
 
 Configuration (shadow, written to all six instances, read from instance 0).
-Writes while COMMIT reads 1 are held with wait states until it clears.
+Writes while COMMIT reads 1 are held with wait states until it clears. The
+vertex cut and pile-up weight registers are used as the specification's
+sections Vertex association and Pile-up weights describe, and the defaults of
+PU_ALPHA0 and PU_WEIGHT come from the weight function given there. Fields read
+back as written, and bits above a field read zero.
 
 .. list-table::
    :header-rows: 1
@@ -432,10 +436,30 @@ Writes while COMMIT reads 1 are held with wait states until it clears.
      - EP_WINDOW
      - 7:0 minimum, 15:8 maximum E/p, 4 fraction bits each
      - 0x2008
+   * - 0x0110 + 4 x ``n``
+     - DZ_CUT ``n`` (``n`` = 0 to 3)
+     - 9:0, vertex association cut for eta bin ``n``, LSB 0.05 cm
+     - 12, 14, 16, 20
+   * - 0x0120
+     - PU_R0
+     - 19:0, ``R0_2``, a neighbour needs ``d2 < R0_2``
+     - 4728
+   * - 0x0124
+     - PU_RMIN
+     - 19:0, ``RMIN2``, a neighbour needs ``d2 > RMIN2``
+     - 5
+   * - 0x0130 + 4 x ``B``
+     - PU_ALPHA0 ``B`` (``B`` = 0 to 2)
+     - 19:0, signed alpha of weight table entry 0 of band ``B``, LSB 2^-14
+     - from the weight function
    * - 0x0140 + 4 x ``n``
      - RES_THR ``n`` (``n`` = 0 to 15)
      - 13:0, residual threshold for bin ``n``
      - ``8 + 4 x n``
+   * - 0x0200 + 0x80 x ``B`` + 4 x ``t``
+     - PU_WEIGHT ``B``, ``t`` (``t`` = 0 to 31)
+     - 15:0, weight of band ``B`` at ``alpha = PU_ALPHA0 + t / 4``, 32768 is 1.0
+     - from the weight function
 
 Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
 
@@ -539,7 +563,7 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_reg_addr``
      - in
      - 12
-     - Byte offset: 0x100 to 0x1FF configuration, 0x800 to 0xAFF instance
+     - Byte offset: 0x100 to 0x37F configuration, 0x800 to 0xAFF instance
    * - ``s_reg_wdata``
      - in
      - 32

@@ -121,12 +121,145 @@ gives candidate ``24 + c``:
 Its type is photon for an EM cluster and neutral hadron otherwise. It carries
 the cluster's eta, phi and core bit, charge zero.
 
-Weights
-~~~~~~~
+Vertex association
+~~~~~~~~~~~~~~~~~~
 
-Vertex association and the pile-up weight engine are not built yet. Every
-candidate gets weight 512 (1.0). The weighted pT is
-``(pt x weight + 4) >> 3``, so with weight 1.0 it is ``64 x pt``.
+The load stage tags every track of the region primary or pile-up. A track is
+primary when ``abs(z0 - z_pv) <= DZ_CUT[n]``, where ``z_pv`` is the z0 of the
+event's vertex word and the bin ``n`` comes from the track's own eta:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``abs(eta)``
+     - Bin
+   * - 0 to 183
+     - 0
+   * - 184 to 367
+     - 1
+   * - 368 to 551
+     - 2
+   * - 552 and above
+     - 3
+
+The difference is taken on the sign-extended 10-bit fields, so it never wraps.
+Because the bin depends on the track alone, a track held by two regions gets
+the same tag in both. When the vertex word arrived with its valid bit clear,
+no primary vertex was found upstream, and we tag every track primary. Pile-up
+rejection is then left to the neutral weights alone, which still see every
+track. A muon or electron candidate inherits the tag of its track.
+
+Pile-up weights
+~~~~~~~~~~~~~~~
+
+A charged candidate (types 1 to 3, candidates 0 to 23) gets weight 1.0 when
+its track is primary and 0 otherwise, so pile-up charged candidates have zero
+weighted pT and are never sent. A neutral candidate (types 4 and 5,
+candidates 24 to 39) gets a weight from the activity of primary charged
+candidates around it, in the PUPPI style:
+
+``alpha = ln(sum over j of pT_j^2 / dR_j^2)``
+
+where ``j`` runs over the valid primary charged candidates of the region, halo
+included, with ``RMIN2 < d2 < R0_2``. Here ``d2`` is the distance of the
+linker, ``(eta_n - eta_j)^2 + (lphi_n - lphi_j)^2`` in region-local units, so
+neighbours across the phi wrap are found like any other. The weight is a
+function of alpha from a programmable table of the region's eta band.
+
+All arithmetic is on integers, and every step below is exact as written
+(``>>`` is an arithmetic shift that rounds towards minus infinity, ``lead(x)``
+is the position of the highest set bit of ``x``). A model must follow it bit
+for bit.
+
+Reciprocal of the distance. For ``d2 >= 1`` let ``e = lead(d2)`` and
+``x = d2 << (19 - e)``, a 20-bit value with bit 19 set. With ``i = x[18:13]``
+and ``g = x[12:1]``:
+
+``rcp = RT[i] - ((RD[i] * g + 2048) >> 12)``
+
+so ``rcp`` is close to ``2^(16+e) / d2`` and lies in 32768 to 65536. The
+table has 65 entries, ``RT[i] = round(2^16 * 64 / (64 + i))``, and
+``RD[i] = RT[i] - RT[i+1]`` for ``i`` = 0 to 63.
+
+Squared pT. For the charged candidate's pT ``p`` (LSB 0.25 GeV), let
+``s = p * p``, ``k = lead(s)`` and ``m = s >> (k - 15)`` if ``k >= 15``,
+otherwise ``m = s << (15 - k)``. ``m`` lies in 32768 to 65535. A candidate with
+``p = 0`` adds nothing.
+
+Term and sum. ``q = m * rcp`` and, with ``h = k - e - 7``, the term is
+``q << h`` for ``h >= 0`` and ``q >> -h`` otherwise. The term is the neighbour's
+``pT^2 / d2`` in units of 2^-24. The sum ``S`` of all terms of the neutral
+saturates at ``2^48 - 1``.
+
+Log. For ``S > 0`` let ``b = lead(S)`` and ``y = S << (47 - b)``, a 48-bit value
+with bit 47 set. With ``i = y[46:41]`` and ``g = y[40:31]``:
+
+``lnm = LT[i] + ((LD[i] * g + 512) >> 10)``
+
+``alpha = ((b - 24) * 726817 + 16 * lnm + 32) >> 6``
+
+``alpha`` is ``ln(S)`` in units of 2^-14, signed, and fits 20 bits. The log
+table has 65 entries, ``LT[i] = round(2^16 * ln(1 + i / 64))``, and
+``LD[i] = LT[i+1] - LT[i]``. The constant 726817 is ``round(2^20 * ln 2)``.
+
+Weight. Band ``B`` (the region's band, 0 to 2) has an origin ``ALPHA0[B]``
+(20 bits, signed, units of 2^-14) and a table ``W[B][0..31]`` of 16-bit
+weights, where 32768 is 1.0, with entries 0.25 apart in alpha (4096 units).
+Let ``u = alpha - ALPHA0[B]``:
+
+* ``S = 0`` (no neighbour) or ``u < 0``: ``w = W[B][0]``,
+* ``u >= 31 * 4096``: ``w = W[B][31]``,
+* otherwise, with ``t = u >> 12`` and ``f = u & 4095``:
+  ``w = W[B][t] + (((W[B][t+1] - W[B][t]) * f + 2048) >> 12)``.
+
+Weighted pT. Every candidate gets ``wpt = (pt * w + 256) >> 9``, saturated to
+``2^20 - 1``, with ``w`` = 32768 for a primary charged candidate and 0 for a
+pile-up one. With weight 1.0, ``wpt = 64 * pt``. The weight field of the
+output word of a neutral is ``(w + 32) >> 6``, saturated to 1023.
+
+Default tables. The defaults sample a continuous weight function of the
+physical alpha, ``alpha_phys = ln(sum pT^2 / dR^2)`` with pT in GeV and dR in
+radians. Because pT has an LSB of 0.25 GeV and the angular unit is pi/720,
+``alpha_phys = alpha + C`` with ``C = ln((720 / pi)^2 / 16) = 8.09643``. The
+function is the chi-square form of PUPPI with one degree of freedom, with a
+median ``M`` and an RMS ``R`` of alpha per band:
+
+``w(alpha_phys) = 0`` for ``alpha_phys <= M``, and
+``erf((alpha_phys - M) / (R * sqrt(2)))`` above, which is the chi-square
+cumulative distribution at ``(alpha_phys - M)^2 / R^2``.
+
+The defaults are ``ALPHA0[B] = round((M - C) * 2^14)`` and
+``W[B][t] = round(32768 * w(M + t / 4))``, so entry 0 sits exactly at the
+median, where the function has its kink.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Band
+     - ``M``
+     - ``R``
+   * - 0
+     - 4.0
+     - 1.5
+   * - 1
+     - 4.0
+     - 1.5
+   * - 2
+     - 4.0
+     - 1.5
+
+The distance cuts default to ``R0_2 = 4728`` and ``RMIN2 = 5``, the integer
+forms of ``0.01 < dR < 0.3`` (with ``dR = sqrt(d2) * pi / 720``).
+
+Precision. The table interpolations are good to better than 10^-4 in
+relative terms, and ``alpha`` carries 14 fractional bits, so the error of
+alpha stays near 2 x 10^-4. Just above the median a weight is proportional to
+``alpha_phys - M``, and its relative error is the alpha error divided by that
+distance, so 3 % accuracy holds once a neutral's alpha lies more than about
+0.01 above the median. The 0.25 step of the weight table with linear
+interpolation adds at most ``1 / (128 R^2)`` of relative error. The
+weighted-pT LSB of 1/256 GeV limits neutrals with ``pt * w`` below about
+0.07 GeV.
 
 Sorter and output
 ~~~~~~~~~~~~~~~~~

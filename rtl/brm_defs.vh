@@ -167,13 +167,34 @@
 `define BRM_CFG_EP_MAX      55:48
 `define BRM_CFG_RES_LSB     56
 `define BRM_N_RES           16
-`define BRM_CFG_W           280
+`define BRM_CFG_DZ_LSB      280
+`define BRM_N_DZ            4
+`define BRM_DZ_W            10
+`define BRM_CFG_PU_R0       339:320
+`define BRM_CFG_PU_RMIN     359:340
+`define BRM_CFG_ALPHA0_LSB  360
+`define BRM_CFG_WT_LSB      420
+`define BRM_CFG_W           1956
+
+// Vertex association and pile-up weights
+`define BRM_DZ_BIN_STEP     184
+`define BRM_ALPHA_W         20
+`define BRM_PU_WT_W         16
+`define BRM_PU_WT_N         32
+`define BRM_PU_WT_ONE       16'd32768
+`define BRM_PU_SUM_W        48
 
 // Configuration defaults
 `define BRM_DEF_LINK_CONE   20'd529
 `define BRM_DEF_MUON_CONE   20'd2116
 `define BRM_DEF_EP_MIN      8'h08
 `define BRM_DEF_EP_MAX      8'h20
+`define BRM_DEF_DZ0         10'd12
+`define BRM_DEF_DZ1         10'd14
+`define BRM_DEF_DZ2         10'd16
+`define BRM_DEF_DZ3         10'd20
+`define BRM_DEF_PU_R0       20'd4728
+`define BRM_DEF_PU_RMIN     20'd5
 
 // Latency split, chip ports to instance and back
 `define BRM_LATENCY         300
