@@ -66,17 +66,19 @@ module brm_region_pipe #(
       .m_cand        (weight_cand)
   );
 
-  // weights
+  // pile-up weights
   wire                           sort_start;
   wire [              TOK_W-1:0] sort_tok;
   wire [N_CAND*`BRM_WCAND_W-1:0] sort_wcand;
 
-  brm_weight_slot u_weight (
+  brm_pu_weight u_weight (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_start (weight_start),
       .in_tok   (weight_tok),
       .s_cand   (weight_cand),
+      .cfg_bank0(cfg_bank0),
+      .cfg_bank1(cfg_bank1),
       .out_start(sort_start),
       .out_tok  (sort_tok),
       .m_wcand  (sort_wcand)

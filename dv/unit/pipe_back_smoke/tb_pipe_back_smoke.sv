@@ -47,12 +47,24 @@ module tb_pipe_back_smoke;
   logic                      tlast;
   logic [  `BRM_TUSER_W-1:0] tuser;
 
-  brm_weight_slot u_weight (
+  // Every weight table entry is 1.0, so each valid neutral gets weight 1.0
+  // whatever its neighbours, and every track is primary.
+  logic [    `BRM_CFG_W-1:0] cfg_flat;
+
+  always_comb begin
+    cfg_flat = '0;
+    for (int t = 0; t < `BRM_N_BANDS * `BRM_PU_WT_N; t++)
+    cfg_flat[`BRM_CFG_WT_LSB+`BRM_PU_WT_W*t+:`BRM_PU_WT_W] = `BRM_PU_WT_ONE;
+  end
+
+  brm_pu_weight u_weight (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_start (w_start),
       .in_tok   (w_tok),
       .s_cand   (w_cand),
+      .cfg_bank0(cfg_flat),
+      .cfg_bank1(cfg_flat),
       .out_start(s_start),
       .out_tok  (s_tok),
       .m_wcand  (s_wcand)
@@ -111,7 +123,7 @@ module tb_pipe_back_smoke;
     cand[`BRM_CAND_CHARGE] = (index < 24) ? 1'($urandom) : 1'b0;
     cand[`BRM_CAND_Z0] = 10'($urandom);
     cand[`BRM_CAND_CORE] = core;
-    cand[`BRM_CAND_PRIMARY] = 1'($urandom);
+    cand[`BRM_CAND_PRIMARY] = 1'b1;
     return cand;
   endfunction
 
