@@ -8,6 +8,7 @@ dv/checkers/brm_concentrator_chk.sv
 dv/checkers/brm_trunc_store_chk.sv
 dv/checkers/brm_linker_chk.sv
 dv/checkers/brm_pf_front_chk.sv
+dv/checkers/brm_pu_weight_chk.sv
 dv/checkers/brm_sorter_chk.sv
 dv/checkers/brm_packer_chk.sv
 dv/checkers/brm_inst_regs_chk.sv
