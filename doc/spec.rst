@@ -447,6 +447,34 @@ The packer keeps an output ring of four regions per stream. It formats each
 region's 16 sorted candidates into words at its write time and sends the
 event's three regions in the output window.
 
+Pile-up weight engine
+~~~~~~~~~~~~~~~~~~~~~
+
+The weight stage (``brm_pu_weight``) has 24 distance lanes, one per charged
+candidate. In the start cycle every lane squares its candidate's pT, and in the
+next it normalizes the square. A lane whose candidate is not a valid primary
+charged one gets a zero mantissa, so all its terms are zero. The 16 neutrals
+are broadcast to every lane, neutral ``n`` in cycle ``S + n``, so the 384
+pairs take 16 of the 20 cycles.
+
+A pair goes through seven lane stages: differences, squares, ``d2`` with the
+cone test, normalization of ``d2``, reciprocal, product and alignment shift. A
+lane clamps its term at ``2^48 - 1``, which does not change the saturated sum
+because no term is negative. A carry-save tree of seven 3:2 levels sums the 24
+terms in two cycles, and a third cycle adds the last pair and saturates. The
+back end then takes six stages: normalization of the sum, log and octave term
+less the band origin, table position, weight table pair, interpolation, and
+weighted pT, which lands in the neutral's result slot. Neutral ``n`` is done
+at the end of ``S + n + 15``, so the last one is ready a cycle before the
+output register loads at ``S + 31``.
+
+We rearrange two steps so that each takes one multiply-add. The reciprocal is
+computed as ``((RT[i] << 12) + 2047 - RD[i] * g) >> 12`` and the interpolated
+weight as ``(W[t] * (4096 - f) + W[t+1] * f + 2048) >> 12``. Both are equal to
+the forms in the algorithm. The back end reads two table entries per neutral
+from the active bank, and the candidate records are copied in cycle
+``S + 19``, the last of the input window.
+
 Configuration
 ~~~~~~~~~~~~~
 

@@ -25,7 +25,7 @@ cycles after the event's first input word. The links are never stalled.
    |  active configuration, counters) stores (3 banks)           | |
    |                                                              v |
    |  brm_region_pipe x6: load, linker (32 lanes), PF builder,     |
-   |  weight slot, bitonic sorter, packer --> 6 streams x 48 beats |
+   |  pile-up weights (24 lanes), sorter, packer --> 6 x 48 beats  |
    +--------+------------------------------------------------------+
             |
    +--------v---------+          +---------+
