@@ -486,7 +486,9 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
      - Link ``k`` (0 to 20), ``e`` 0 CRC, 1 framing, 2 id: events flagged
    * - 0xA00 + 4 x (3 x ``r`` + ``t``)
      - TRUNC
-     - Region ``r``, type ``t`` (0 track, 1 cluster, 2 muon): objects dropped
+     - Region ``r``, type ``t`` (0 track, 1 cluster, 2 muon): objects dropped,
+       both those truncated at the cap and those that reach a force-closed
+       region after its close
 
 Configuration epochs
 --------------------

@@ -419,7 +419,9 @@ every stored entry, and each entry takes the object of its new rank. A
 completed event's list moves to one of two closed banks, and the list restarts
 empty. At the close, the oldest closed bank is reported and waits for its load.
 If the event has not completed, the list is force-closed, the event is flagged
-as an overrun, and its later objects are dropped.
+as an overrun, and its later objects are dropped. Each of them is added to the
+region's TRUNC counter of its type a few cycles after it arrives. They are not
+part of any close report, so they never set an event's truncation flag.
 
 Region pipeline
 ~~~~~~~~~~~~~~~

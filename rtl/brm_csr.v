@@ -63,13 +63,20 @@ module brm_csr (
   localparam [5:0] WORD_ORDER_ERRORS = 6'd8;
   localparam [5:0] WORD_DISCARDED = 6'd9;
 
-  // Configuration words
+  // Configuration words, and weight table words past 0x300
   localparam [5:0] WORD_EP_WINDOW = 6'd2;
+  localparam [5:0] WORD_DZ_CUT = 6'd4;
+  localparam [5:0] WORD_PU_RMIN = 6'd9;
+  localparam [5:0] WORD_PU_ALPHA0 = 6'd12;
+  localparam [5:0] WORD_PU_ALPHA0_LAST = WORD_PU_ALPHA0 + `BRM_N_BANDS - 1;
   localparam [1:0] WORD_RES_THR_HIGH = 2'd1;
+  localparam [5:0] WEIGHT1_WORDS = (`BRM_N_BANDS - 2) * `BRM_PU_WT_N;
 
   // Instance register groups and their sizes in words
   localparam [3:0] GROUP_CHIP = 4'h0;
   localparam [3:0] GROUP_CONFIG = 4'h1;
+  localparam [3:0] GROUP_WEIGHT0 = 4'h2;
+  localparam [3:0] GROUP_WEIGHT1 = 4'h3;
   localparam [3:0] GROUP_MAIN = 4'h8;
   localparam [3:0] GROUP_LINK = 4'h9;
   localparam [3:0] GROUP_DROP = 4'hA;
@@ -103,6 +110,7 @@ module brm_csr (
   wire [ 2:0] inst_index;
   wire        chip_hit;
   wire        chip_datapath;
+  wire        config_word;
   wire        config_hit;
   wire        inst_hit;
   wire        inst_blocked;
@@ -121,8 +129,13 @@ module brm_csr (
 
   assign chip_hit = chip_page && addr_aligned && (addr_group == GROUP_CHIP) &&
       (addr_word <= WORD_DISCARDED);
-  assign config_hit = chip_page && addr_aligned && (addr_group == GROUP_CONFIG) &&
-      ((addr_word <= WORD_EP_WINDOW) || (addr_word[5:4] == WORD_RES_THR_HIGH));
+  assign config_word = (addr_word <= WORD_EP_WINDOW) ||
+      ((addr_word >= WORD_DZ_CUT) && (addr_word <= WORD_PU_RMIN)) ||
+      ((addr_word >= WORD_PU_ALPHA0) && (addr_word <= WORD_PU_ALPHA0_LAST)) ||
+      (addr_word[5:4] == WORD_RES_THR_HIGH);
+  assign config_hit = chip_page && addr_aligned &&
+      (((addr_group == GROUP_CONFIG) && config_word) || (addr_group == GROUP_WEIGHT0) ||
+       ((addr_group == GROUP_WEIGHT1) && (addr_word < WEIGHT1_WORDS)));
   assign inst_hit = inst_page && addr_aligned &&
       (((addr_group == GROUP_MAIN) && (addr_word < MAIN_WORDS)) ||
        ((addr_group == GROUP_LINK) && (addr_word < LINK_WORDS)) ||

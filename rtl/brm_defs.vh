@@ -34,6 +34,7 @@
 `define BRM_INGRESS_MU_DEPTH 18
 `define BRM_STORE_BANKS     3
 `define BRM_DROP_W          9
+`define BRM_LATE_W          3
 
 // Widths
 `define BRM_DATA_W          64

@@ -1,4 +1,5 @@
 `include "brm_defs.vh"
+`include "brm_pu_tables.vh"
 
 // Per-instance configuration and counters. Register-bus writes land in the
 // shadow registers, and a commit copies the shadow into the active bank of the
@@ -33,17 +34,19 @@ module brm_inst_regs (
     input  wire [                `BRM_N_LINKS-1:0] ev_link_framing,
     input  wire [                `BRM_N_LINKS-1:0] ev_link_id,
     input  wire                                    ev_drops_valid,
-    input  wire [`BRM_N_REGIONS*3*`BRM_DROP_W-1:0] ev_drops
+    input  wire [`BRM_N_REGIONS*3*`BRM_DROP_W-1:0] ev_drops,
+    input  wire [`BRM_N_REGIONS*3*`BRM_LATE_W-1:0] ev_late_drops
 );
 
-  localparam CONE_W = `BRM_CONE_W;
-  localparam EP_W = 16;
-  localparam RES_W = (`BRM_CFG_W - `BRM_CFG_RES_LSB) / `BRM_N_RES;
+  localparam CFG_W = `BRM_CFG_W;
+  localparam FIELD_MAX_W = `BRM_CONE_W;
+  localparam RES_W = (`BRM_CFG_DZ_LSB - `BRM_CFG_RES_LSB) / `BRM_N_RES;
+  localparam N_ALPHA = `BRM_N_BANDS;
+  localparam N_WEIGHT = `BRM_N_BANDS * `BRM_PU_WT_N;
   localparam N_LINK_CNT = 3 * `BRM_N_LINKS;
   localparam N_DROP_CNT = 3 * `BRM_N_REGIONS;
   localparam [5:0] LINK_WORDS = N_LINK_CNT;
   localparam [5:0] DROP_WORDS = N_DROP_CNT;
-  localparam [7:0] RES_STEP = RES_W[7:0];
   localparam DRAIN_W = $clog2(`BRM_COMMIT_DRAIN);
 
   // Two copies are at least BRM_COMMIT_DRAIN cycles apart. The counter is
@@ -52,14 +55,11 @@ module brm_inst_regs (
 
   // Address map, byte address bits 11:8 select the group
   localparam [3:0] GROUP_CONFIG = 4'h1;
+  localparam [3:0] GROUP_WEIGHT0 = 4'h2;
+  localparam [3:0] GROUP_WEIGHT1 = 4'h3;
   localparam [3:0] GROUP_MAIN = 4'h8;
   localparam [3:0] GROUP_LINK = 4'h9;
   localparam [3:0] GROUP_DROP = 4'hA;
-
-  localparam [5:0] WORD_LINK_CONE = 6'h00;
-  localparam [5:0] WORD_MUON_CONE = 6'h01;
-  localparam [5:0] WORD_EP_WINDOW = 6'h02;
-  localparam [5:0] WORD_RES_THR = 6'h10;
 
   localparam [5:0] WORD_EVENTS = 6'h00;
   localparam [5:0] WORD_FLAGGED = 6'h01;
@@ -68,102 +68,136 @@ module brm_inst_regs (
 
   localparam STATUS_W = 2;
 
-  wire [       3:0] addr_group;
-  wire [       5:0] addr_word;
-  wire              config_wr;
+  // Configuration fields, numbered by kind
+  localparam FIELD_DZ = 3;
+  localparam FIELD_R0 = FIELD_DZ + `BRM_N_DZ;
+  localparam FIELD_RMIN = FIELD_R0 + 1;
+  localparam FIELD_ALPHA = FIELD_RMIN + 1;
+  localparam FIELD_RES = FIELD_ALPHA + N_ALPHA;
+  localparam FIELD_WEIGHT = FIELD_RES + `BRM_N_RES;
+  localparam N_FIELDS = FIELD_WEIGHT + N_WEIGHT;
+
+  // Word address of the first register of each kind
+  localparam integer WORD_LINK_CONE = 32'sh100 / 4;
+  localparam integer WORD_DZ_CUT = 32'sh110 / 4;
+  localparam integer WORD_PU_R0 = 32'sh120 / 4;
+  localparam integer WORD_PU_RMIN = 32'sh124 / 4;
+  localparam integer WORD_PU_ALPHA0 = 32'sh130 / 4;
+  localparam integer WORD_RES_THR = 32'sh140 / 4;
+  localparam integer WORD_PU_WEIGHT = 32'sh200 / 4;
+
+  // Field table: bank position, width and word address of field f
+  function integer field_lsb;
+    input integer f;
+    begin
+      if (f < FIELD_DZ) field_lsb = `BRM_CONE_W * f;
+      else if (f < FIELD_R0) field_lsb = `BRM_CFG_DZ_LSB + `BRM_DZ_W * (f - FIELD_DZ);
+      else if (f == FIELD_R0) field_lsb = `BRM_CFG_DZ_LSB + `BRM_DZ_W * `BRM_N_DZ;
+      else if (f == FIELD_RMIN) field_lsb = `BRM_CFG_DZ_LSB + `BRM_DZ_W * `BRM_N_DZ + `BRM_CONE_W;
+      else if (f < FIELD_RES) field_lsb = `BRM_CFG_ALPHA0_LSB + `BRM_ALPHA_W * (f - FIELD_ALPHA);
+      else if (f < FIELD_WEIGHT) field_lsb = `BRM_CFG_RES_LSB + RES_W * (f - FIELD_RES);
+      else field_lsb = `BRM_CFG_WT_LSB + `BRM_PU_WT_W * (f - FIELD_WEIGHT);
+    end
+  endfunction
+
+  function integer field_width;
+    input integer f;
+    begin
+      if (f < FIELD_DZ - 1) field_width = `BRM_CONE_W;
+      else if (f < FIELD_DZ) field_width = 16;
+      else if (f < FIELD_R0) field_width = `BRM_DZ_W;
+      else if (f < FIELD_ALPHA) field_width = `BRM_CONE_W;
+      else if (f < FIELD_RES) field_width = `BRM_ALPHA_W;
+      else if (f < FIELD_WEIGHT) field_width = RES_W;
+      else field_width = `BRM_PU_WT_W;
+    end
+  endfunction
+
+  function integer field_word;
+    input integer f;
+    begin
+      if (f < FIELD_DZ) field_word = WORD_LINK_CONE + f;
+      else if (f < FIELD_R0) field_word = WORD_DZ_CUT + f - FIELD_DZ;
+      else if (f == FIELD_R0) field_word = WORD_PU_R0;
+      else if (f == FIELD_RMIN) field_word = WORD_PU_RMIN;
+      else if (f < FIELD_RES) field_word = WORD_PU_ALPHA0 + f - FIELD_ALPHA;
+      else if (f < FIELD_WEIGHT) field_word = WORD_RES_THR + f - FIELD_RES;
+      else field_word = WORD_PU_WEIGHT + f - FIELD_WEIGHT;
+    end
+  endfunction
+
+  wire [            3:0] addr_group;
+  wire [            5:0] addr_word;
+  wire [            9:0] word_addr;
 
   // Write mask over the widest field
-  wire [CONE_W-1:0] byte_mask;
+  wire [FIELD_MAX_W-1:0] byte_mask;
 
   genvar mask_bit;
   generate
-    for (mask_bit = 0; mask_bit < CONE_W; mask_bit = mask_bit + 1) begin : g_mask
+    for (mask_bit = 0; mask_bit < FIELD_MAX_W; mask_bit = mask_bit + 1) begin : g_mask
       assign byte_mask[mask_bit] = s_reg_strb[mask_bit/8];
     end
   endgenerate
 
   assign addr_group = s_reg_addr[11:8];
   assign addr_word  = s_reg_addr[7:2];
-  assign config_wr  = s_reg_wr && (addr_group == GROUP_CONFIG);
+  assign word_addr  = s_reg_addr[11:2];
 
   // Defaults, also loaded into both banks under cfg_rst_n
-  wire [`BRM_CFG_W-1:0] config_default;
+  wire [CFG_W-1:0] config_default;
 
   assign config_default[`BRM_CFG_LINK_CONE] = `BRM_DEF_LINK_CONE;
   assign config_default[`BRM_CFG_MUON_CONE] = `BRM_DEF_MUON_CONE;
   assign config_default[`BRM_CFG_EP_MIN] = `BRM_DEF_EP_MIN;
   assign config_default[`BRM_CFG_EP_MAX] = `BRM_DEF_EP_MAX;
-
-  // Shadow registers
-  reg  [          CONE_W-1:0] link_cone_reg;
-  reg  [          CONE_W-1:0] muon_cone_reg;
-  reg  [            EP_W-1:0] ep_window_reg;
-  reg  [RES_W*`BRM_N_RES-1:0] res_thr_reg;
-  wire [      `BRM_CFG_W-1:0] shadow;
-  wire [                31:0] link_cone_word;
-  wire [                31:0] muon_cone_word;
-  wire [                31:0] ep_window_word;
-  wire [          CONE_W-1:0] link_cone_merged;
-  wire [          CONE_W-1:0] muon_cone_merged;
-  wire [            EP_W-1:0] ep_window_merged;
-
-  assign link_cone_word = {{(32 - CONE_W) {1'b0}}, link_cone_reg};
-  assign muon_cone_word = {{(32 - CONE_W) {1'b0}}, muon_cone_reg};
-  assign ep_window_word = {{(32 - EP_W) {1'b0}}, ep_window_reg};
-  assign link_cone_merged = (link_cone_reg & ~byte_mask[CONE_W-1:0]) |
-      (s_reg_wdata[CONE_W-1:0] & byte_mask[CONE_W-1:0]);
-  assign muon_cone_merged = (muon_cone_reg & ~byte_mask[CONE_W-1:0]) |
-      (s_reg_wdata[CONE_W-1:0] & byte_mask[CONE_W-1:0]);
-  assign ep_window_merged = (ep_window_reg & ~byte_mask[EP_W-1:0]) |
-      (s_reg_wdata[EP_W-1:0] & byte_mask[EP_W-1:0]);
-
-  always @(posedge clk) begin
-    if (!presetn) begin
-      link_cone_reg <= config_default[`BRM_CFG_LINK_CONE];
-      muon_cone_reg <= config_default[`BRM_CFG_MUON_CONE];
-      ep_window_reg <= {config_default[`BRM_CFG_EP_MAX], config_default[`BRM_CFG_EP_MIN]};
-    end else if (config_wr) begin
-      if (addr_word == WORD_LINK_CONE) begin
-        link_cone_reg <= link_cone_merged;
-      end
-      if (addr_word == WORD_MUON_CONE) begin
-        muon_cone_reg <= muon_cone_merged;
-      end
-      if (addr_word == WORD_EP_WINDOW) begin
-        ep_window_reg <= ep_window_merged;
-      end
-    end
-  end
+  assign config_default[`BRM_CFG_DZ_LSB+:`BRM_N_DZ*`BRM_DZ_W] = {
+    `BRM_DEF_DZ3, `BRM_DEF_DZ2, `BRM_DEF_DZ1, `BRM_DEF_DZ0
+  };
+  assign config_default[`BRM_CFG_PU_R0] = `BRM_DEF_PU_R0;
+  assign config_default[`BRM_CFG_PU_RMIN] = `BRM_DEF_PU_RMIN;
+  assign config_default[`BRM_CFG_ALPHA0_LSB+:N_ALPHA*`BRM_ALPHA_W] = `BRM_DEF_PU_ALPHA0;
+  assign config_default[`BRM_CFG_WT_LSB+:N_WEIGHT*`BRM_PU_WT_W] = `BRM_DEF_PU_WEIGHT;
 
   genvar res;
   generate
-    for (res = 0; res < `BRM_N_RES; res = res + 1) begin : g_res_thr
+    for (res = 0; res < `BRM_N_RES; res = res + 1) begin : g_res_default
       localparam [RES_W-1:0] RES_DEFAULT = 8 + 4 * res;
-      localparam RES_LSB = `BRM_CFG_RES_LSB + RES_W * res;
-      localparam [5:0] RES_WORD = WORD_RES_THR + res;
-
-      wire [RES_W-1:0] res_merged;
-
-      assign res_merged = (res_thr_reg[RES_W*res+:RES_W] & ~byte_mask[RES_W-1:0]) |
-          (s_reg_wdata[RES_W-1:0] & byte_mask[RES_W-1:0]);
-
-      assign config_default[RES_LSB+:RES_W] = RES_DEFAULT;
-
-      always @(posedge clk) begin
-        if (!presetn) begin
-          res_thr_reg[RES_W*res+:RES_W] <= RES_DEFAULT;
-        end else if (config_wr && (addr_word == RES_WORD)) begin
-          res_thr_reg[RES_W*res+:RES_W] <= res_merged;
-        end
-      end
+      assign config_default[`BRM_CFG_RES_LSB+RES_W*res+:RES_W] = RES_DEFAULT;
     end
   endgenerate
 
-  assign shadow[`BRM_CFG_LINK_CONE] = link_cone_reg;
-  assign shadow[`BRM_CFG_MUON_CONE] = muon_cone_reg;
-  assign shadow[`BRM_CFG_EP_MIN] = ep_window_reg[7:0];
-  assign shadow[`BRM_CFG_EP_MAX] = ep_window_reg[15:8];
-  assign shadow[`BRM_CFG_W-1:`BRM_CFG_RES_LSB] = res_thr_reg;
+  // Shadow registers, one per field
+  reg  [      CFG_W-1:0] shadow_reg;
+  wire [32*N_FIELDS-1:0] field_rdata;
+
+  genvar field;
+  generate
+    for (field = 0; field < N_FIELDS; field = field + 1) begin : g_field
+      localparam LSB = field_lsb(field);
+      localparam WIDTH = field_width(field);
+      localparam integer WORD_INT = field_word(field);
+      localparam [9:0] WORD = WORD_INT[9:0];
+
+      wire             hit;
+      wire [WIDTH-1:0] merged;
+
+      assign hit = (word_addr == WORD);
+      assign merged = (shadow_reg[LSB+:WIDTH] & ~byte_mask[WIDTH-1:0]) |
+          (s_reg_wdata[WIDTH-1:0] & byte_mask[WIDTH-1:0]);
+
+      always @(posedge clk) begin
+        if (!presetn) begin
+          shadow_reg[LSB+:WIDTH] <= config_default[LSB+:WIDTH];
+        end else if (s_reg_wr && hit) begin
+          shadow_reg[LSB+:WIDTH] <= merged;
+        end
+      end
+
+      assign field_rdata[32*field+:32] = hit ? {{(32 - WIDTH) {1'b0}}, shadow_reg[LSB+:WIDTH]} :
+          32'd0;
+    end
+  endgenerate
 
   // Commit
   reg                   drain_reg;
@@ -218,9 +252,9 @@ module brm_inst_regs (
       bank1_reg <= config_default;
     end else if (copy) begin
       if (epoch_reg) begin
-        bank0_reg <= shadow;
+        bank0_reg <= shadow_reg;
       end else begin
-        bank1_reg <= shadow;
+        bank1_reg <= shadow_reg;
       end
     end
   end
@@ -289,21 +323,25 @@ module brm_inst_regs (
     end
   endgenerate
 
+  // Drops reported at a close and late drops of force-closed events can meet
   genvar drop;
   generate
     for (drop = 0; drop < N_DROP_CNT; drop = drop + 1) begin : g_drop
       wire [`BRM_DROP_W-1:0] drop_add;
+      wire [  `BRM_DROP_W:0] drop_sum;
 
       assign drop_add = ev_drops_valid ? ev_drops[`BRM_DROP_W*drop+:`BRM_DROP_W] :
           {`BRM_DROP_W{1'b0}};
+      assign drop_sum = {1'b0, drop_add} +
+          {{(`BRM_DROP_W + 1 - `BRM_LATE_W) {1'b0}}, ev_late_drops[`BRM_LATE_W*drop+:`BRM_LATE_W]};
 
       brm_counter #(
-          .ADD_W(`BRM_DROP_W)
+          .ADD_W(`BRM_DROP_W + 1)
       ) u_count (
           .clk  (clk),
           .rst_n(rst_n),
           .clear(cnt_clear),
-          .add  (drop_add),
+          .add  (drop_sum),
           .count(drop_count[32*drop+:32])
       );
     end
@@ -320,16 +358,11 @@ module brm_inst_regs (
 
   assign status_word = {{(32 - STATUS_W) {1'b0}}, cfg_commit_req && !ack_reg, epoch_reg};
 
-  always @(*) begin
+  always @(*) begin : config_read
+    integer f;
     config_rdata = 32'd0;
-    if (addr_word == WORD_LINK_CONE) begin
-      config_rdata = link_cone_word;
-    end else if (addr_word == WORD_MUON_CONE) begin
-      config_rdata = muon_cone_word;
-    end else if (addr_word == WORD_EP_WINDOW) begin
-      config_rdata = ep_window_word;
-    end else if (addr_word[5:4] == WORD_RES_THR[5:4]) begin
-      config_rdata = {{(32 - RES_W) {1'b0}}, res_thr_reg[addr_word[3:0]*RES_STEP+:RES_W]};
+    for (f = 0; f < N_FIELDS; f = f + 1) begin
+      config_rdata = config_rdata | field_rdata[32*f+:32];
     end
   end
 
@@ -359,11 +392,13 @@ module brm_inst_regs (
 
   always @(*) begin
     case (addr_group)
-      GROUP_CONFIG: rdata_next = config_rdata;
-      GROUP_MAIN:   rdata_next = main_rdata;
-      GROUP_LINK:   rdata_next = link_rdata;
-      GROUP_DROP:   rdata_next = drop_rdata;
-      default:      rdata_next = 32'd0;
+      GROUP_CONFIG:  rdata_next = config_rdata;
+      GROUP_WEIGHT0: rdata_next = config_rdata;
+      GROUP_WEIGHT1: rdata_next = config_rdata;
+      GROUP_MAIN:    rdata_next = main_rdata;
+      GROUP_LINK:    rdata_next = link_rdata;
+      GROUP_DROP:    rdata_next = drop_rdata;
+      default:       rdata_next = 32'd0;
     endcase
   end
 

@@ -91,6 +91,7 @@ module brm_instance (
   wire                      rpt_valid;
   wire [     N_REGIONS-1:0] rpt_overrun;
   wire [       DROPS_W-1:0] rpt_drops;
+  wire [N_REGIONS*3*`BRM_LATE_W-1:0] rpt_late_drops;
   wire [N_REGIONS*CAP_TRK*ROBJ_W-1:0] bank_trk;
   wire [N_REGIONS*CAP_CLU*ROBJ_W-1:0] bank_clu;
   wire [ N_REGIONS*CAP_MU*ROBJ_W-1:0] bank_mu;
@@ -219,6 +220,7 @@ module brm_instance (
       .rpt_valid     (rpt_valid),
       .rpt_overrun   (rpt_overrun),
       .rpt_drops     (rpt_drops),
+      .rpt_late_drops(rpt_late_drops),
       .m_bank_trk    (bank_trk),
       .m_bank_clu    (bank_clu),
       .m_bank_mu     (bank_mu),
@@ -289,7 +291,8 @@ module brm_instance (
       .ev_link_framing(ev_link_framing),
       .ev_link_id     (ev_link_id),
       .ev_drops_valid (rpt_valid),
-      .ev_drops       (rpt_drops)
+      .ev_drops       (rpt_drops),
+      .ev_late_drops  (rpt_late_drops)
   );
 
 endmodule

@@ -15,6 +15,7 @@ module brm_regionizer (
     output wire                                               rpt_valid,
     output wire [                         `BRM_N_REGIONS-1:0] rpt_overrun,
     output wire [           `BRM_N_REGIONS*3*`BRM_DROP_W-1:0] rpt_drops,
+    output wire [           `BRM_N_REGIONS*3*`BRM_LATE_W-1:0] rpt_late_drops,
     output wire [`BRM_N_REGIONS*`BRM_CAP_TRK*`BRM_ROBJ_W-1:0] m_bank_trk,
     output wire [`BRM_N_REGIONS*`BRM_CAP_CLU*`BRM_ROBJ_W-1:0] m_bank_clu,
     output wire [ `BRM_N_REGIONS*`BRM_CAP_MU*`BRM_ROBJ_W-1:0] m_bank_mu,
@@ -32,6 +33,7 @@ module brm_regionizer (
   localparam integer W = `BRM_ROBJ_W;
   localparam integer XP_W = W + 1;
   localparam integer DROP_W = `BRM_DROP_W;
+  localparam integer LATE_W = `BRM_LATE_W;
   localparam integer TRK_CNT_W = 5;
   localparam integer CLU_CNT_W = 5;
   localparam integer MU_CNT_W = 3;
@@ -129,17 +131,18 @@ module brm_regionizer (
           .CAP  (`BRM_CAP_TRK),
           .CNT_W(TRK_CNT_W)
       ) u_trk (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .s_xp_push (trk_push),
-          .s_xp_data (trk_data),
-          .m_xp_pop  (trk_pop),
-          .s_close   (close),
-          .s_bank_pop(s_bank_pop[r]),
-          .m_bank    (m_bank_trk[r*`BRM_CAP_TRK*W+:`BRM_CAP_TRK*W]),
-          .m_bank_cnt(m_bank_trk_cnt[r*TRK_CNT_W+:TRK_CNT_W]),
-          .m_drops   (rpt_drops[(3*r+TYPE_TRK)*DROP_W+:DROP_W]),
-          .m_overrun (overrun[TYPE_TRK])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_xp_push   (trk_push),
+          .s_xp_data   (trk_data),
+          .m_xp_pop    (trk_pop),
+          .s_close     (close),
+          .s_bank_pop  (s_bank_pop[r]),
+          .m_bank      (m_bank_trk[r*`BRM_CAP_TRK*W+:`BRM_CAP_TRK*W]),
+          .m_bank_cnt  (m_bank_trk_cnt[r*TRK_CNT_W+:TRK_CNT_W]),
+          .m_drops     (rpt_drops[(3*r+TYPE_TRK)*DROP_W+:DROP_W]),
+          .m_overrun   (overrun[TYPE_TRK]),
+          .m_late_drops(rpt_late_drops[(3*r+TYPE_TRK)*LATE_W+:LATE_W])
       );
 
       brm_region_out #(
@@ -148,17 +151,18 @@ module brm_regionizer (
           .CAP  (`BRM_CAP_CLU),
           .CNT_W(CLU_CNT_W)
       ) u_clu (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .s_xp_push (clu_push),
-          .s_xp_data (clu_data),
-          .m_xp_pop  (clu_pop),
-          .s_close   (close),
-          .s_bank_pop(s_bank_pop[r]),
-          .m_bank    (m_bank_clu[r*`BRM_CAP_CLU*W+:`BRM_CAP_CLU*W]),
-          .m_bank_cnt(m_bank_clu_cnt[r*CLU_CNT_W+:CLU_CNT_W]),
-          .m_drops   (rpt_drops[(3*r+TYPE_CLU)*DROP_W+:DROP_W]),
-          .m_overrun (overrun[TYPE_CLU])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_xp_push   (clu_push),
+          .s_xp_data   (clu_data),
+          .m_xp_pop    (clu_pop),
+          .s_close     (close),
+          .s_bank_pop  (s_bank_pop[r]),
+          .m_bank      (m_bank_clu[r*`BRM_CAP_CLU*W+:`BRM_CAP_CLU*W]),
+          .m_bank_cnt  (m_bank_clu_cnt[r*CLU_CNT_W+:CLU_CNT_W]),
+          .m_drops     (rpt_drops[(3*r+TYPE_CLU)*DROP_W+:DROP_W]),
+          .m_overrun   (overrun[TYPE_CLU]),
+          .m_late_drops(rpt_late_drops[(3*r+TYPE_CLU)*LATE_W+:LATE_W])
       );
 
       brm_region_out #(
@@ -167,17 +171,18 @@ module brm_regionizer (
           .CAP  (`BRM_CAP_MU),
           .CNT_W(MU_CNT_W)
       ) u_mu (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .s_xp_push (mu_push),
-          .s_xp_data (mu_data),
-          .m_xp_pop  (mu_pop),
-          .s_close   (close),
-          .s_bank_pop(s_bank_pop[r]),
-          .m_bank    (m_bank_mu[r*`BRM_CAP_MU*W+:`BRM_CAP_MU*W]),
-          .m_bank_cnt(m_bank_mu_cnt[r*MU_CNT_W+:MU_CNT_W]),
-          .m_drops   (rpt_drops[(3*r+TYPE_MU)*DROP_W+:DROP_W]),
-          .m_overrun (overrun[TYPE_MU])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_xp_push   (mu_push),
+          .s_xp_data   (mu_data),
+          .m_xp_pop    (mu_pop),
+          .s_close     (close),
+          .s_bank_pop  (s_bank_pop[r]),
+          .m_bank      (m_bank_mu[r*`BRM_CAP_MU*W+:`BRM_CAP_MU*W]),
+          .m_bank_cnt  (m_bank_mu_cnt[r*MU_CNT_W+:MU_CNT_W]),
+          .m_drops     (rpt_drops[(3*r+TYPE_MU)*DROP_W+:DROP_W]),
+          .m_overrun   (overrun[TYPE_MU]),
+          .m_late_drops(rpt_late_drops[(3*r+TYPE_MU)*LATE_W+:LATE_W])
       );
 
       assign rpt_overrun[r] = |overrun;

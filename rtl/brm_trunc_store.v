@@ -7,6 +7,7 @@
 // A completed list moves to a two-bank FIFO of closed events. At the close the
 // oldest closed bank is shown until popped; if the event has not completed we
 // hand over the list as it is, flag an overrun and drop the rest of the event.
+// Those late objects are counted on m_late_drops in the cycle after they arrive.
 module brm_trunc_store #(
     parameter integer CAP   = `BRM_CAP_TRK,
     parameter integer CNT_W = 5,
@@ -23,7 +24,8 @@ module brm_trunc_store #(
     output wire [ CAP*`BRM_ROBJ_W-1:0] m_bank,
     output wire [           CNT_W-1:0] m_bank_cnt,
     output wire [     `BRM_DROP_W-1:0] m_drops,
-    output wire                        m_overrun
+    output wire                        m_overrun,
+    output wire [     `BRM_LATE_W-1:0] m_late_drops
 );
 
   localparam integer W = `BRM_ROBJ_W;
@@ -35,6 +37,7 @@ module brm_trunc_store #(
   localparam [CNT_W-1:0] CAP_CNT = CAP[CNT_W-1:0];
   localparam [RANK_W-1:0] CAP_RANK = CAP[RANK_W-1:0];
   localparam [DROP_W-1:0] DROP_MAX = {DROP_W{1'b1}};
+  localparam integer LATE_W = `BRM_LATE_W;
 
   // higher rank key ranks first, so the tie-break key is inverted
   function [KEY_W-1:0] rank_key;
@@ -167,6 +170,26 @@ module brm_trunc_store #(
     arrivals_next = arrivals_sum[DROP_W] ? DROP_MAX : arrivals_sum[DROP_W-1:0];
   end
 
+  // late objects of force-closed events
+  reg     [LATE_W-1:0] late_next;
+  reg     [LATE_W-1:0] late_reg;
+  integer              n;
+
+  always @* begin
+    late_next = {LATE_W{1'b0}};
+    for (n = 0; n < N_IN; n = n + 1) begin
+      if (s_valid[n] && drop_bundle) late_next = late_next + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_reg <= {LATE_W{1'b0}};
+    end else begin
+      late_reg <= late_next;
+    end
+  end
+
   // list and bank FIFO
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -207,10 +230,11 @@ module brm_trunc_store #(
     end
   end
 
-  assign m_full     = ({1'b0, banks_reg} + {2'b00, push_normal}) >= 3'd2;
-  assign m_bank     = bank0_reg;
-  assign m_bank_cnt = bank0_cnt_reg;
-  assign m_drops    = bank0_drops_reg;
-  assign m_overrun  = bank0_overrun_reg;
+  assign m_full       = ({1'b0, banks_reg} + {2'b00, push_normal}) >= 3'd2;
+  assign m_bank       = bank0_reg;
+  assign m_bank_cnt   = bank0_cnt_reg;
+  assign m_drops      = bank0_drops_reg;
+  assign m_overrun    = bank0_overrun_reg;
+  assign m_late_drops = late_reg;
 
 endmodule

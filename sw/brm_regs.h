@@ -52,6 +52,28 @@
 #define BRM_EP_WINDOW_DEFAULT   0x00002008u
 #define BRM_RES_THR_DEFAULT(n)  (8u + 4u * (uint32_t)(n))
 
+/* Vertex cuts per eta bin n, pile-up distance cuts and weight tables per band b */
+#define BRM_DZ_CUT(n)           (0x0110u + 4u * (uint32_t)(n))
+#define BRM_N_DZ_CUT            4u
+#define BRM_PU_R0               0x0120u
+#define BRM_PU_RMIN             0x0124u
+#define BRM_PU_ALPHA0(b)        (0x0130u + 4u * (uint32_t)(b))
+#define BRM_PU_WEIGHT(b, t)     (0x0200u + 0x80u * (uint32_t)(b) + 4u * (uint32_t)(t))
+#define BRM_N_BANDS             3u
+#define BRM_N_PU_WEIGHT         32u
+
+#define BRM_DZ_CUT_MASK         0x000003FFu
+#define BRM_PU_DIST_MASK        0x000FFFFFu
+#define BRM_PU_ALPHA0_MASK      0x000FFFFFu
+#define BRM_PU_WEIGHT_MASK      0x0000FFFFu
+#define BRM_PU_WEIGHT_ONE       32768u
+
+/* PU_WEIGHT resets to samples of the default weight function, which software can read back */
+#define BRM_DZ_CUT_DEFAULT(n)   ((n) == 0 ? 12u : (n) == 1 ? 14u : (n) == 2 ? 16u : 20u)
+#define BRM_PU_R0_DEFAULT       4728u
+#define BRM_PU_RMIN_DEFAULT     5u
+#define BRM_PU_ALPHA0_DEFAULT   0x000EF9D4u
+
 /* Instance registers, i = 0 to 5 */
 #define BRM_N_INST              6u
 #define BRM_INST_BASE(i)        (0x1000u * ((uint32_t)(i) + 1u))
@@ -70,7 +92,7 @@
 #define BRM_INST_LINK_ERR(i, k, e) \
   (BRM_INST_BASE(i) + 0x900u + 4u * (3u * (uint32_t)(k) + (uint32_t)(e)))
 
-/* TRUNC: region r = 0 to 17, objects dropped per type */
+/* TRUNC: region r = 0 to 17, objects dropped per type, truncated or late after a force-close */
 #define BRM_TYPE_TRACK          0u
 #define BRM_TYPE_CLUSTER        1u
 #define BRM_TYPE_MUON           2u

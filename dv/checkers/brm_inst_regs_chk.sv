@@ -1,14 +1,15 @@
 // Commit and active-bank checks for brm_inst_regs
+`include "brm_defs.vh"
 module brm_inst_regs_chk (
-    input logic         clk,
-    input logic         cfg_rst_n,
-    input logic         cfg_commit_req,
-    input logic         m_commit_ack,
-    input logic         cfg_epoch,
-    input logic [279:0] cfg_bank0,
-    input logic [279:0] cfg_bank1,
-    input logic         ack_reg,
-    input logic         drain_reg
+    input logic                  clk,
+    input logic                  cfg_rst_n,
+    input logic                  cfg_commit_req,
+    input logic                  m_commit_ack,
+    input logic                  cfg_epoch,
+    input logic [`BRM_CFG_W-1:0] cfg_bank0,
+    input logic [`BRM_CFG_W-1:0] cfg_bank1,
+    input logic                  ack_reg,
+    input logic                  drain_reg
 );
 
   a_ack_needs_req :

@@ -33,45 +33,63 @@ module tb_csr;
   localparam logic [31:0] CHIP_ID = 32'h4252_4D31;
   localparam int IRQ_COMMIT = 11;
 
+  // Configuration registers added for vertex association and pile-up weights
+  localparam int N_RES = 16;
+  localparam int N_DZ = 4;
+  localparam int N_BANDS = 3;
+  localparam int N_WT = 32;
+  localparam int CONE_BITS = 20;
+  localparam int EP_BITS = 16;
+  localparam int RES_BITS = 14;
+  localparam int DZ_BITS = 10;
+  localparam int PU_BITS = 20;
+  localparam int WT_BITS = 16;
+  localparam int DZ_DEFAULT[N_DZ] = '{12, 14, 16, 20};
+  localparam int R0_DEFAULT = 4728;
+  localparam int RMIN_DEFAULT = 5;
+  localparam real WT_MEDIAN = 4.0;
+  localparam real WT_RMS = 1.5;
+
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
   // Chip-level signals
-  logic                 rst_n;
-  logic                 presetn;
-  wire                  cfg_rst_n = rst_n | presetn;
-  logic [         15:0] paddr;
-  logic                 psel;
-  logic                 penable;
-  logic                 pwrite;
-  logic [         31:0] pwdata;
-  logic [          3:0] pstrb;
-  logic [          2:0] pprot;
-  wire  [         31:0] prdata;
-  wire                  pready;
-  wire                  pslverr;
-  wire                  irq;
-  wire  [   N_INST-1:0] reg_wr;
-  wire  [   N_INST-1:0] reg_rd;
-  wire  [         11:0] reg_addr;
-  wire  [         31:0] reg_wdata;
-  wire  [          3:0] reg_strb;
-  wire  [N_INST*32-1:0] reg_rdata;
-  wire                  commit_req;
-  wire  [   N_INST-1:0] commit_ack;
-  wire  [   N_INST-1:0] soft_reset;
-  wire  [   N_INST-1:0] cnt_clear;
-  logic [   N_INST-1:0] ev_inst_flagged;
-  logic                 ev_tm_error;
-  logic                 ev_subst;
-  logic                 ev_order_error;
-  logic [          6:0] ev_discard_cnt;
-  logic [   N_INST-1:0] ev_event;
-  logic [   N_INST-1:0] ev_overrun;
-  wire  [   N_INST-1:0] epoch;
-  wire  [    CFG_W-1:0] bank0                       [N_INST];
-  wire  [    CFG_W-1:0] bank1                       [N_INST];
-  logic [   N_INST-1:0] inst_rst_n_reg;
+  logic                              rst_n;
+  logic                              presetn;
+  wire                               cfg_rst_n = rst_n | presetn;
+  logic [                      15:0] paddr;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic [                      31:0] pwdata;
+  logic [                       3:0] pstrb;
+  logic [                       2:0] pprot;
+  wire  [                      31:0] prdata;
+  wire                               pready;
+  wire                               pslverr;
+  wire                               irq;
+  wire  [                N_INST-1:0] reg_wr;
+  wire  [                N_INST-1:0] reg_rd;
+  wire  [                      11:0] reg_addr;
+  wire  [                      31:0] reg_wdata;
+  wire  [                       3:0] reg_strb;
+  wire  [             N_INST*32-1:0] reg_rdata;
+  wire                               commit_req;
+  wire  [                N_INST-1:0] commit_ack;
+  wire  [                N_INST-1:0] soft_reset;
+  wire  [                N_INST-1:0] cnt_clear;
+  logic [                N_INST-1:0] ev_inst_flagged;
+  logic                              ev_tm_error;
+  logic                              ev_subst;
+  logic                              ev_order_error;
+  logic [                       6:0] ev_discard_cnt;
+  logic [                N_INST-1:0] ev_event;
+  logic [                N_INST-1:0] ev_overrun;
+  wire  [                N_INST-1:0] epoch;
+  wire  [                 CFG_W-1:0] bank0                       [N_INST];
+  wire  [                 CFG_W-1:0] bank1                       [N_INST];
+  wire  [N_DROP_CNT*`BRM_LATE_W-1:0] no_late_drops = '0;
+  logic [                N_INST-1:0] inst_rst_n_reg;
 
   brm_csr u_csr (
       .clk            (clk),
@@ -134,15 +152,14 @@ module tb_csr;
         .ev_link_framing({N_LINKS{1'b0}}),
         .ev_link_id     ({N_LINKS{1'b0}}),
         .ev_drops_valid (1'b0),
-        .ev_drops       ({N_DROP_CNT * `BRM_DROP_W{1'b0}})
+        .ev_drops       ({N_DROP_CNT * `BRM_DROP_W{1'b0}}),
+        .ev_late_drops  (no_late_drops)
     );
   end
 
   // Model
-  logic   [      31:0] sh_link_cone;
-  logic   [      31:0] sh_muon_cone;
-  logic   [      31:0] sh_ep_window;
-  logic   [      31:0] sh_res       [    16];
+  logic   [ CFG_W-1:0] sh_bank;
+  logic   [ CFG_W-1:0] default_bank;
   logic                commit_m;
   logic   [N_INST-1:0] waiting_m;
   logic   [N_INST-1:0] soft_m;
@@ -161,20 +178,137 @@ module tb_csr;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic logic [CFG_W-1:0] shadow_vec();
-    logic [CFG_W-1:0] v;
-    v[19:0]  = sh_link_cone[19:0];
-    v[39:20] = sh_muon_cone[19:0];
-    v[55:40] = sh_ep_window[15:0];
-    for (int n = 0; n < 16; n++) v[56+14*n+:14] = sh_res[n][13:0];
+  // The configuration helpers are kept out of line, because the tasks that call
+  // them are inlined at every call site and the bank image is 1956 bits wide.
+
+  // Bank position and width of the configuration register at a byte address, width 0 if none
+  function automatic int cfg_field(logic [15:0] a, output int lsb);
+    /*verilator no_inline_task*/
+    lsb = 0;
+    if (a[15:10] != 0 || a[1:0] != 0) return 0;
+    if (a == 16'h0100) return CONE_BITS;
+    if (a == 16'h0104) begin
+      lsb = 20;
+      return CONE_BITS;
+    end
+    if (a == 16'h0108) begin
+      lsb = 40;
+      return EP_BITS;
+    end
+    if (a >= 16'h0110 && a <= 16'h011C) begin
+      lsb = `BRM_CFG_DZ_LSB + DZ_BITS * ((a - 16'h0110) / 4);
+      return DZ_BITS;
+    end
+    if (a == 16'h0120) begin
+      lsb = 320;
+      return PU_BITS;
+    end
+    if (a == 16'h0124) begin
+      lsb = 340;
+      return PU_BITS;
+    end
+    if (a >= 16'h0130 && a <= 16'h0138) begin
+      lsb = `BRM_CFG_ALPHA0_LSB + PU_BITS * ((a - 16'h0130) / 4);
+      return PU_BITS;
+    end
+    if (a >= 16'h0140 && a <= 16'h017C) begin
+      lsb = `BRM_CFG_RES_LSB + RES_BITS * ((a - 16'h0140) / 4);
+      return RES_BITS;
+    end
+    if (a >= 16'h0200 && a <= 16'h037C) begin
+      lsb = `BRM_CFG_WT_LSB + WT_BITS * ((a - 16'h0200) / 4);
+      return WT_BITS;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] field_of(logic [CFG_W-1:0] bank, logic [15:0] a);
+    /*verilator no_inline_task*/
+    int               lsb;
+    int               width;
+    logic [CFG_W-1:0] shifted;
+    width   = cfg_field(a, lsb);
+    shifted = bank >> lsb;
+    return shifted[31:0] & 32'((64'd1 << width) - 1);
+  endfunction
+
+  function automatic logic [CFG_W-1:0] with_field(logic [CFG_W-1:0] bank, logic [15:0] a,
+                                                  logic [31:0] value);
+    /*verilator no_inline_task*/
+    int               lsb;
+    int               width;
+    logic [CFG_W-1:0] mask;
+    width = cfg_field(a, lsb);
+    mask  = ((CFG_W'(1) << width) - 1) << lsb;
+    return (bank & ~mask) | ((CFG_W'(value) << lsb) & mask);
+  endfunction
+
+  // Weight function of the default tables, with erf from its power series
+  function automatic real erf(real x);
+    /*verilator no_inline_task*/
+    real term = x;
+    real sum = x;
+    for (int n = 1; n < 200; n++) begin
+      term = -term * x * x / n;
+      sum += term / (2 * n + 1);
+    end
+    return 2.0 / $sqrt(3.14159265358979323846) * sum;
+  endfunction
+
+  // Reset values of the configuration registers
+  function automatic logic [CFG_W-1:0] make_default_bank();
+    /*verilator no_inline_task*/
+    logic [CFG_W-1:0] v = '0;
+    real              c = $ln((720.0 / 3.14159265358979323846) ** 2 / 16.0);
+    int               alpha0 = int'((WT_MEDIAN - c) * 16384.0);
+    v = with_field(v, 16'h0100, 529);
+    v = with_field(v, 16'h0104, 2116);
+    v = with_field(v, 16'h0108, 32'h2008);
+    for (int n = 0; n < N_RES; n++) v = with_field(v, 16'h0140 + 16'(4 * n), 8 + 4 * n);
+    for (int n = 0; n < N_DZ; n++) v = with_field(v, 16'h0110 + 16'(4 * n), DZ_DEFAULT[n]);
+    v = with_field(v, 16'h0120, R0_DEFAULT);
+    v = with_field(v, 16'h0124, RMIN_DEFAULT);
+    for (int b = 0; b < N_BANDS; b++) begin
+      v = with_field(v, 16'h0130 + 16'(4 * b), 32'(alpha0));
+      for (int t = 0; t < N_WT; t++)
+      v = with_field(
+          v,
+          16'h0200 + 16'(128 * b + 4 * t),
+          32'(int'(32768.0 * erf(
+              (t / 4.0) / (WT_RMS * $sqrt(2.0)))))
+      );
+    end
     return v;
   endfunction
 
+  function automatic logic [CFG_W-1:0] shadow_vec();
+    return sh_bank;
+  endfunction
+
+  function automatic logic [31:0] config_read(logic [15:0] a);
+    return field_of(sh_bank, a);
+  endfunction
+
+  task automatic config_write(logic [15:0] a, logic [31:0] d, logic [3:0] s);
+    int lsb;
+    int width = cfg_field(a, lsb);
+    if (width != 0)
+      sh_bank = with_field(
+          sh_bank, a, merge(field_of(sh_bank, a), d, s, 32'((64'd1 << width) - 1))
+      );
+  endtask
+
+  // Any word of the configuration space 0x100 to 0x3FC, mapped or not
+  function automatic logic [15:0] random_config_addr();
+    case ($urandom % 4)
+      0: return 16'h0100 + 16'(4 * ($urandom % 16));
+      1: return 16'h0100 + 16'(4 * ($urandom % 64));
+      default: return 16'h0200 + 16'(4 * ($urandom % 128));
+    endcase
+  endfunction
+
   task automatic model_apb_reset();
-    sh_link_cone = 529;
-    sh_muon_cone = 2116;
-    sh_ep_window = 32'h2008;
-    for (int n = 0; n < 16; n++) sh_res[n] = 8 + 4 * n;
+    sh_bank  = default_bank;
     commit_m = 1'b0;
     soft_m   = '0;
     status_m = '0;
@@ -209,6 +343,7 @@ module tb_csr;
     int   group = a[11:8];
     int   word = a[7:2];
     logic aligned = (a[1:0] == 2'd0);
+    int   lsb;
     err  = 1'b0;
     data = 32'd0;
     if (page == 0 && group == 0 && aligned && word <= 9) begin
@@ -223,9 +358,8 @@ module tb_csr;
           6, 7, 8, 9: data = 32'(chip_cnt_m[word-6]);
           default: data = 32'd0;
         endcase
-    end else if (page == 0 && group == 1 && aligned && (word <= 2 || (word >= 16 && word < 32))) begin
-      data = (word == 0) ? sh_link_cone : (word == 1) ? sh_muon_cone :
-          (word == 2) ? sh_ep_window : sh_res[word-16];
+    end else if (cfg_field(a, lsb) != 0) begin
+      data = config_read(a);
     end else if (page >= 1 && page <= N_INST && aligned &&
                  ((group == 8 && word < 4) || (group == 9 && word < 63) ||
                   (group == 10 && word < N_DROP_CNT))) begin
@@ -264,11 +398,8 @@ module tb_csr;
         5: mask_m = merge({20'd0, mask_m}, d, s, 32'hF3F);
         default: ;
       endcase
-    end else if (a[15:8] == 8'h01) begin
-      if (word == 0) sh_link_cone = merge(sh_link_cone, d, s, 32'hF_FFFF);
-      if (word == 1) sh_muon_cone = merge(sh_muon_cone, d, s, 32'hF_FFFF);
-      if (word == 2) sh_ep_window = merge(sh_ep_window, d, s, 32'hFFFF);
-      if (word >= 16 && word < 32) sh_res[word-16] = merge(sh_res[word-16], d, s, 32'h3FFF);
+    end else begin
+      config_write(a, d, s);
     end
   endtask
 
@@ -433,7 +564,7 @@ module tb_csr;
 
   task automatic read_everything();
     for (int w = 0; w <= 9; w++) rd(16'(4 * w));
-    for (int w = 0; w < 64; w++) rd(16'h0100 + 16'(4 * w));
+    for (int w = 0; w < 192; w++) rd(16'h0100 + 16'(4 * w));
     for (int i = 0; i < N_INST; i++)
       for (int w = 0; w < 4; w++) rd(inst_addr(i, 12'h800 + 12'(4 * w)));
   endtask
@@ -465,6 +596,7 @@ module tb_csr;
     pprot = '0;
     {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
     ev_discard_cnt = '0;
+    default_bank = make_default_bank();
     model_apb_reset();
     model_datapath_reset();
     waiting_m = '0;
@@ -499,6 +631,16 @@ module tb_csr;
       w = ($urandom % 2) ? ($urandom % 3) : 16 + $urandom % 16;
       wr(16'h0100 + 16'(4 * w), $urandom, 4'($urandom));
       if (i % 5 == 0) rd(16'h0100 + 16'(4 * w));
+    end
+
+    // Vertex cuts and pile-up registers, mapped and unmapped words of their range
+    for (int w = 0; w < 192; w++) wr(16'h0100 + 16'(4 * w), $urandom, 4'hF);
+    read_everything();
+    for (int i = 0; i < 400; i++) begin
+      logic [15:0] a;
+      a = random_config_addr();
+      wr(a, $urandom, 4'($urandom));
+      if (i % 4 == 0) rd(a);
     end
 
     // Unmapped addresses: PSLVERR, zero data, no effect
@@ -675,7 +817,7 @@ module tb_csr;
       kind = $urandom % 100;
       if (kind < 10) random_pulses(1 + $urandom % 4);
       else if (kind < 40) rd(random_addr());
-      else if (kind < 55) wr(16'h0100 + 16'(4 * ($urandom % 64)), $urandom, 4'($urandom));
+      else if (kind < 55) wr(random_config_addr(), $urandom, 4'($urandom));
       else if (kind < 60) wr(A_IRQ_STATUS, $urandom, 4'($urandom));
       else if (kind < 63) wr(A_IRQ_MASK, $urandom, 4'($urandom));
       else if (kind < 66) begin
@@ -727,7 +869,7 @@ module tb_csr;
   function automatic logic [15:0] random_addr();
     case ($urandom % 6)
       0: return 16'(4 * ($urandom % 12));
-      1: return 16'h0100 + 16'(4 * ($urandom % 64));
+      1: return random_config_addr();
       2: return inst_addr($urandom % 6, 12'h800 + 12'(4 * ($urandom % 6)));
       3: return inst_addr($urandom % 6, 12'h900 + 12'(4 * ($urandom % 64)));
       4: return inst_addr($urandom % 6, 12'hA00 + 12'(4 * ($urandom % 64)));
@@ -744,7 +886,12 @@ module tb_csr;
       16'h013C,
       16'h0180,
       16'h01FC,
-      16'h0200,
+      16'h0119,
+      16'h0128,
+      16'h012C,
+      16'h0380,
+      16'h03FC,
+      16'h0400,
       16'h0800,
       16'h0FFC,
       16'h1000,

@@ -8,7 +8,11 @@ module tb_inst_regs;
   localparam int N_LINK_CNT = 3 * `BRM_N_LINKS;
   localparam int N_DROP_CNT = 3 * `BRM_N_REGIONS;
   localparam int DROP_W = `BRM_DROP_W;
+  localparam int LATE_W = `BRM_LATE_W;
   localparam int N_RES = `BRM_N_RES;
+  localparam int N_DZ = 4;
+  localparam int N_BANDS = 3;
+  localparam int N_WT = 32;
   localparam int DRAIN = `BRM_COMMIT_DRAIN;
   localparam longint COUNT_MAX = 64'hFFFF_FFFF;
   localparam int WATCHDOG = 200000;
@@ -17,6 +21,16 @@ module tb_inst_regs;
   localparam int CONE_BITS = 20;
   localparam int EP_BITS = 16;
   localparam int RES_BITS = 14;
+  localparam int DZ_BITS = 10;
+  localparam int PU_BITS = 20;
+  localparam int WT_BITS = 16;
+
+  // Defaults of the vertex cuts and the weight function
+  localparam int DZ_DEFAULT[N_DZ] = '{12, 14, 16, 20};
+  localparam int R0_DEFAULT = 4728;
+  localparam int RMIN_DEFAULT = 5;
+  localparam real WT_MEDIAN = 4.0;
+  localparam real WT_RMS = 1.5;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -45,6 +59,7 @@ module tb_inst_regs;
   logic [          N_LINKS-1:0] ev_link_id;
   logic                         ev_drops_valid;
   logic [N_DROP_CNT*DROP_W-1:0] ev_drops;
+  logic [N_DROP_CNT*LATE_W-1:0] ev_late_drops;
 
   brm_inst_regs dut (
       .clk            (clk),
@@ -71,14 +86,13 @@ module tb_inst_regs;
       .ev_link_framing(ev_link_framing),
       .ev_link_id     (ev_link_id),
       .ev_drops_valid (ev_drops_valid),
-      .ev_drops       (ev_drops)
+      .ev_drops       (ev_drops),
+      .ev_late_drops  (ev_late_drops)
   );
 
-  // Model state
-  logic   [     31:0] sh_link_cone;
-  logic   [     31:0] sh_muon_cone;
-  logic   [     31:0] sh_ep_window;
-  logic   [     31:0] sh_res       [     N_RES];
+  // Model state. The shadow model is a bank image, so a copy is a plain assignment.
+  logic   [CFG_W-1:0] sh_bank;
+  logic   [CFG_W-1:0] default_bank;
   logic   [CFG_W-1:0] bank_m       [         2];
   logic               epoch_m;
   logic               ack_m;
@@ -95,48 +109,151 @@ module tb_inst_regs;
   longint             last_copy;
   longint             copy_gap;
 
-  function automatic logic [CFG_W-1:0] shadow_vec();
-    logic [CFG_W-1:0] v;
-    v[19:0]  = sh_link_cone[19:0];
-    v[39:20] = sh_muon_cone[19:0];
-    v[55:40] = sh_ep_window[15:0];
-    for (int n = 0; n < N_RES; n++) v[56+14*n+:14] = sh_res[n][13:0];
-    return v;
-  endfunction
-
-  task automatic shadow_defaults();
-    sh_link_cone = 529;
-    sh_muon_cone = 2116;
-    sh_ep_window = 32'h2008;
-    for (int n = 0; n < N_RES; n++) sh_res[n] = 8 + 4 * n;
-  endtask
-
-  function automatic logic [CFG_W-1:0] default_vec();
-    logic [CFG_W-1:0] v;
-    v[19:0]  = 20'd529;
-    v[39:20] = 20'd2116;
-    v[55:40] = 16'h2008;
-    for (int n = 0; n < N_RES; n++) v[56+14*n+:14] = 14'(8 + 4 * n);
-    return v;
-  endfunction
-
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data, logic [3:0] strb,
                                         int bits);
     logic [31:0] r = old_value;
     for (int b = 0; b < 4; b++) if (strb[b]) r[8*b+:8] = data[8*b+:8];
-    return r & ((64'd1 << bits) - 1);
+    return r & 32'((64'd1 << bits) - 1);
+  endfunction
+
+  // The configuration helpers are kept out of line, because the tasks that call
+  // them are inlined at every call site and the bank image is 1956 bits wide.
+
+  // Bank position and width of the configuration register at a byte address, width 0 if none
+  function automatic int cfg_field(logic [11:0] a, output int lsb);
+    /*verilator no_inline_task*/
+    lsb = 0;
+    if (a[1:0] != 0) return 0;
+    if (a == 12'h100) return CONE_BITS;
+    if (a == 12'h104) begin
+      lsb = 20;
+      return CONE_BITS;
+    end
+    if (a == 12'h108) begin
+      lsb = 40;
+      return EP_BITS;
+    end
+    if (a >= 12'h110 && a <= 12'h11C) begin
+      lsb = `BRM_CFG_DZ_LSB + DZ_BITS * ((a - 12'h110) / 4);
+      return DZ_BITS;
+    end
+    if (a == 12'h120) begin
+      lsb = 320;
+      return PU_BITS;
+    end
+    if (a == 12'h124) begin
+      lsb = 340;
+      return PU_BITS;
+    end
+    if (a >= 12'h130 && a <= 12'h138) begin
+      lsb = `BRM_CFG_ALPHA0_LSB + PU_BITS * ((a - 12'h130) / 4);
+      return PU_BITS;
+    end
+    if (a >= 12'h140 && a <= 12'h17C) begin
+      lsb = `BRM_CFG_RES_LSB + RES_BITS * ((a - 12'h140) / 4);
+      return RES_BITS;
+    end
+    if (a >= 12'h200 && a <= 12'h37C) begin
+      lsb = `BRM_CFG_WT_LSB + WT_BITS * ((a - 12'h200) / 4);
+      return WT_BITS;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] field_of(logic [CFG_W-1:0] bank, logic [11:0] a);
+    /*verilator no_inline_task*/
+    int               lsb;
+    int               width;
+    logic [CFG_W-1:0] shifted;
+    width   = cfg_field(a, lsb);
+    shifted = bank >> lsb;
+    return shifted[31:0] & 32'((64'd1 << width) - 1);
+  endfunction
+
+  function automatic logic [CFG_W-1:0] with_field(logic [CFG_W-1:0] bank, logic [11:0] a,
+                                                  logic [31:0] value);
+    /*verilator no_inline_task*/
+    int               lsb;
+    int               width;
+    logic [CFG_W-1:0] mask;
+    width = cfg_field(a, lsb);
+    mask  = ((CFG_W'(1) << width) - 1) << lsb;
+    return (bank & ~mask) | ((CFG_W'(value) << lsb) & mask);
+  endfunction
+
+  // Weight function of the default tables, with erf from its power series
+  function automatic real erf(real x);
+    /*verilator no_inline_task*/
+    real term = x;
+    real sum = x;
+    for (int n = 1; n < 200; n++) begin
+      term = -term * x * x / n;
+      sum += term / (2 * n + 1);
+    end
+    return 2.0 / $sqrt(3.14159265358979323846) * sum;
+  endfunction
+
+  // Reset values of the register map
+  function automatic logic [CFG_W-1:0] make_default_bank();
+    /*verilator no_inline_task*/
+    logic [CFG_W-1:0] v = '0;
+    real              c = $ln((720.0 / 3.14159265358979323846) ** 2 / 16.0);
+    int               alpha0 = int'((WT_MEDIAN - c) * 16384.0);
+    v = with_field(v, 12'h100, 529);
+    v = with_field(v, 12'h104, 2116);
+    v = with_field(v, 12'h108, 32'h2008);
+    for (int n = 0; n < N_RES; n++) v = with_field(v, 12'h140 + 12'(4 * n), 8 + 4 * n);
+    for (int n = 0; n < N_DZ; n++) v = with_field(v, 12'h110 + 12'(4 * n), DZ_DEFAULT[n]);
+    v = with_field(v, 12'h120, R0_DEFAULT);
+    v = with_field(v, 12'h124, RMIN_DEFAULT);
+    for (int b = 0; b < N_BANDS; b++) begin
+      v = with_field(v, 12'h130 + 12'(4 * b), 32'(alpha0));
+      for (int t = 0; t < N_WT; t++)
+      v = with_field(
+          v,
+          12'h200 + 12'(128 * b + 4 * t),
+          32'(int'(32768.0 * erf(
+              (t / 4.0) / (WT_RMS * $sqrt(2.0)))))
+      );
+    end
+    return v;
+  endfunction
+
+  function automatic logic [CFG_W-1:0] shadow_vec();
+    return sh_bank;
+  endfunction
+
+  function automatic logic [CFG_W-1:0] default_vec();
+    return default_bank;
+  endfunction
+
+  task automatic shadow_defaults();
+    sh_bank = default_bank;
+  endtask
+
+  function automatic logic [31:0] config_read(logic [11:0] a);
+    return field_of(sh_bank, a);
+  endfunction
+
+  task automatic config_write(logic [11:0] a, logic [31:0] d, logic [3:0] s);
+    int lsb;
+    int width = cfg_field(a, lsb);
+    if (width != 0) sh_bank = with_field(sh_bank, a, merge(field_of(sh_bank, a), d, s, width));
+  endtask
+
+  // Any word of the configuration space 0x100 to 0x3FC, mapped or not
+  function automatic logic [11:0] random_config_addr();
+    case ($urandom % 4)
+      0: return 12'h100 + 12'(4 * ($urandom % 16));
+      1: return 12'h100 + 12'(4 * ($urandom % 64));
+      default: return 12'h200 + 12'(4 * ($urandom % 128));
+    endcase
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] a);
     int word = a[7:2];
     case (a[11:8])
-      4'h1: begin
-        if (word == 0) return sh_link_cone;
-        if (word == 1) return sh_muon_cone;
-        if (word == 2) return sh_ep_window;
-        if (word >= 16 && word < 32) return sh_res[word-16];
-        return 0;
-      end
+      4'h1, 4'h2, 4'h3: return config_read(a);
       4'h8: begin
         if (word == 0) return 32'(events_m);
         if (word == 1) return 32'(flagged_m);
@@ -202,21 +319,18 @@ module tb_inst_regs;
           link_m[3*k+1] = sat_add(link_m[3*k+1], ev_link_framing[k]);
           link_m[3*k+2] = sat_add(link_m[3*k+2], ev_link_id[k]);
         end
-      if (ev_drops_valid)
-        for (int i = 0; i < N_DROP_CNT; i++)
-        drop_m[i] = sat_add(drop_m[i], ev_drops[DROP_W*i+:DROP_W]);
+      for (int i = 0; i < N_DROP_CNT; i++) begin
+        longint add = ev_late_drops[LATE_W*i+:LATE_W];
+        if (ev_drops_valid) add += ev_drops[DROP_W*i+:DROP_W];
+        drop_m[i] = sat_add(drop_m[i], add);
+      end
     end
 
     if (!presetn) begin
       shadow_defaults();
-    end else if (reg_wr && reg_addr[11:8] == 4'h1) begin
-      int word = reg_addr[7:2];
+    end else if (reg_wr && reg_addr[11:8] >= 4'h1 && reg_addr[11:8] <= 4'h3) begin
       writes++;
-      if (word == 0) sh_link_cone = merge(sh_link_cone, reg_wdata, reg_strb, CONE_BITS);
-      if (word == 1) sh_muon_cone = merge(sh_muon_cone, reg_wdata, reg_strb, CONE_BITS);
-      if (word == 2) sh_ep_window = merge(sh_ep_window, reg_wdata, reg_strb, EP_BITS);
-      if (word >= 16 && word < 32)
-        sh_res[word-16] = merge(sh_res[word-16], reg_wdata, reg_strb, RES_BITS);
+      config_write(reg_addr, reg_wdata, reg_strb);
     end
 
     cycle++;
@@ -266,6 +380,7 @@ module tb_inst_regs;
     ev_overrun = 1'b0;
     ev_link_valid = 1'b0;
     ev_drops_valid = 1'b0;
+    ev_late_drops = '0;
   endtask
 
   task automatic read_word(logic [11:0] a);
@@ -283,7 +398,7 @@ module tb_inst_regs;
   endtask
 
   task automatic read_all_config();
-    for (int w = 0; w < 64; w++) read_word(12'h100 + 12'(4 * w));
+    for (int w = 0; w < 192; w++) read_word(12'h100 + 12'(4 * w));
   endtask
 
   task automatic idle(int n);
@@ -301,6 +416,8 @@ module tb_inst_regs;
     ev_drops_valid = ($urandom % 3) == 0;
     for (int i = 0; i < N_DROP_CNT; i++)
       ev_drops[DROP_W*i+:DROP_W] = ($urandom % 4 == 0) ? 9'($urandom) : 9'($urandom % 3);
+    for (int i = 0; i < N_DROP_CNT; i++)
+      ev_late_drops[LATE_W*i+:LATE_W] = ($urandom % 5 == 0) ? LATE_W'($urandom % 5) : '0;
   endtask
 
   // Wait for the acknowledge and drop the request one cycle later, as brm_csr does
@@ -329,6 +446,7 @@ module tb_inst_regs;
     {ev_event, ev_flagged, ev_overrun, ev_link_valid, ev_drops_valid} = '0;
     {ev_link_crc, ev_link_framing, ev_link_id} = '0;
     ev_drops = '0;
+    ev_late_drops = '0;
     reg_addr = '0;
     reg_wdata = '0;
     reg_strb = '0;
@@ -346,6 +464,7 @@ module tb_inst_regs;
     overruns_m = 0;
     foreach (link_m[i]) link_m[i] = 0;
     foreach (drop_m[i]) drop_m[i] = 0;
+    default_bank = make_default_bank();
     shadow_defaults();
     bank_m[0] = 'x;
     bank_m[1] = 'x;
@@ -374,6 +493,29 @@ module tb_inst_regs;
       if (i % 7 == 0) read_word(12'h100 + 12'(4 * w));
     end
     read_all_config();
+
+    // Vertex cuts and pile-up registers: every word once with all strobes, then at random
+    for (int w = 0; w < 192; w++) begin
+      write_word(12'h100 + 12'(4 * w), $urandom, 4'hF);
+      read_word(12'h100 + 12'(4 * w));
+    end
+    for (int i = 0; i < 1000; i++) begin
+      logic [11:0] a;
+      a = random_config_addr();
+      write_word(a, $urandom, 4'($urandom));
+      if (i % 3 == 0) read_word(a);
+    end
+    read_all_config();
+
+    // Late drops and a close report in the same cycle add up
+    ev_drops_valid = 1'b1;
+    ev_drops = '0;
+    ev_drops[DROP_W*11+:DROP_W] = 9'd7;
+    ev_late_drops[LATE_W*11+:LATE_W] = 3'd4;
+    ev_late_drops[LATE_W*53+:LATE_W] = 3'd2;
+    step();
+    read_word(12'hA2C);
+    read_word(12'hAD4);
 
     // First commit acknowledges at once, the second waits for the drain
     commit_and_wait(wait_cycles);
@@ -476,13 +618,13 @@ module tb_inst_regs;
         int g;
         g = $urandom % 5;
         reg_rd = 1'b1;
-        reg_addr = (g == 0) ? 12'h100 + 12'(4 * ($urandom % 64)) :
+        reg_addr = (g == 0) ? random_config_addr() :
             (g == 1) ? 12'h800 + 12'(4 * ($urandom % 8)) :
             (g == 2) ? 12'h900 + 12'(4 * ($urandom % 64)) :
             (g == 3) ? 12'hA00 + 12'(4 * ($urandom % 64)) : 12'($urandom & 32'hFFC);
       end else if (kind < 40 && !commit_req && presetn) begin
         reg_wr = 1'b1;
-        reg_addr = 12'h100 + 12'(4 * ($urandom % 64));
+        reg_addr = random_config_addr();
         reg_wdata = $urandom;
         reg_strb = 4'($urandom);
       end else if (kind == 40 && ($urandom % 8 == 0)) begin

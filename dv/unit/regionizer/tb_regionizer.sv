@@ -13,6 +13,8 @@ module tb_regionizer;
   localparam int PayloadW = `BRM_PAYLOAD_W;
   localparam int RobjW = `BRM_ROBJ_W;
   localparam int DropW = `BRM_DROP_W;
+  localparam int LateW = `BRM_LATE_W;
+  localparam int OverrunClose = 45;
   localparam int ResetCycles = 6;
   localparam int ReceiverLatency = 2;
   localparam int WatchdogCycles = 400_000;
@@ -244,6 +246,7 @@ module tb_regionizer;
   logic rpt_valid;
   logic [NumRegions-1:0] rpt_overrun;
   logic [NumRegions*3*DropW-1:0] rpt_drops;
+  logic [NumRegions*3*LateW-1:0] rpt_late_drops;
   logic [NumRegions*`BRM_CAP_TRK*RobjW-1:0] m_bank_trk;
   logic [NumRegions*`BRM_CAP_CLU*RobjW-1:0] m_bank_clu;
   logic [NumRegions*`BRM_CAP_MU*RobjW-1:0] m_bank_mu;
@@ -264,6 +267,7 @@ module tb_regionizer;
       .rpt_valid     (rpt_valid),
       .rpt_overrun   (rpt_overrun),
       .rpt_drops     (rpt_drops),
+      .rpt_late_drops(rpt_late_drops),
       .m_bank_trk    (m_bank_trk),
       .m_bank_clu    (m_bank_clu),
       .m_bank_mu     (m_bank_mu),
@@ -459,6 +463,108 @@ module tb_regionizer;
     end
   endtask
 
+  // An event whose links send only their close markers
+  function automatic rgn_event empty_event(string name);
+    rgn_event ev = new(name);
+    for (int k = 0; k < NumLinks; k++) ev.item[k][1] = ItemClose;
+    ev.model.finish();
+    return ev;
+  endfunction
+
+  // Overrun accounting. The close comes early, so regions are force-closed with
+  // objects still on their way. Every object that a region holds must then be
+  // stored, reported as dropped at a close, or counted as a late drop. Banks and
+  // drops need not match the model event by event here, so only the totals per
+  // region and type are compared.
+  task automatic run_counted(input rgn_event events[$], input int close_t, output int overruns,
+                             output int late);
+    int first_t0 = ResetCycles + 4;
+    int last_cycle = first_t0 + (events.size() - 1) * Period + close_t + 1 + 2 * SlotPeriod + 4;
+    int entered[NumRegions][NumTypes];
+    int kept[NumRegions][NumTypes];
+    int counted[NumRegions][NumTypes];
+    string s = "";
+    overruns = 0;
+    late = 0;
+    foreach (entered[r, kind]) begin
+      entered[r][kind] = 0;
+      kept[r][kind] = 0;
+      counted[r][kind] = 0;
+      foreach (events[e]) entered[r][kind] += events[e].model.held[r][kind].size();
+    end
+
+    for (int c = 0; c < last_cycle; c++) begin
+      bit in_reset;
+      @(negedge clk);
+      in_reset = c < ResetCycles;
+
+      // Outputs of this cycle
+      if (!in_reset && c > ResetCycles) begin
+        for (int r = 0; r < NumRegions; r++)
+        for (int kind = 0; kind < NumTypes; kind++) begin
+          int n = int'(rpt_late_drops[(3*r+kind)*LateW+:LateW]);
+          counted[r][kind] += n;
+          late += n;
+          if (rpt_valid) counted[r][kind] += int'(rpt_drops[(3*r+kind)*DropW+:DropW]);
+        end
+        if (rpt_valid) overruns += $countones(rpt_overrun);
+        foreach (events[e]) begin
+          int t = c - first_t0 - e * Period;
+          for (int j = 0; j < `BRM_N_BANDS; j++)
+          if (t == close_t + 1 + SlotPeriod * j)
+            for (int r = j; r < NumRegions; r += `BRM_N_BANDS)
+            for (int kind = 0; kind < NumTypes; kind++) kept[r][kind] += bank_count(r, kind);
+        end
+      end
+
+      // Inputs of this cycle
+      rst_n = !in_reset;
+      s_obj_valid = '0;
+      s_eoe = '0;
+      s_obj_data = {NumLinks * PayloadW / 32 + 1{$urandom()}};
+      s_obj_pos = {NumLinks * `BRM_POS_W / 32 + 1{$urandom()}};
+      close = 1'b0;
+      s_bank_pop = '0;
+      if (!in_reset)
+        foreach (events[e]) begin
+          int t = c - first_t0 - e * Period;
+          if (t >= 0 && t < Period)
+            for (int k = 0; k < NumLinks; k++) begin
+              if (events[e].item[k][t] == ItemObject) begin
+                s_obj_valid[k] = 1'b1;
+                s_obj_data[k*PayloadW+:PayloadW] = events[e].data[k][t];
+                s_obj_pos[k*`BRM_POS_W+:`BRM_POS_W] = events[e].pos[k][t][`BRM_POS_W-1:0];
+              end
+              if (events[e].item[k][t] == ItemClose) s_eoe[k] = 1'b1;
+            end
+          if (t == close_t) close = 1'b1;
+          for (int j = 0; j < `BRM_N_BANDS; j++)
+          if (t == close_t + 1 + SlotPeriod * j)
+            for (int r = j; r < NumRegions; r += `BRM_N_BANDS) s_bank_pop[r] = 1'b1;
+        end
+    end
+
+    foreach (entered[r, kind])
+      if (kept[r][kind] + counted[r][kind] != entered[r][kind])
+        s = {
+          s,
+          $sformatf(
+              "\n  region %0d type %0d: entered %0d, kept %0d, counted %0d",
+              r,
+              kind,
+              entered[r][kind],
+              kept[r][kind],
+              counted[r][kind]
+          )
+        };
+    if (s != "") $fatal(1, "overrun accounting (close at t=%0d):%s", close_t, s);
+    foreach (entered[r, kind]) begin
+      stored_objects += kept[r][kind];
+      dropped_objects += counted[r][kind];
+      region_copies += entered[r][kind];
+    end
+  endtask
+
   // Earliest close that still completes every event of the list
   task automatic earliest_close(input string name, input rgn_event events[$], output int best);
     int low = Deadline + 1;
@@ -542,6 +648,42 @@ module tb_regionizer;
                                 1, 0));
     run_events(part, CloseTime, 1'b1, 3, ok, why);
     $display("reset in mid-traffic: stream after reset passed");
+
+    // Overrun: far more objects than a region takes before an early close. Each
+    // overloaded event is followed by empty ones, which drain the late objects
+    // and flush the closed banks before the run ends.
+    begin
+      int overruns;
+      int late;
+      part.delete();
+      for (int i = 0; i < 6; i++) begin
+        part.push_back(make_event(
+                       $sformatf(
+                           "overrun one region %0d", 4 * i + 1
+                       ),
+                       (i % 2 == 0) ? TIME_EARLY : TIME_LATE,
+                       GEO_ONE_REGION,
+                       4 * i + 1,
+                       1,
+                       i % 3 == 0
+                       ));
+        part.push_back(empty_event("empty after overrun"));
+        if (i % 2 == 0)
+          part.push_back(make_event("random full after overrun", TIME_RANDOM, GEO_RANDOM, 0, 1, 0));
+        part.push_back(empty_event("empty after overrun"));
+      end
+      for (int i = 0; i < 3; i++) part.push_back(empty_event("empty flush"));
+      run_counted(part, OverrunClose, overruns, late);
+      if (overruns == 0 || late == 0)
+        $fatal(
+            1,
+            "overrun case produced %0d overruns and %0d late drops, expected some of each",
+            overruns,
+            late
+        );
+      $display("overrun: %0d force-closed regions, %0d late drops, every object kept or counted",
+               overruns, late);
+    end
 
     // Completion: sweep the close earlier until some region is not complete
     part.delete();
