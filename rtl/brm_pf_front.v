@@ -64,6 +64,8 @@ module brm_pf_front #(
       .in_epoch      (load_epoch),
       .in_zpv        (load_zpv),
       .in_zpv_valid  (load_zpv_valid),
+      .cfg_bank0     (cfg_bank0),
+      .cfg_bank1     (cfg_bank1),
       .out_start     (load_out_start),
       .out_tok       (load_out_tok),
       .m_trk         (load_trk),

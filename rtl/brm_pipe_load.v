@@ -3,7 +3,9 @@
 // Load stage of a region pipeline. We sample the head bank of the slot named
 // at the load start, mark entries below each count valid, and put the
 // region-local phi into the key field, which is not needed past the
-// regionizer. Global phi is folded into -720 to 719 on the way.
+// regionizer. Global phi is folded into -720 to 719 on the way. In the two
+// middle cycles every track is tagged primary when its dz to the event's
+// vertex passes the cut of its eta bin.
 module brm_pipe_load #(
     parameter SECTOR = 0
 ) (
@@ -20,13 +22,12 @@ module brm_pipe_load #(
     input  wire [                           1:0] in_slot,
     input  wire [                `BRM_CTX_W-1:0] in_ctx,
     input  wire                                  in_epoch,
-    // Vertex association is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     input  wire [                 `BRM_Z0_W-1:0] in_zpv,
     input  wire                                  in_zpv_valid,
-`pragma diagnostic pop
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the vertex cuts are read here
+    input  wire [                `BRM_CFG_W-1:0] cfg_bank0,
+    input  wire [                `BRM_CFG_W-1:0] cfg_bank1,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                  out_start,
     output wire [                           5:0] out_tok,
@@ -53,6 +54,16 @@ module brm_pipe_load #(
   localparam MU_CNT_W = 3;
   localparam TOK_W = 6;
   localparam LATENCY = `BRM_L_LOAD;
+  localparam ETA_W = `BRM_ETA_W;
+  localparam Z0_W = `BRM_Z0_W;
+  localparam DZ_W = `BRM_DZ_W;
+  localparam N_DZ = `BRM_N_DZ;
+  localparam BIN_W = 2;
+
+  // Eta bin edges of the vertex cuts, on abs(eta)
+  localparam [ETA_W-1:0] BIN_EDGE1 = `BRM_DZ_BIN_STEP;
+  localparam [ETA_W-1:0] BIN_EDGE2 = 2 * `BRM_DZ_BIN_STEP;
+  localparam [ETA_W-1:0] BIN_EDGE3 = 3 * `BRM_DZ_BIN_STEP;
 
   // Two's complement, wide enough for phi minus the region offset
   localparam ARITH_W = 13;
@@ -85,6 +96,15 @@ module brm_pipe_load #(
   reg [ CLU_CNT_W-1:0] clu_cnt_reg;
   reg [  MU_CNT_W-1:0] mu_cnt_reg;
   reg [     TOK_W-1:0] tok_reg;
+  reg [      Z0_W-1:0] zpv_reg;
+  reg                  zpv_valid_reg;
+
+  always @(posedge clk) begin
+    if (in_start) begin
+      zpv_reg       <= in_zpv;
+      zpv_valid_reg <= in_zpv_valid;
+    end
+  end
 
   always @(posedge clk) begin
     if (in_start) begin
@@ -208,6 +228,63 @@ module brm_pipe_load #(
     end
   endgenerate
 
+  // Vertex association, bin and abs(dz) in the first middle cycle
+  wire                   vtx_step = start_dly_reg[0];
+  wire [  N_DZ*DZ_W-1:0] cut_next;
+  reg  [  N_DZ*DZ_W-1:0] cut_reg;
+  reg  [N_TRK*BIN_W-1:0] bin_reg;
+  reg  [ N_TRK*Z0_W-1:0] dz_abs_reg;
+  wire [      N_TRK-1:0] primary_next;
+
+  assign cut_next = tok_reg[TOK_W-1] ? cfg_bank1[`BRM_CFG_DZ_LSB+:N_DZ*DZ_W] :
+      cfg_bank0[`BRM_CFG_DZ_LSB+:N_DZ*DZ_W];
+
+  always @(posedge clk) begin
+    if (vtx_step) begin
+      cut_reg <= cut_next;
+    end
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < N_TRK; t = t + 1) begin : g_vtx
+      /* verilator lint_off UNUSEDSIGNAL */
+      // abs(dz) is at most 1023, so its top bit is always clear
+      wire [OBJ_W-1:0] track = trk_bank_reg[t*OBJ_W+:OBJ_W];
+      wire [   Z0_W:0] dz_abs;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ETA_W-1:0] eta = track[`BRM_OBJ_ETA];
+      wire [ETA_W-1:0] eta_abs = eta[ETA_W-1] ? -eta : eta;
+      wire [BIN_W-1:0] bin;
+      wire [ Z0_W-1:0] z0 = track[`BRM_OBJ_Z0];
+      wire [   Z0_W:0] dz = {z0[Z0_W-1], z0} - {zpv_reg[Z0_W-1], zpv_reg};
+      reg  [ DZ_W-1:0] cut;
+
+      assign dz_abs = dz[Z0_W] ? -dz : dz;
+      assign bin = (eta_abs >= BIN_EDGE3) ? 2'd3 : (eta_abs >= BIN_EDGE2) ? 2'd2 :
+          (eta_abs >= BIN_EDGE1) ? 2'd1 : 2'd0;
+
+      always @(*) begin
+        case (bin_reg[t*BIN_W+:BIN_W])
+          2'd0:    cut = cut_reg[0*DZ_W+:DZ_W];
+          2'd1:    cut = cut_reg[1*DZ_W+:DZ_W];
+          2'd2:    cut = cut_reg[2*DZ_W+:DZ_W];
+          default: cut = cut_reg[3*DZ_W+:DZ_W];
+        endcase
+      end
+
+      always @(posedge clk) begin
+        if (vtx_step) begin
+          bin_reg[t*BIN_W+:BIN_W]  <= bin;
+          dz_abs_reg[t*Z0_W+:Z0_W] <= dz_abs[Z0_W-1:0];
+        end
+      end
+
+      // A vertex word with its valid bit clear tags every track primary
+      assign primary_next[t] = !zpv_valid_reg || (dz_abs_reg[t*Z0_W+:Z0_W] <= cut);
+    end
+  endgenerate
+
   // Output register
   reg [TRK_BANK_W-1:0] trk_out_reg;
   reg [CLU_BANK_W-1:0] clu_out_reg;
@@ -216,12 +293,14 @@ module brm_pipe_load #(
   reg [     N_CLU-1:0] clu_valid_out_reg;
   reg [      N_MU-1:0] mu_valid_out_reg;
   reg [     TOK_W-1:0] tok_out_reg;
+  reg [     N_TRK-1:0] trk_primary_out_reg;
 
   always @(posedge clk) begin
     if (out_load) begin
-      trk_out_reg <= trk_next;
-      clu_out_reg <= clu_next;
-      mu_out_reg  <= mu_next;
+      trk_out_reg         <= trk_next;
+      clu_out_reg         <= clu_next;
+      mu_out_reg          <= mu_next;
+      trk_primary_out_reg <= primary_next;
     end
   end
 
@@ -247,6 +326,6 @@ module brm_pipe_load #(
   assign m_trk_valid = trk_valid_out_reg;
   assign m_clu_valid = clu_valid_out_reg;
   assign m_mu_valid = mu_valid_out_reg;
-  assign m_trk_primary = {N_TRK{1'b1}};
+  assign m_trk_primary = trk_primary_out_reg;
 
 endmodule

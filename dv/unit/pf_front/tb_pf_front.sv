@@ -13,7 +13,11 @@ module tb_pf_front;
   localparam int ConeW = `BRM_CONE_W;
   localparam int PtW = `BRM_PT_W;
   localparam int NumRes = `BRM_N_RES;
-  localparam int ResW = (CfgW - `BRM_CFG_RES_LSB) / NumRes;
+  localparam int ResW = 14;
+  localparam int NumDz = 4;
+  localparam int DzW = 10;
+  localparam int DzBinStep = 184;
+  localparam int DzDefault[NumDz] = '{12, 14, 16, 20};
   localparam int Latency = `BRM_L_LOAD + `BRM_L_LINK + `BRM_L_PF;
   localparam int Period = `BRM_SLOT_PERIOD;
   localparam int NumSlots = 3;
@@ -185,6 +189,7 @@ module tb_pf_front;
     int ep_min;
     int ep_max;
     int res_thr[NumRes];
+    int dz_cut[NumDz];
 
     function logic [CfgW-1:0] pack();
       logic [CfgW-1:0] bank;
@@ -194,6 +199,7 @@ module tb_pf_front;
       bank[`BRM_CFG_EP_MIN] = 8'(ep_min);
       bank[`BRM_CFG_EP_MAX] = 8'(ep_max);
       for (int n = 0; n < NumRes; n++) bank[`BRM_CFG_RES_LSB+ResW*n+:ResW] = ResW'(res_thr[n]);
+      for (int n = 0; n < NumDz; n++) bank[`BRM_CFG_DZ_LSB+DzW*n+:DzW] = DzW'(dz_cut[n]);
       return bank;
     endfunction
 
@@ -203,6 +209,7 @@ module tb_pf_front;
       ep_min = `BRM_DEF_EP_MIN;
       ep_max = `BRM_DEF_EP_MAX;
       for (int n = 0; n < NumRes; n++) res_thr[n] = 8 + 4 * n;
+      for (int n = 0; n < NumDz; n++) dz_cut[n] = DzDefault[n];
     endfunction
 
     function void randomize_fields();
@@ -211,6 +218,7 @@ module tb_pf_front;
       ep_min = rand_range(0, 40);
       ep_max = rand_range(0, 3) == 0 ? rand_range(0, 255) : rand_range(ep_min, 255);
       for (int n = 0; n < NumRes; n++) res_thr[n] = rand_range(0, 3) == 0 ? rand_range(0, 16383) : rand_range(0, 200);
+      for (int n = 0; n < NumDz; n++) dz_cut[n] = rand_range(0, 7) == 0 ? rand_range(0, 1023) : rand_range(0, 40);
     endfunction
   endclass
 
@@ -236,6 +244,8 @@ module tb_pf_front;
     int clu_link[NumTrk];
     logic [CandW-1:0] exp_cand[NumCand];
     int out_cycle;
+    int zpv;
+    bit zpv_valid;
 
     function new(string case_name, int dut_in, int slot_in);
       name = case_name;
@@ -244,6 +254,8 @@ module tb_pf_front;
       slot = slot_in;
       ctx = rand_range(0, `BRM_N_CTX - 1);
       epoch = $urandom % 2;
+      zpv = rand_range(0, 7) == 0 ? rand_range(-512, 511) : rand_range(-100, 100);
+      zpv_valid = rand_range(0, 5) != 0;
       trk_cnt = 0;
       clu_cnt = 0;
       mu_cnt = 0;
@@ -280,6 +292,17 @@ module tb_pf_front;
         end
         clu_link[t] = best;
       end
+    endfunction
+
+    // Vertex association: eta bin of the track, cut on abs(z0 - z_pv) without wrap
+    function bit primary(config_bank cfg, logic [ObjW-1:0] track);
+      int eta_abs, bin, dz;
+      eta_abs = obj_eta(track) < 0 ? -obj_eta(track) : obj_eta(track);
+      bin = eta_abs / DzBinStep;
+      if (bin > NumDz - 1) bin = NumDz - 1;
+      dz = int'($signed(track[`BRM_OBJ_Z0])) - zpv;
+      if (dz < 0) dz = -dz;
+      return !zpv_valid || dz <= cfg.dz_cut[bin];
     endfunction
 
     function void predict();
@@ -319,6 +342,7 @@ module tb_pf_front;
         rec[`BRM_CAND_CHARGE] = trk[t][`BRM_OBJ_CHARGE];
         rec[`BRM_CAND_Z0] = trk[t][`BRM_OBJ_Z0];
         rec[`BRM_CAND_CORE] = trk[t][`BRM_ROBJ_CORE];
+        rec[`BRM_CAND_PRIMARY] = primary(cfg, trk[t]);
         exp_cand[t] = rec;
         if (c >= 0) begin
           sum[c] += obj_pt(trk[t]);
@@ -420,12 +444,14 @@ module tb_pf_front;
     );
   endfunction
 
-  // Unchecked: primary bit, z0 of neutrals, and all of an empty slot but its valid bit
+  // Unchecked: z0 and primary bit of neutrals, and all of an empty slot but its valid bit
   function automatic logic [CandW-1:0] checked_mask(int index, logic [CandW-1:0] expected);
     logic [CandW-1:0] mask;
     mask = '1;
-    mask[`BRM_CAND_PRIMARY] = 1'b0;
-    if (index >= NumTrk) mask[`BRM_CAND_Z0] = '0;
+    if (index >= NumTrk) begin
+      mask[`BRM_CAND_Z0] = '0;
+      mask[`BRM_CAND_PRIMARY] = 1'b0;
+    end
     if (!expected[`BRM_CAND_VALID]) begin
       mask = '0;
       mask[`BRM_CAND_VALID] = 1'b1;
@@ -523,8 +549,10 @@ module tb_pf_front;
     zero_tail = $urandom % 2;
     scramble_banks();
     for (int d = 0; d < NumDut; d++) begin
-      rc[d].ctx   = rc[0].ctx;
-      rc[d].epoch = rc[0].epoch;
+      rc[d].ctx       = rc[0].ctx;
+      rc[d].epoch     = rc[0].epoch;
+      rc[d].zpv       = rc[0].zpv;
+      rc[d].zpv_valid = rc[0].zpv_valid;
       rc[d].predict();
       place(rc[d], zero_tail);
       rc[d].out_cycle = cycle + Latency;
@@ -534,8 +562,8 @@ module tb_pf_front;
     load_slot = 2'(rc[0].slot);
     load_ctx = 3'(rc[0].ctx);
     load_epoch = rc[0].epoch;
-    load_zpv = 10'($urandom);
-    load_zpv_valid = $urandom % 2;
+    load_zpv = 10'(rc[0].zpv);
+    load_zpv_valid = rc[0].zpv_valid;
   endfunction
 
   // The bank is only valid in the load cycle
@@ -544,6 +572,8 @@ module tb_pf_front;
     load_slot  = 2'($urandom);
     load_ctx   = 3'($urandom);
     load_epoch = $urandom % 2;
+    load_zpv   = 10'($urandom);
+    load_zpv_valid = $urandom % 2;
     scramble_banks();
   endfunction
 
@@ -702,6 +732,8 @@ module tb_pf_front;
         rc.sector,
         slot
     );
+    foreach (list[i])
+    if ($urandom % 2) list[i][`BRM_OBJ_Z0] = 10'(clamp(rc.zpv + rand_range(-45, 45), -512, 511));
     rank(list, rc.trk_cnt);
     foreach (list[i]) rc.trk[i] = list[i];
 
@@ -854,6 +886,46 @@ module tb_pf_front;
       rc[0].trk[2]  = make_obj(40, 0, 719 + LphiOffset - PhiPeriod, 0, 1);
       rc[0].clu[2]  = as_cluster(make_obj(35, 1, -720 + LphiOffset, 0, 1), 0);
       rc[0].clu_cnt = 3;
+    end
+    load(rc, 0);
+
+    // Vertex cut edges: every eta bin edge with dz at the cut on either side and
+    // one past it, then differences that would wrap in ten bits
+    for (int j = 0; j < 3; j++) begin
+      for (int d = 0; d < NumDut; d++) begin
+        int edges[7] = '{183, 184, 367, 368, 551, 552, 1023};
+        s = DutSector[d];
+        rc[d] = empty_case("vertex cut edges", d, (j == 1) ? 0 : 2);
+        rc[d].zpv = (j == 0) ? -480 : (j == 1) ? 480 : 511;
+        rc[d].zpv_valid = 1'b1;
+        if (j < 2) begin
+          for (int t = 0; t < 21; t++) begin
+            int eta, bin, dz;
+            eta = (j == 1) ? -edges[t%7] - ((t % 7 == 6) ? 1 : 0) : edges[t%7];
+            bin = (edges[t%7] >= 3 * DzBinStep) ? 3 : edges[t%7] / DzBinStep;
+            dz  = DzDefault[bin] + ((t / 7 == 2) ? 1 : 0);
+            if (t / 7 == 1) dz = -dz;
+            rc[d].trk[t] = make_obj(200 - t, eta, t - 10, s, rc[d].slot);
+            rc[d].trk[t][`BRM_OBJ_Z0] = 10'(rc[d].zpv + dz);
+          end
+          rc[d].trk_cnt = 21;
+        end else begin
+          int z0s [4] = '{-500, -512, 497, 496};
+          int etas[4] = '{200, 600, 200, 200};
+          for (int t = 0; t < 4; t++) begin
+            rc[d].trk[t] = make_obj(100 - t, etas[t], 10 * t, s, 2);
+            rc[d].trk[t][`BRM_OBJ_Z0] = 10'(z0s[t]);
+          end
+          rc[d].trk_cnt = 4;
+        end
+      end
+      load(rc, 0);
+    end
+
+    // Vertex word without its valid bit: every track primary
+    for (int d = 0; d < NumDut; d++) begin
+      rc[d] = random_case("vertex not valid", d, 1);
+      rc[d].zpv_valid = 1'b0;
     end
     load(rc, 0);
 
