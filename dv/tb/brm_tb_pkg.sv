@@ -242,6 +242,54 @@ package brm_tb_pkg;
     return s;
   endfunction
 
+  // Vertex association and pile-up weight sizes
+  localparam int NDz = `BRM_N_DZ;
+  localparam int DzW = `BRM_DZ_W;
+  localparam int DzBinStep = `BRM_DZ_BIN_STEP;
+  localparam int PuWtN = `BRM_PU_WT_N;
+  localparam int PuWtW = `BRM_PU_WT_W;
+  localparam int PuOne = int'(`BRM_PU_WT_ONE);
+  localparam int AlphaW = `BRM_ALPHA_W;
+  localparam int ConeW = `BRM_CONE_W;
+  localparam int CfgW = `BRM_CFG_W;
+  localparam longint PuSumMax = (longint'(1) << `BRM_PU_SUM_W) - 1;
+  localparam int WptMax = (1 << `BRM_WPT_W) - 1;
+  localparam int WeightFieldMax = (1 << `BRM_WEIGHT_W) - 1;
+
+  // Weight function of the default tables, median and RMS of alpha per band
+  localparam real PuMedian[NBands] = '{4.0, 4.0, 4.0};
+  localparam real PuRms[NBands] = '{1.5, 1.5, 1.5};
+  localparam real Pi = 3.14159265358979323846;
+
+  // We sum erf(x) = 2/sqrt(pi) exp(-x^2) sum 2^n x^(2n+1) / (2n+1)!! because its
+  // terms are all positive and keep full double precision where the tables round.
+  function automatic real pu_erf(real x);
+    real term;
+    real sum;
+    if (x < 0.0) return -pu_erf(-x);
+    if (x > 6.0) return 1.0;
+    term = x;
+    sum  = x;
+    for (int n = 1; n < 400 && term > sum * 1.0e-18; n++) begin
+      term = term * 2.0 * x * x / (2.0 * n + 1.0);
+      sum += term;
+    end
+    return 2.0 / $sqrt(Pi) * $exp(-x * x) * sum;
+  endfunction
+
+  // Physical alpha minus alpha in pT and angle units
+  function automatic real alpha_offset();
+    return $ln((720.0 / Pi) * (720.0 / Pi) / 16.0);
+  endfunction
+
+  function automatic int default_alpha0(int band);
+    return int'((PuMedian[band] - alpha_offset()) * 16384.0);
+  endfunction
+
+  function automatic int default_weight(int band, int t);
+    return int'(32768.0 * pu_erf((t / 4.0) / (PuRms[band] * $sqrt(2.0))));
+  endfunction
+
   // Configuration image
   class brm_cfg;
     int link_cone;
@@ -249,17 +297,42 @@ package brm_tb_pkg;
     int ep_min;
     int ep_max;
     int res_thr[NRes];
+    int dz_cut[NDz];
+    int pu_r0;
+    int pu_rmin;
+    int pu_alpha0[NBands];
+    int pu_weight[NBands][PuWtN];
+
+    // Default weight tables, computed once
+    static bit tables_ready = 0;
+    static int alpha0_table[NBands];
+    static int weight_table[NBands][PuWtN];
 
     function new();
       set_defaults();
     endfunction
 
     function void set_defaults();
+      if (!tables_ready) begin
+        for (int b = 0; b < NBands; b++) begin
+          alpha0_table[b] = default_alpha0(b);
+          for (int t = 0; t < PuWtN; t++) weight_table[b][t] = default_weight(b, t);
+        end
+        tables_ready = 1;
+      end
       link_cone = int'(`BRM_DEF_LINK_CONE);
       muon_cone = int'(`BRM_DEF_MUON_CONE);
       ep_min = int'(`BRM_DEF_EP_MIN);
       ep_max = int'(`BRM_DEF_EP_MAX);
       for (int n = 0; n < NRes; n++) res_thr[n] = 8 + 4 * n;
+      dz_cut[0] = int'(`BRM_DEF_DZ0);
+      dz_cut[1] = int'(`BRM_DEF_DZ1);
+      dz_cut[2] = int'(`BRM_DEF_DZ2);
+      dz_cut[3] = int'(`BRM_DEF_DZ3);
+      pu_r0 = int'(`BRM_DEF_PU_R0);
+      pu_rmin = int'(`BRM_DEF_PU_RMIN);
+      pu_alpha0 = alpha0_table;
+      pu_weight = weight_table;
     endfunction
 
     function brm_cfg copy();
@@ -270,25 +343,40 @@ package brm_tb_pkg;
       c.ep_min = ep_min;
       c.ep_max = ep_max;
       c.res_thr = res_thr;
+      c.dz_cut = dz_cut;
+      c.pu_r0 = pu_r0;
+      c.pu_rmin = pu_rmin;
+      c.pu_alpha0 = pu_alpha0;
+      c.pu_weight = pu_weight;
       return c;
     endfunction
 
     static function bit is_cfg_addr(bit [11:0] addr);
+      if (addr[1:0] != 2'b00) return 0;
       return (addr == 12'h100) || (addr == 12'h104) || (addr == 12'h108) ||
-             ((addr >= 12'h140) && (addr < 12'h180) && (addr[1:0] == 2'b00));
+             ((addr >= 12'h110) && (addr < 12'h128)) || ((addr >= 12'h130) && (addr < 12'h13C)) ||
+             ((addr >= 12'h140) && (addr < 12'h180)) || ((addr >= 12'h200) && (addr < 12'h380));
     endfunction
 
     function bit [31:0] read(bit [11:0] addr);
+      if (!is_cfg_addr(addr)) return 32'h0;
       if (addr == 12'h100) return 32'(link_cone);
       if (addr == 12'h104) return 32'(muon_cone);
       if (addr == 12'h108) return 32'(ep_min | (ep_max << 8));
-      if ((addr >= 12'h140) && (addr < 12'h180)) return 32'(res_thr[(addr-12'h140)>>2]);
-      return 32'h0;
+      if (addr == 12'h120) return 32'(pu_r0);
+      if (addr == 12'h124) return 32'(pu_rmin);
+      if (addr < 12'h120) return 32'(dz_cut[(addr-12'h110)>>2]);
+      if (addr < 12'h140) return 32'(pu_alpha0[(addr-12'h130)>>2]) & field_mask(addr);
+      if (addr < 12'h180) return 32'(res_thr[(addr-12'h140)>>2]);
+      return 32'(pu_weight[(addr-12'h200)>>7][addr[6:2]]);
     endfunction
 
     static function bit [31:0] field_mask(bit [11:0] addr);
       if ((addr == 12'h100) || (addr == 12'h104)) return 32'h000F_FFFF;
       if (addr == 12'h108) return 32'h0000_FFFF;
+      if ((addr >= 12'h110) && (addr < 12'h120)) return 32'h0000_03FF;
+      if ((addr >= 12'h120) && (addr < 12'h140)) return 32'h000F_FFFF;
+      if (addr >= 12'h200) return 32'h0000_FFFF;
       return 32'h0000_3FFF;
     endfunction
 
@@ -304,18 +392,53 @@ package brm_tb_pkg;
       else if (addr == 12'h108) begin
         ep_min = int'(value[7:0]);
         ep_max = int'(value[15:8]);
-      end else res_thr[(addr-12'h140)>>2] = int'(value);
+      end else if (addr == 12'h120) pu_r0 = int'(value);
+      else if (addr == 12'h124) pu_rmin = int'(value);
+      else if (addr < 12'h120) dz_cut[(addr-12'h110)>>2] = int'(value);
+      else if (addr < 12'h140) pu_alpha0[(addr-12'h130)>>2] = sext(value, AlphaW);
+      else if (addr < 12'h180) res_thr[(addr-12'h140)>>2] = int'(value);
+      else pu_weight[(addr-12'h200)>>7][addr[6:2]] = int'(value);
+    endfunction
+
+    // Active bank image as the pipeline stages see it
+    function bit [CfgW-1:0] bank();
+      bit [CfgW-1:0] b;
+      b = '0;
+      b[`BRM_CFG_LINK_CONE] = ConeW'(link_cone);
+      b[`BRM_CFG_MUON_CONE] = ConeW'(muon_cone);
+      b[`BRM_CFG_EP_MIN] = 8'(ep_min);
+      b[`BRM_CFG_EP_MAX] = 8'(ep_max);
+      for (int n = 0; n < NRes; n++)
+      b[`BRM_CFG_RES_LSB+`BRM_PT_W*n+:`BRM_PT_W] = `BRM_PT_W'(res_thr[n]);
+      for (int n = 0; n < NDz; n++) b[`BRM_CFG_DZ_LSB+DzW*n+:DzW] = DzW'(dz_cut[n]);
+      b[`BRM_CFG_PU_R0]   = ConeW'(pu_r0);
+      b[`BRM_CFG_PU_RMIN] = ConeW'(pu_rmin);
+      for (int i = 0; i < NBands; i++)
+      b[`BRM_CFG_ALPHA0_LSB+AlphaW*i+:AlphaW] = AlphaW'(pu_alpha0[i]);
+      for (int i = 0; i < NBands; i++)
+      for (int t = 0; t < PuWtN; t++)
+      b[`BRM_CFG_WT_LSB+PuWtW*(PuWtN*i+t)+:PuWtW] = PuWtW'(pu_weight[i][t]);
+      return b;
     endfunction
 
     function string text();
       return $sformatf(
-          "link_cone=%0d muon_cone=%0d ep=%0d..%0d res_thr[0]=%0d res_thr[15]=%0d",
+          "link_cone=%0d muon_cone=%0d ep=%0d..%0d res_thr[0]=%0d res_thr[15]=%0d dz=%0d/%0d/%0d/%0d pu_d2=%0d..%0d alpha0=%0d/%0d/%0d",
           link_cone,
           muon_cone,
           ep_min,
           ep_max,
           res_thr[0],
-          res_thr[NRes-1]
+          res_thr[NRes-1],
+          dz_cut[0],
+          dz_cut[1],
+          dz_cut[2],
+          dz_cut[3],
+          pu_rmin,
+          pu_r0,
+          pu_alpha0[0],
+          pu_alpha0[1],
+          pu_alpha0[2]
       );
     endfunction
   endclass
@@ -412,6 +535,128 @@ package brm_tb_pkg;
     robj_t fwd_obj[$];
     int fwd_link[$];
     robj_t region_list[NRegions][3][$];
+    int vertex_z0;
+    bit vertex_valid;
+
+    // Reciprocal and log tables, 65 entries each
+    static bit tables_ready = 0;
+    static int rcp_table[65];
+    static int log_table[65];
+
+    static function void make_tables();
+      if (tables_ready) return;
+      for (int i = 0; i <= 64; i++) begin
+        rcp_table[i] = ((1 << 23) / (64 + i) + 1) / 2;
+        log_table[i] = int'(65536.0 * $ln(1.0 + i / 64.0));
+      end
+      tables_ready = 1;
+    endfunction
+
+    static function int lead(longint unsigned x);
+      for (int i = 63; i > 0; i--) if (x[i]) return i;
+      return 0;
+    endfunction
+
+    static function bit is_primary(brm_cfg cfg, int z0, int eta, int zpv, bit zpv_valid);
+      int bin;
+      int dz;
+      if (!zpv_valid) return 1;
+      bin = ((eta < 0) ? -eta : eta) / DzBinStep;
+      if (bin > NDz - 1) bin = NDz - 1;
+      dz = z0 - zpv;
+      if (dz < 0) dz = -dz;
+      return dz <= cfg.dz_cut[bin];
+    endfunction
+
+    static function bit in_annulus(brm_cfg cfg, longint d2);
+      return d2 > longint'(cfg.pu_rmin) && d2 < longint'(cfg.pu_r0);
+    endfunction
+
+    // Normalized reciprocal of d2, close to 2^(16+e) / d2
+    static function int reciprocal(longint d2, output int e);
+      longint unsigned x;
+      int i;
+      int g;
+      make_tables();
+      e = lead(d2);
+      x = d2 << (19 - e);
+      i = int'(x[18:13]);
+      g = int'(x[12:1]);
+      return rcp_table[i] - (((rcp_table[i] - rcp_table[i+1]) * g + 2048) >>> 12);
+    endfunction
+
+    // pT^2 / d2 of one neighbour in units of 2^-24
+    static function longint term(int pt, longint d2);
+      longint s;
+      longint m;
+      longint q;
+      int k;
+      int e;
+      int h;
+      if (pt == 0) return 0;
+      s = longint'(pt) * longint'(pt);
+      k = lead(s);
+      m = (k >= 15) ? (s >> (k - 15)) : (s << (15 - k));
+      q = m * longint'(reciprocal(d2, e));
+      h = k - e - 7;
+      return (h >= 0) ? (q << h) : (q >>> -h);
+    endfunction
+
+    // ln(S) in units of 2^-14
+    static function int alpha(longint sum);
+      longint unsigned y;
+      int b;
+      int i;
+      int g;
+      longint lnm;
+      make_tables();
+      b   = lead(sum);
+      y   = sum << (47 - b);
+      i   = int'(y[46:41]);
+      g   = int'(y[40:31]);
+      lnm = log_table[i] + (((log_table[i+1] - log_table[i]) * g + 512) >>> 10);
+      return int'((longint'(b - 24) * 726817 + 16 * lnm + 32) >>> 6);
+    endfunction
+
+    static function int weight(brm_cfg cfg, int band, longint sum);
+      int u;
+      int t;
+      int f;
+      if (sum == 0) return cfg.pu_weight[band][0];
+      u = alpha(sum) - cfg.pu_alpha0[band];
+      if (u < 0) return cfg.pu_weight[band][0];
+      if (u >= (PuWtN - 1) * 4096) return cfg.pu_weight[band][PuWtN-1];
+      t = u >>> 12;
+      f = u & 4095;
+      return cfg.pu_weight[band][t] +
+          (((cfg.pu_weight[band][t+1] - cfg.pu_weight[band][t]) * f + 2048) >>> 12);
+    endfunction
+
+    // Sum over the primary charged neighbours of one neutral
+    static function longint neighbour_sum(brm_cfg cfg, int eta, int lphi, const ref int nb_eta[$],
+                                          const ref int nb_lphi[$], const ref int nb_pt[$]);
+      longint sum;
+      longint d2;
+      sum = 0;
+      foreach (nb_eta[j]) begin
+        d2 = longint'(eta - nb_eta[j]) * longint'(eta - nb_eta[j]) +
+             longint'(lphi - nb_lphi[j]) * longint'(lphi - nb_lphi[j]);
+        if (in_annulus(cfg, d2)) sum += term(nb_pt[j], d2);
+      end
+      return (sum > PuSumMax) ? PuSumMax : sum;
+    endfunction
+
+    static function int weighted_pt(int pt, int w);
+      longint v;
+      v = (longint'(pt) * longint'(w) + 256) >>> 9;
+      return (v > WptMax) ? WptMax : int'(v);
+    endfunction
+
+    static function int weight_field(int w);
+      int v;
+      v = (w + 32) >>> 6;
+      return (v > WeightFieldMax) ? WeightFieldMax : v;
+    endfunction
 
     local function bit ranks_above(robj_t a, robj_t b);
       return (a.pt > b.pt) || ((a.pt == b.pt) && (a.key < b.key));
@@ -489,6 +734,8 @@ package brm_tb_pkg;
       int n;
       bit [63:0] d;
       n = 0;
+      vertex_z0 = 0;
+      vertex_valid = 0;
       foreach (ev.beats[VtxLink][i]) begin
         if (ev.beats[VtxLink][i].t < ev.start_off || ev.beats[VtxLink][i].t > TLastBeat) continue;
         if (ev.beats[VtxLink][i].t > EvtLast) begin
@@ -500,6 +747,8 @@ package brm_tb_pkg;
         if (n > 1) begin
           res.link_framing[VtxLink] = 1;
         end else begin
+          vertex_z0 = sext(d[`BRM_VTX_Z0], `BRM_Z0_W);
+          vertex_valid = d[`BRM_VTX_VALID];
           if (!ev.beats[VtxLink][i].last) res.link_framing[VtxLink] = 1;
           if (crc8_vtx(d[`BRM_VTX_CRC_COVER]) != d[`BRM_VTX_CRC]) res.link_crc[VtxLink] = 1;
           if (d[`BRM_VTX_ID] != ev.start_id[7:0]) res.link_id[VtxLink] = 1;
@@ -564,6 +813,11 @@ package brm_tb_pkg;
       int ceta[$];
       int clp[$];
       int muon_linked[$];
+      bit primary[$];
+      int nb_eta[$];
+      int nb_lphi[$];
+      int nb_pt[$];
+      int w;
       int cluster_of[$];
       int sum[$];
       int nlinked[$];
@@ -575,7 +829,6 @@ package brm_tb_pkg;
       cand_t c;
       int pos;
       bit [46:0] p;
-      int ct;
       sector = r / 3;
       band = r % 3;
       nt = region_list[r][KindTrk].size();
@@ -586,6 +839,8 @@ package brm_tb_pkg;
         p = region_list[r][KindTrk][t].payload;
         teta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
         tlp.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
+        primary.push_back(is_primary(
+                          cfg, sext(p[`BRM_OBJ_Z0], `BRM_Z0_W), teta[t], vertex_z0, vertex_valid));
         muon_linked.push_back(0);
         cluster_of.push_back(-1);
       end
@@ -690,12 +945,27 @@ package brm_tb_pkg;
         cands.push_back(c);
       end
 
-      // Weights, all 1.0 until the weight engine exists
+      // Pile-up weights
       foreach (cands[i]) begin
-        cands[i].wpt = (cands[i].pt * int'(`BRM_WEIGHT_ONE) + 4) >> 3;
-        ct = cands[i].ctype;
-        if (ct == int'(`BRM_TYPE_NEUTRAL) || ct == int'(`BRM_TYPE_PHOTON))
-          cands[i].z0w = int'(`BRM_WEIGHT_ONE);
+        if (cands[i].index < TrkCandBase && primary[cands[i].index]) begin
+          nb_eta.push_back(cands[i].eta);
+          nb_lphi.push_back(tlp[cands[i].index]);
+          nb_pt.push_back(cands[i].pt);
+        end
+      end
+      foreach (cands[i]) begin
+        if (cands[i].index < TrkCandBase) begin
+          w = primary[cands[i].index] ? PuOne : 0;
+        end else begin
+          w = weight(
+              cfg,
+              band,
+              neighbour_sum(
+                  cfg, cands[i].eta, clp[cands[i].index-TrkCandBase], nb_eta, nb_lphi, nb_pt)
+          );
+          cands[i].z0w = weight_field(w);
+        end
+        cands[i].wpt = weighted_pt(cands[i].pt, w);
       end
 
       // Sort eligible candidates, ties to the lower index
