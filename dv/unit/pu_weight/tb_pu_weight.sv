@@ -102,22 +102,16 @@ module tb_pu_weight;
       return cand[i][`BRM_CAND_VALID];
     endfunction
 
-    function int field(int i, int msb, int lsb, bit signed_field);
-      logic [CandW-1:0] rec;
-      rec = cand[i] >> lsb;
-      return signed_field ? sext(rec, msb - lsb + 1) : int'(rec & ((64'd1 << (msb - lsb + 1)) - 1));
-    endfunction
-
     function int pt(int i);
-      return field(i, 17, 4, 0);
+      return int'(cand[i][`BRM_CAND_PT]);
     endfunction
 
     function int eta(int i);
-      return field(i, 28, 18, 1);
+      return sext(cand[i][`BRM_CAND_ETA], `BRM_ETA_W);
     endfunction
 
     function int lphi(int i);
-      return field(i, 49, 40, 1);
+      return sext(cand[i][`BRM_CAND_LPHI], `BRM_LPHI_W);
     endfunction
 
     function void set(int i, int ctype, int pt, int eta, int phi, int lphi, bit primary);
@@ -182,49 +176,32 @@ module tb_pu_weight;
 
     function string describe();
       string s;
+      string line;
       s = $sformatf("case %s tok %02h band %0d\n  config %s", name, tok, band(), cfg.text());
-      s = {s, "\n  weights band", $sformatf(" %0d:", band())};
+      s = {s, $sformatf("\n  weights band %0d:", band())};
       for (int t = 0; t < PuWtN; t++) s = {s, $sformatf(" %0d", cfg.pu_weight[band()][t])};
       for (int i = 0; i < NumCand; i++) begin
         if (!valid(i)) continue;
-        s = {
-          s,
-          $sformatf(
-              "\n  cand%0d type %0d pt %0d eta %0d lphi %0d primary %0b",
-              i,
-              field(
-                  i, 3, 1, 0
-              ),
-              pt(
-                  i
-              ),
-              eta(
-                  i
-              ),
-              lphi(
-                  i
-              ),
-              cand[i][`BRM_CAND_PRIMARY]
-          )
-        };
-        if (i >= NumCharged)
-          s = {
-            s,
-            $sformatf(
-                " sum %0d alpha %0d w %0d",
-                activity[i],
-                (activity[i] == 0) ? 0 : brm_model::alpha(
-                    activity[i]
-                ),
-                weight[i]
-            )
-          };
-        s = {
-          s,
+        line = $sformatf(
+            "\n  cand%0d type %0d primary %0b",
+            i,
+            cand[i][`BRM_CAND_TYPE],
+            cand[i][`BRM_CAND_PRIMARY]
+        );
+        line = {line, $sformatf(" pt %0d eta %0d lphi %0d", pt(i), eta(i), lphi(i))};
+        if (i >= NumCharged) begin
+          line = {line, $sformatf(" sum %0d", activity[i])};
+          if (activity[i] != 0)
+            line = {line, $sformatf(" alpha %0d", brm_model::alpha(activity[i]))};
+          line = {line, $sformatf(" w %0d", weight[i])};
+        end
+        line = {
+          line,
           $sformatf(
               " -> weight %0d wpt %0d", expected[i][`BRM_WCAND_WEIGHT], expected[i][`BRM_WCAND_WPT]
           )
         };
+        s = {s, line};
       end
       return s;
     endfunction
@@ -241,7 +218,7 @@ module tb_pu_weight;
   int neutrals_with_sum = 0;
   int neutrals_saturated = 0;
   int neutrals_interpolated = 0;
-  int commits = 0;
+  int bank_loads = 0;
 
   function automatic bit compare(region_case rc, string when);
     string err;
@@ -333,7 +310,7 @@ module tb_pu_weight;
     bank_ready[parity] = cycle + Period;
     if (parity == 0) cfg_bank0 = cfg.bank();
     else cfg_bank1 = cfg.bank();
-    commits++;
+    bank_loads++;
   endfunction
 
   // Driver. Values set at a negedge belong to the next cycle.
@@ -451,7 +428,7 @@ module tb_pu_weight;
           c.pu_weight[b][t] = (t == 0) ? rand_range(60000, WeightMax) :
               clamp(c.pu_weight[b][t-1] - rand_range(0, 4000), 0, WeightMax);
           3: c.pu_weight[b][t] = rand_range(65000, WeightMax);
-          default: ;
+          default: ;  // default tables
         endcase
       end
     end
@@ -824,7 +801,7 @@ module tb_pu_weight;
     $display(
         "TEST PASSED %0d regions, %0d neutrals (%0d with neighbours, %0d saturated, %0d interpolated), %0d bank loads, %0d resets",
         regions_checked, neutrals_checked, neutrals_with_sum, neutrals_saturated,
-        neutrals_interpolated, commits, resets);
+        neutrals_interpolated, bank_loads, resets);
     $finish;
   end
 
