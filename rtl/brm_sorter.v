@@ -1,12 +1,13 @@
 `include "brm_defs.vh"
 
 // Top-16 bitonic sorter of one region. Keys are {wpt, inverted candidate
-// index} on 64 places, zero for a candidate that is not eligible, so ties go to
-// the lower index and the index can be read back from the key. Two network
-// layers are applied per cycle: four groups of 16 are sorted, two half-cleaners
-// each keep the top 16 of a pair and the merges between them leave the top 16
-// in descending order. The records are fetched by index in the last cycle of
-// the input window.
+// index}, zero for a candidate that is not eligible, so ties go to the lower
+// index and the index can be read back from the key. One pipelined bitonic
+// sort of 16 takes the three groups of 16 candidates one after another. Its
+// last four layers are a bitonic merge, so we also feed them the half-cleaned
+// pair of groups 0 and 1, and then of that result and group 2, which leaves the
+// top 16. The records are then fetched by index, two a cycle, over the last
+// eight cycles of the input window.
 module brm_sorter (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -28,25 +29,44 @@ module brm_sorter (
   localparam KEY_W = WPT_W + INDEX_W;
   localparam PLACES = 1 << INDEX_W;
   localparam GROUP = 16;
+  localparam GROUP_KEYS_W = GROUP * KEY_W;
   localparam LATENCY = `BRM_L_SORT;
-  localparam N_STAGES = 10;
-  localparam FETCH_CYCLE = LATENCY - 1;
+  localparam FETCH_LANES = 2;
+  localparam STAGED = N_OUT - FETCH_LANES;
+  localparam TAG_W = 1 + INDEX_W;
+
+  // Schedule, in cycles after the start. Group 0 enters the sort at S and
+  // leaves it sorted at S+5. Each merge pass enters the merge layers when its
+  // second run is sorted and no group is passing there, and the top 16 are out
+  // at S+11, which leaves eight fetch cycles.
+  localparam GROUP1_CYCLE = 1;
+  localparam GROUP2_CYCLE = 4;
+  localparam SORT_STAGES = 5;
+  localparam MERGE_STAGES = 2;
+  localparam MERGE1_CYCLE = GROUP1_CYCLE + SORT_STAGES;
+  localparam MERGE2_CYCLE = GROUP2_CYCLE + SORT_STAGES;
+  localparam RESULT_CYCLE = MERGE2_CYCLE + MERGE_STAGES;
+  localparam FETCH_LOAD_CYCLE = LATENCY - 1;
 
   // start delay line, bit k high at S+1+k
-  reg  [FETCH_CYCLE-1:0] delay_reg;
-  reg  [FETCH_CYCLE-1:0] delay_next;
-  reg                    out_start_reg;
-  reg  [      TOK_W-1:0] tok_reg;
-  reg  [      TOK_W-1:0] out_tok_reg;
-  wire                   fetch_load = delay_reg[FETCH_CYCLE-1];
+  reg  [FETCH_LOAD_CYCLE-1:0] delay_reg;
+  reg  [FETCH_LOAD_CYCLE-1:0] delay_next;
+  reg                         out_start_reg;
+  reg  [           TOK_W-1:0] tok_reg;
+  reg  [           TOK_W-1:0] out_tok_reg;
+  wire                        group1_enter = delay_reg[GROUP1_CYCLE-1];
+  wire                        group2_enter = delay_reg[GROUP2_CYCLE-1];
+  wire                        merge_pass = delay_reg[MERGE1_CYCLE-1] || delay_reg[MERGE2_CYCLE-1];
+  wire                        result_load = delay_reg[RESULT_CYCLE-1];
+  wire                        fetch_load = delay_reg[FETCH_LOAD_CYCLE-1];
 
   always @(*) begin
-    delay_next = {delay_reg[FETCH_CYCLE-2:0], in_start};
+    delay_next = {delay_reg[FETCH_LOAD_CYCLE-2:0], in_start};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      delay_reg     <= {FETCH_CYCLE{1'b0}};
+      delay_reg     <= {FETCH_LOAD_CYCLE{1'b0}};
       out_start_reg <= 1'b0;
     end else begin
       delay_reg     <= delay_next;
@@ -64,63 +84,72 @@ module brm_sorter (
   end
 
   // keys
-  reg  [PLACES*KEY_W-1:0] key_reg;
-  wire [PLACES*KEY_W-1:0] key_next;
+  wire [KEY_W-1:0] cand_key[0:N_CAND-1];
 
   genvar i;
   generate
-    for (i = 0; i < PLACES; i = i + 1) begin : g_key
-      if (i < N_CAND) begin : g_cand
-        /* verilator lint_off UNUSEDSIGNAL */
-        // the key uses three fields, the rest is fetched by index
-        wire [WCAND_W-1:0] wcand = s_wcand[WCAND_W*i+:WCAND_W];
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire [WPT_W-1:0] wpt = wcand[`BRM_WCAND_WPT];
-        wire eligible = wcand[`BRM_CAND_VALID] && wcand[`BRM_CAND_CORE] && (wpt != {WPT_W{1'b0}});
-        wire [INDEX_W-1:0] index = i;
+    for (i = 0; i < N_CAND; i = i + 1) begin : g_key
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the key uses three fields, the rest is fetched by index
+      wire [WCAND_W-1:0] wcand = s_wcand[WCAND_W*i+:WCAND_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [WPT_W-1:0] wpt = wcand[`BRM_WCAND_WPT];
+      wire eligible = wcand[`BRM_CAND_VALID] && wcand[`BRM_CAND_CORE] && (wpt != {WPT_W{1'b0}});
+      wire [INDEX_W-1:0] index = i;
 
-        assign key_next[KEY_W*i+:KEY_W] = eligible ? {wpt, ~index} : {KEY_W{1'b0}};
-      end else begin : g_empty
-        assign key_next[KEY_W*i+:KEY_W] = {KEY_W{1'b0}};
-      end
+      assign cand_key[i] = eligible ? {wpt, ~index} : {KEY_W{1'b0}};
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (in_start) begin
-      key_reg <= key_next;
-    end
-  end
+  // one group of 16 a cycle
+  wire [GROUP_KEYS_W-1:0] group_key;
 
-  // groups of 16, alternately descending and ascending
-  wire [PLACES*KEY_W-1:0] sort_a1;
-  wire [PLACES*KEY_W-1:0] sort_a2;
-  wire [PLACES*KEY_W-1:0] sort_b1;
-  wire [PLACES*KEY_W-1:0] sort_b2;
-  wire [PLACES*KEY_W-1:0] sort_c1;
-  wire [PLACES*KEY_W-1:0] sort_c2;
-  wire [PLACES*KEY_W-1:0] sort_d1;
-  wire [PLACES*KEY_W-1:0] sort_d2;
-  wire [PLACES*KEY_W-1:0] sort_e1;
-  wire [PLACES*KEY_W-1:0] sort_e2;
-  reg  [PLACES*KEY_W-1:0] stage1_reg;
-  reg  [PLACES*KEY_W-1:0] stage2_reg;
-  reg  [PLACES*KEY_W-1:0] stage3_reg;
-  reg  [PLACES*KEY_W-1:0] stage4_reg;
-  reg  [PLACES*KEY_W-1:0] stage5_reg;
+  generate
+    for (i = 0; i < GROUP; i = i + 1) begin : g_group_key
+      wire [KEY_W-1:0] key2;
+
+      if (2 * GROUP + i < N_CAND) begin : g_third
+        assign key2 = cand_key[2*GROUP+i];
+      end else begin : g_empty
+        assign key2 = {KEY_W{1'b0}};
+      end
+
+      assign group_key[KEY_W*i+:KEY_W] = group2_enter ? key2 : group1_enter ? cand_key[GROUP+i] : cand_key[i];
+    end
+  endgenerate
+
+  // sort of 16, descending, two layers a stage
+  wire [GROUP_KEYS_W-1:0] sort_a1;
+  wire [GROUP_KEYS_W-1:0] sort_a2;
+  wire [GROUP_KEYS_W-1:0] sort_b1;
+  wire [GROUP_KEYS_W-1:0] sort_b2;
+  wire [GROUP_KEYS_W-1:0] sort_c1;
+  wire [GROUP_KEYS_W-1:0] sort_c2;
+  wire [GROUP_KEYS_W-1:0] sort_d1;
+  wire [GROUP_KEYS_W-1:0] sort_d2;
+  wire [GROUP_KEYS_W-1:0] sort_e1;
+  wire [GROUP_KEYS_W-1:0] sort_e2;
+  reg  [GROUP_KEYS_W-1:0] sort1_reg;
+  reg  [GROUP_KEYS_W-1:0] sort2_reg;
+  reg  [GROUP_KEYS_W-1:0] sort3_reg;
+  reg  [GROUP_KEYS_W-1:0] sort4_reg;
+  reg  [GROUP_KEYS_W-1:0] sort5_reg;
+  reg  [GROUP_KEYS_W-1:0] held_reg;
+  wire [GROUP_KEYS_W-1:0] merge_clean;
+  wire [GROUP_KEYS_W-1:0] merge_in = merge_pass ? merge_clean : sort3_reg;
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (2),
       .DIST  (1),
       .KEY_W (KEY_W)
   ) u_layer_a1 (
-      .s_key(key_reg),
+      .s_key(group_key),
       .m_key(sort_a1)
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (4),
       .DIST  (2),
       .KEY_W (KEY_W)
@@ -130,17 +159,17 @@ module brm_sorter (
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (4),
       .DIST  (1),
       .KEY_W (KEY_W)
   ) u_layer_b1 (
-      .s_key(stage1_reg),
+      .s_key(sort1_reg),
       .m_key(sort_b1)
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (8),
       .DIST  (4),
       .KEY_W (KEY_W)
@@ -150,17 +179,17 @@ module brm_sorter (
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (8),
       .DIST  (2),
       .KEY_W (KEY_W)
   ) u_layer_c1 (
-      .s_key(stage2_reg),
+      .s_key(sort2_reg),
       .m_key(sort_c1)
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (8),
       .DIST  (1),
       .KEY_W (KEY_W)
@@ -169,18 +198,30 @@ module brm_sorter (
       .m_key(sort_c2)
   );
 
+  // Half-cleaner of the held run and the run just sorted. The second is read
+  // in reverse, which makes the pair one bitonic run.
+  generate
+    for (i = 0; i < GROUP; i = i + 1) begin : g_clean
+      wire [KEY_W-1:0] upper_key = held_reg[KEY_W*i+:KEY_W];
+      wire [KEY_W-1:0] lower_key = sort5_reg[KEY_W*(GROUP-1-i)+:KEY_W];
+
+      assign merge_clean[KEY_W*i+:KEY_W] = (lower_key > upper_key) ? lower_key : upper_key;
+    end
+  endgenerate
+
+  // bitonic merge of 16, shared by the sort and the merge passes
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (GROUP),
       .DIST  (8),
       .KEY_W (KEY_W)
   ) u_layer_d1 (
-      .s_key(stage3_reg),
+      .s_key(merge_in),
       .m_key(sort_d1)
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (GROUP),
       .DIST  (4),
       .KEY_W (KEY_W)
@@ -190,17 +231,17 @@ module brm_sorter (
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (GROUP),
       .DIST  (2),
       .KEY_W (KEY_W)
   ) u_layer_e1 (
-      .s_key(stage4_reg),
+      .s_key(sort4_reg),
       .m_key(sort_e1)
   );
 
   brm_sort_layer #(
-      .PLACES(PLACES),
+      .PLACES(GROUP),
       .BLOCK (GROUP),
       .DIST  (1),
       .KEY_W (KEY_W)
@@ -209,168 +250,44 @@ module brm_sorter (
       .m_key(sort_e2)
   );
 
-  // top 16 of each pair of groups, merged to one descending and one ascending run
-  localparam PAIR_PLACES = PLACES / 2;
-  localparam TOP_PLACES = GROUP;
-
-  wire [PAIR_PLACES*KEY_W-1:0] clean_f;
-  wire [PAIR_PLACES*KEY_W-1:0] sort_f2;
-  wire [PAIR_PLACES*KEY_W-1:0] sort_g1;
-  wire [PAIR_PLACES*KEY_W-1:0] sort_g2;
-  wire [PAIR_PLACES*KEY_W-1:0] sort_h1;
-  reg  [PAIR_PLACES*KEY_W-1:0] stage6_reg;
-  reg  [PAIR_PLACES*KEY_W-1:0] stage7_reg;
-
-  generate
-    for (i = 0; i < PAIR_PLACES; i = i + 1) begin : g_clean_f
-      localparam FIRST = 2 * GROUP * (i / GROUP) + (i % GROUP);
-      localparam SECOND = FIRST + GROUP;
-      wire [KEY_W-1:0] first_key = stage5_reg[KEY_W*FIRST+:KEY_W];
-      wire [KEY_W-1:0] second_key = stage5_reg[KEY_W*SECOND+:KEY_W];
-
-      assign clean_f[KEY_W*i+:KEY_W] = (second_key > first_key) ? second_key : first_key;
-    end
-  endgenerate
-
-  brm_sort_layer #(
-      .PLACES(PAIR_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (8),
-      .KEY_W (KEY_W)
-  ) u_layer_f2 (
-      .s_key(clean_f),
-      .m_key(sort_f2)
-  );
-
-  brm_sort_layer #(
-      .PLACES(PAIR_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (4),
-      .KEY_W (KEY_W)
-  ) u_layer_g1 (
-      .s_key(stage6_reg),
-      .m_key(sort_g1)
-  );
-
-  brm_sort_layer #(
-      .PLACES(PAIR_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (2),
-      .KEY_W (KEY_W)
-  ) u_layer_g2 (
-      .s_key(sort_g1),
-      .m_key(sort_g2)
-  );
-
-  brm_sort_layer #(
-      .PLACES(PAIR_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (1),
-      .KEY_W (KEY_W)
-  ) u_layer_h1 (
-      .s_key(stage7_reg),
-      .m_key(sort_h1)
-  );
-
-  // top 16 of the two runs, merged descending
-  wire [TOP_PLACES*KEY_W-1:0] clean_h;
-  wire [TOP_PLACES*KEY_W-1:0] sort_i1;
-  wire [TOP_PLACES*KEY_W-1:0] sort_i2;
-  wire [TOP_PLACES*KEY_W-1:0] sort_j1;
-  wire [TOP_PLACES*KEY_W-1:0] sort_j2;
-  reg  [TOP_PLACES*KEY_W-1:0] stage8_reg;
-  reg  [TOP_PLACES*KEY_W-1:0] stage9_reg;
-  reg  [TOP_PLACES*KEY_W-1:0] stage10_reg;
-
-  generate
-    for (i = 0; i < TOP_PLACES; i = i + 1) begin : g_clean_h
-      wire [KEY_W-1:0] first_key = sort_h1[KEY_W*i+:KEY_W];
-      wire [KEY_W-1:0] second_key = sort_h1[KEY_W*(i+GROUP)+:KEY_W];
-
-      assign clean_h[KEY_W*i+:KEY_W] = (second_key > first_key) ? second_key : first_key;
-    end
-  endgenerate
-
-  brm_sort_layer #(
-      .PLACES(TOP_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (8),
-      .KEY_W (KEY_W)
-  ) u_layer_i1 (
-      .s_key(stage8_reg),
-      .m_key(sort_i1)
-  );
-
-  brm_sort_layer #(
-      .PLACES(TOP_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (4),
-      .KEY_W (KEY_W)
-  ) u_layer_i2 (
-      .s_key(sort_i1),
-      .m_key(sort_i2)
-  );
-
-  brm_sort_layer #(
-      .PLACES(TOP_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (2),
-      .KEY_W (KEY_W)
-  ) u_layer_j1 (
-      .s_key(stage9_reg),
-      .m_key(sort_j1)
-  );
-
-  brm_sort_layer #(
-      .PLACES(TOP_PLACES),
-      .BLOCK (GROUP),
-      .DIST  (1),
-      .KEY_W (KEY_W)
-  ) u_layer_j2 (
-      .s_key(sort_j1),
-      .m_key(sort_j2)
-  );
-
-  // network pipeline, stage k loads at S+k
+  // The sort registers load every cycle. Only the cycles of the schedule
+  // above carry a region, so no enable is needed.
   always @(posedge clk) begin
-    if (delay_reg[0]) begin
-      stage1_reg <= sort_a2;
+    sort1_reg <= sort_a2;
+    sort2_reg <= sort_b2;
+    sort3_reg <= sort_c2;
+    sort4_reg <= sort_d2;
+    sort5_reg <= sort_e2;
+    held_reg  <= sort5_reg;
+  end
+
+  // fetch tags, valid and index of every rank, two leave a cycle
+  reg  [N_OUT*TAG_W-1:0] tag_reg;
+  wire [N_OUT*TAG_W-1:0] tag_result;
+
+  generate
+    for (i = 0; i < N_OUT; i = i + 1) begin : g_tag
+      wire [KEY_W-1:0] key = sort5_reg[KEY_W*i+:KEY_W];
+
+      assign tag_result[TAG_W*i+:TAG_W] = {
+        key[KEY_W-1:INDEX_W] != {WPT_W{1'b0}}, ~key[INDEX_W-1:0]
+      };
     end
-    if (delay_reg[1]) begin
-      stage2_reg <= sort_b2;
-    end
-    if (delay_reg[2]) begin
-      stage3_reg <= sort_c2;
-    end
-    if (delay_reg[3]) begin
-      stage4_reg <= sort_d2;
-    end
-    if (delay_reg[4]) begin
-      stage5_reg <= sort_e2;
-    end
-    if (delay_reg[5]) begin
-      stage6_reg <= sort_f2;
-    end
-    if (delay_reg[6]) begin
-      stage7_reg <= sort_g2;
-    end
-    if (delay_reg[7]) begin
-      stage8_reg <= clean_h;
-    end
-    if (delay_reg[8]) begin
-      stage9_reg <= sort_i2;
-    end
-    if (delay_reg[N_STAGES-1]) begin
-      stage10_reg <= sort_j2;
+  endgenerate
+
+  always @(posedge clk) begin
+    if (result_load) begin
+      tag_reg <= tag_result;
+    end else begin
+      tag_reg <= {{(FETCH_LANES * TAG_W) {1'b0}}, tag_reg[N_OUT*TAG_W-1:FETCH_LANES*TAG_W]};
     end
   end
 
-  // record fetch by index
-  wire [WCAND_W-1:0] record_table[0:PLACES-1];
-  wire [N_OUT*WCAND_W-1:0] rank_next;
-  wire [N_OUT-1:0] rank_valid_next;
-  reg [N_OUT*WCAND_W-1:0] rank_reg;
-  reg [N_OUT-1:0] rank_valid_reg;
+  // Record fetch by index. A rank left empty has a zero key, so its index
+  // reads as 63 and picks one of the zero rows past the candidates.
+  wire [            WCAND_W-1:0] record_table [0:PLACES-1];
+  wire [        FETCH_LANES-1:0] fetch_valid;
+  wire [FETCH_LANES*WCAND_W-1:0] fetch_record;
 
   generate
     for (i = 0; i < PLACES; i = i + 1) begin : g_record
@@ -381,20 +298,32 @@ module brm_sorter (
       end
     end
 
-    for (i = 0; i < N_OUT; i = i + 1) begin : g_fetch
-      wire [KEY_W-1:0] key = stage10_reg[KEY_W*i+:KEY_W];
-      wire [INDEX_W-1:0] index = ~key[INDEX_W-1:0];
-      wire valid = key[KEY_W-1:INDEX_W] != {WPT_W{1'b0}};
+    for (i = 0; i < FETCH_LANES; i = i + 1) begin : g_fetch
+      wire [  TAG_W-1:0] tag = tag_reg[TAG_W*i+:TAG_W];
+      wire [INDEX_W-1:0] index = tag[INDEX_W-1:0];
 
-      assign rank_next[WCAND_W*i+:WCAND_W] = valid ? record_table[index] : {WCAND_W{1'b0}};
-      assign rank_valid_next[i] = valid;
+      assign fetch_valid[i] = tag[TAG_W-1];
+      assign fetch_record[WCAND_W*i+:WCAND_W] = record_table[index];
     end
   endgenerate
 
+  // Fetched ranks shift down through the staging registers, so rank 0 is at
+  // the bottom when the output loads. The last pair goes straight to the
+  // output, because the output must hold the previous region until then.
+  reg [STAGED*WCAND_W-1:0] staged_record_reg;
+  reg [        STAGED-1:0] staged_valid_reg;
+  reg [ N_OUT*WCAND_W-1:0] rank_reg;
+  reg [         N_OUT-1:0] rank_valid_reg;
+
+  always @(posedge clk) begin
+    staged_record_reg <= {fetch_record, staged_record_reg[STAGED*WCAND_W-1:FETCH_LANES*WCAND_W]};
+    staged_valid_reg  <= {fetch_valid, staged_valid_reg[STAGED-1:FETCH_LANES]};
+  end
+
   always @(posedge clk) begin
     if (fetch_load) begin
-      rank_reg       <= rank_next;
-      rank_valid_reg <= rank_valid_next;
+      rank_reg       <= {fetch_record, staged_record_reg};
+      rank_valid_reg <= {fetch_valid, staged_valid_reg};
     end
   end
 

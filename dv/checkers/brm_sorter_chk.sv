@@ -10,7 +10,11 @@ module brm_sorter_chk (
     input logic                                    out_start,
     input logic [                             5:0] out_tok,
     input logic [`BRM_N_OUT_CAND*`BRM_WCAND_W-1:0] m_rank,
-    input logic [             `BRM_N_OUT_CAND-1:0] m_rank_valid
+    input logic [             `BRM_N_OUT_CAND-1:0] m_rank_valid,
+    input logic                                    result_load,
+    input logic                                    fetch_load,
+    input logic [                             1:0] fetch_valid,
+    input logic [                            13:0] fetch_tag
 );
 
   localparam int N_CAND = `BRM_N_CAND;
@@ -18,6 +22,9 @@ module brm_sorter_chk (
   localparam int WCAND_W = `BRM_WCAND_W;
   localparam int LATENCY = `BRM_L_SORT;
   localparam int PERIOD = `BRM_SLOT_PERIOD;
+  localparam int INDEX_W = 6;
+  localparam int TAG_W = INDEX_W + 1;
+  localparam int FETCH_CYCLES = N_OUT / 2;
 
   function automatic int eligible_count(logic [N_CAND*WCAND_W-1:0] wcand);
     int count = 0;
@@ -54,6 +61,17 @@ module brm_sorter_chk (
     return 1'b1;
   endfunction
 
+  function automatic logic ranks_from_input(logic [N_OUT*WCAND_W-1:0] rank, logic [N_OUT-1:0] valid,
+                                            logic [N_CAND*WCAND_W-1:0] wcand);
+    for (int r = 0; r < N_OUT; r++) begin
+      logic found = !valid[r];
+      for (int i = 0; i < N_CAND; i++)
+      if (rank[WCAND_W*r+:WCAND_W] == wcand[WCAND_W*i+:WCAND_W]) found = 1'b1;
+      if (!found) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // cycles since the last start, saturating
   int unsigned since_start;
   logic        started;
@@ -84,9 +102,21 @@ module brm_sorter_chk (
     for (int k = 2; k <= LATENCY; k++) tok_history[k] <= tok_history[k-1];
   end
 
-  int expected_count;
+  int                        expected_count;
+  logic [N_CAND*WCAND_W-1:0] start_wcand;
   always_ff @(posedge clk) begin
-    if (in_start) expected_count <= eligible_count(s_wcand);
+    if (in_start) begin
+      expected_count <= eligible_count(s_wcand);
+      start_wcand    <= s_wcand;
+    end
+  end
+
+  // fetch cycles since the ranks were taken from the network
+  int unsigned since_result;
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_result <= 1000;
+    else if (result_load) since_result <= 0;
+    else if (since_result < 1000) since_result <= since_result + 1;
   end
 
   a_start_spacing :
@@ -133,6 +163,25 @@ module brm_sorter_chk (
   else
     $error("sorter sent %0d candidates of %0d eligible", valid_count(m_rank_valid), expected_count);
 
+  a_records :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> ranks_from_input(
+      m_rank, m_rank_valid, start_wcand
+  ))
+  else $error("sorter sent a record that is not one of the region's candidates");
+
+  // Valid ranks come first, so a fetch pair never has a gap and never points
+  // past the last candidate.
+  a_fetch_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_result < FETCH_CYCLES |-> (!fetch_valid[0] || (int'(fetch_tag[INDEX_W-1:0]) < N_CAND)) &&
+      (!fetch_valid[1] || (int'(fetch_tag[TAG_W+:INDEX_W]) < N_CAND)) &&
+      (fetch_valid[0] || !fetch_valid[1]))
+  else $error("sorter fetch pair %h out of range or out of order", fetch_tag);
+
+  a_fetch_window :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_load |-> since_result == FETCH_CYCLES - 1)
+  else $error("sorter output loaded %0d cycles after the network result", since_result + 1);
+
 endmodule
 
 bind brm_sorter brm_sorter_chk u_sorter_chk (
@@ -144,5 +193,9 @@ bind brm_sorter brm_sorter_chk u_sorter_chk (
     .out_start   (out_start),
     .out_tok     (out_tok),
     .m_rank      (m_rank),
-    .m_rank_valid(m_rank_valid)
+    .m_rank_valid(m_rank_valid),
+    .result_load (result_load),
+    .fetch_load  (fetch_load),
+    .fetch_valid (fetch_valid),
+    .fetch_tag   (tag_reg[13:0])
 );
