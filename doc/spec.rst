@@ -304,15 +304,29 @@ The linker has 32 distance lanes. It issues the four muons against the 24
 tracks in four cycles and the 24 tracks against the 16 clusters, two tracks a
 cycle, in twelve. Minimum trees keep the lower index on ties.
 
-The sorter ranks keys of weighted pT and inverted candidate index. It is a
-bitonic network on 64 places (40 candidates and 24 empty), applied two layers a
-cycle: four groups of 16 are sorted, the top 16 of two pairs of groups are
-kept by a half-cleaner and sorted again, and a last half-cleaner and sort leave
-the top 16.
+The sorter ranks keys of weighted pT and inverted candidate index. It holds
+one bitonic sort of 16, pipelined two layers a cycle, and the 40 candidates
+pass it as three groups of 16 (the last one half empty) at cycles ``S``,
+``S + 1`` and ``S + 4``. The last four layers of that sort form a bitonic
+merge. At ``S + 6`` we feed them the half-cleaner of groups 0 and 1, which
+keeps the top 16 of the two, and at ``S + 9`` the half-cleaner of that result
+and group 2. The top 16 keys are ready at ``S + 11``. The records are then
+fetched by candidate index, two a cycle from ``S + 12`` to ``S + 19``, and the
+output register loads all 16 at ``S + 19``.
 
 The packer keeps an output ring of four regions per stream. It formats each
 region's 16 sorted candidates into words at its write time and sends the
-event's three regions in the output window.
+event's three regions in the output window. The event sequencer gives the
+packer the epoch parity and context of the event at its output start, and for
+each slot the packer looks at the newest region written for that slot. The
+region is sent only if its token equals ``{epoch, context, slot}`` of the
+event and it has not been sent before. In every other case the slot leaves as
+16 null words, so a region that never reached the packer is never replaced by
+an older one of the same slot. For example, if region slot 1 of the event in
+context 3 is lost, the slot-1 region of context 2 may still be in the ring
+with the same epoch parity, and slot 1 still goes out as null words. A region
+is marked as sent when it matches, even in a flagged event. The ring holds the
+last four regions written, and a reset empties it.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -44,6 +44,7 @@ module brm_event_seq (
     output wire [ 9:0] load_zpv,
     output wire        load_zpv_valid,
     output wire        out_start,
+    output wire [ 2:0] out_ctx,
     output wire [31:0] out_id,
     output wire [15:0] out_flags,
     output wire        ev_flagged
@@ -139,6 +140,8 @@ module brm_event_seq (
   reg                      load_zpv_valid_reg;
   reg                      load_zpv_valid_next;
   reg                      out_reg;
+  reg  [        CTX_W-1:0] out_ctx_reg;
+  reg  [        CTX_W-1:0] out_ctx_next;
   reg  [         ID_W-1:0] out_id_reg;
   reg  [         ID_W-1:0] out_id_next;
   reg  [      FLAGS_W-1:0] out_flags_reg;
@@ -267,10 +270,12 @@ module brm_event_seq (
   always @* begin : out_select
     integer ctx;
 
+    out_ctx_next   = {CTX_W{1'b0}};
     out_id_next    = {ID_W{1'b0}};
     out_flags_next = {FLAGS_W{1'b0}};
     for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
       if (hit_out[ctx]) begin
+        out_ctx_next = out_ctx_next | ctx[CTX_W-1:0];
         out_id_next = out_id_next | ctx_id_reg[ctx*ID_W+:ID_W];
         out_flags_next[`BRM_FLAG_CRC] = out_flags_next[`BRM_FLAG_CRC] | ctx_crc_reg[ctx];
         out_flags_next[`BRM_FLAG_FRAMING] = out_flags_next[`BRM_FLAG_FRAMING] | ctx_framing_reg[ctx];
@@ -316,6 +321,7 @@ module brm_event_seq (
       load_reg          <= 1'b0;
       out_reg           <= 1'b0;
       flagged_reg       <= 1'b0;
+      out_ctx_reg       <= {CTX_W{1'b0}};
       out_id_reg        <= {ID_W{1'b0}};
       out_flags_reg     <= {FLAGS_W{1'b0}};
     end else begin
@@ -342,6 +348,7 @@ module brm_event_seq (
       out_reg           <= |hit_out;
       flagged_reg       <= (|hit_out) & out_flags_next[`BRM_FLAG_ERROR];
       if (|hit_out) begin
+        out_ctx_reg   <= out_ctx_next;
         out_id_reg    <= out_id_next;
         out_flags_reg <= out_flags_next;
       end
@@ -388,6 +395,7 @@ module brm_event_seq (
   assign load_zpv        = load_zpv_reg;
   assign load_zpv_valid  = load_zpv_valid_reg;
   assign out_start       = out_reg;
+  assign out_ctx         = out_ctx_reg;
   assign out_id          = out_id_reg;
   assign out_flags       = out_flags_reg;
   assign ev_flagged      = flagged_reg;

@@ -107,6 +107,7 @@ module brm_instance (
   wire [     `BRM_Z0_W-1:0] load_zpv;
   wire                      load_zpv_valid;
   wire                      out_start;
+  wire [    `BRM_CTX_W-1:0] out_ctx;
   wire [     `BRM_ID_W-1:0] out_id;
   wire [  `BRM_FLAGS_W-1:0] out_flags;
 
@@ -155,6 +156,7 @@ module brm_instance (
       .load_zpv       (load_zpv),
       .load_zpv_valid (load_zpv_valid),
       .out_start      (out_start),
+      .out_ctx        (out_ctx),
       .out_id         (out_id),
       .out_flags      (out_flags),
       .ev_flagged     (m_flagged_event)
@@ -253,6 +255,7 @@ module brm_instance (
           .cfg_bank0     (cfg_bank0),
           .cfg_bank1     (cfg_bank1),
           .out_start     (out_start),
+          .out_ctx       (out_ctx),
           .out_id        (out_id),
           .out_flags     (out_flags),
           .m_axis_tdata  (m_axis_cand_tdata[pipe*`BRM_DATA_W+:`BRM_DATA_W]),

@@ -3,8 +3,9 @@
 // Output packer of one region pipeline. Each sorted region is formatted into
 // 16 candidate words and written into a ring of four regions when its sorter
 // output appears. On out_start we send the newest region of every slot, slot 0
-// first, as 48 beats with the event's TUSER. A region that was not written
-// since its last read, or an event with the error flag, goes out as null words.
+// first, as 48 beats with the event's TUSER, if its token names the event's
+// epoch parity, context and that slot. Any other region, one already read, or
+// an event with the error flag goes out as null words.
 module brm_packer (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -13,6 +14,7 @@ module brm_packer (
     input  wire [`BRM_N_OUT_CAND*`BRM_WCAND_W-1:0] s_rank,
     input  wire [             `BRM_N_OUT_CAND-1:0] s_rank_valid,
     input  wire                                    out_start,
+    input  wire [                  `BRM_CTX_W-1:0] out_ctx,
     input  wire [                   `BRM_ID_W-1:0] out_id,
     input  wire [                `BRM_FLAGS_W-1:0] out_flags,
     output wire [                 `BRM_DATA_W-1:0] m_axis_tdata,
@@ -105,14 +107,10 @@ module brm_packer (
   generate
     for (i = 0; i < N_SLOTS; i = i + 1) begin : g_slot
       wire [ENTRY_W-1:0] entry = last_entry_reg[i];
-      /* verilator lint_off UNUSEDSIGNAL */
-      // the context index is not known in the output window
       wire [  TOK_W-1:0] tok = entry_tok_reg[entry];
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [ SLOT_W-1:0] slot = i;
 
-      assign slot_fresh[i] = entry_valid_reg[entry] && (tok[SLOT_W-1:0] == slot) &&
-          (tok[TOK_W-1] == event_epoch);
+      assign slot_fresh[i] = entry_valid_reg[entry] && (tok == {event_epoch, out_ctx, slot});
       assign slot_ok[i] = slot_fresh[i] && !event_error;
     end
   endgenerate

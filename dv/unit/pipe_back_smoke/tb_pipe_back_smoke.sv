@@ -40,6 +40,7 @@ module tb_pipe_back_smoke;
   logic [ N_OUT*WCAND_W-1:0] p_rank;
   logic [         N_OUT-1:0] p_rank_valid;
   logic                      out_start;
+  logic [    `BRM_CTX_W-1:0] out_ctx;
   logic [     `BRM_ID_W-1:0] out_id;
   logic [  `BRM_FLAGS_W-1:0] out_flags;
   logic [   `BRM_DATA_W-1:0] tdata;
@@ -78,6 +79,7 @@ module tb_pipe_back_smoke;
       .s_rank       (p_rank),
       .s_rank_valid (p_rank_valid),
       .out_start    (out_start),
+      .out_ctx      (out_ctx),
       .out_id       (out_id),
       .out_flags    (out_flags),
       .m_axis_tdata (tdata),
@@ -368,6 +370,7 @@ module tb_pipe_back_smoke;
     // An output window on the first cycle out of reset finds an empty ring.
     if (cyc == reset_end) begin
       out_start <= 1'b1;
+      out_ctx <= 3'($urandom);
       out_id <= null_tuser[31:0];
       out_flags <= null_tuser[47:32];
       null_event <= 1'b1;
@@ -378,6 +381,7 @@ module tb_pipe_back_smoke;
               k
           ) && (k >= N_EVENTS_A || cyc < reset_at)) begin
         out_start <= 1'b1;
+        out_ctx <= 3'(k % 8);
         out_id <= event_id[k];
         out_flags <= event_flags[k];
         cur_event <= k;
