@@ -8,6 +8,12 @@ export VERILOG_FILES       = $(addprefix $(BRM_ROOT)/,$(UNIT_FILES))
 export VERILOG_INCLUDE_DIRS = $(BRM_ROOT)/rtl
 export SDC_FILE            = $(BRM_ROOT)/syn/constraint.sdc
 
+# Units behind the RAM wrapper get the macro views
+ifneq ($(filter rtl/brm_ram_sp.v,$(UNIT_FILES)),)
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          ?= -noabc

@@ -20,11 +20,41 @@ jobs=${SYNTH_JOBS:-3}
 time_limit=${SYNTH_TIMEOUT:-1800}
 min_free_gb=${SYNTH_MIN_FREE_GB:-3}
 
+# Unit table: name, parameters, copies per instance and at chip level, status
+table=syn/units.txt
+[ -s "$table" ] || { echo "FAIL synth: $table missing"; exit 1; }
+declare -A params per_instance per_chip status
+listed=()
+while read -r name param instance chip state; do
+  [ -n "$name" ] || continue
+  params[$name]=$param
+  per_instance[$name]=$instance
+  per_chip[$name]=$chip
+  status[$name]=$state
+  listed+=("$name")
+done < <(grep -v -e '^#' -e '^[[:space:]]*$' "$table")
+
+module_of() { echo "${1%%.*}"; }
+
+# Every listed unit that is not skipped, and every rtl/brm_*.v module missing
+# from the table, which is timed but leaves the roll-up incomplete.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(brm_link_rx brm_event_seq brm_tm_slot brm_tm_collector brm_concentrator
-         brm_trunc_store brm_linker brm_pf_builder brm_sorter brm_packer
-         brm_inst_regs brm_csr)
+  for name in "${listed[@]}"; do
+    state=${status[$name]}
+    if [ "$state" = skip ]; then
+      echo "SKIP $name: top, container or RAM wrapper, not timed on its own"
+    elif [[ $state == replaced-by:* ]] && [ -f "rtl/${state#replaced-by:}.v" ] &&
+         [ ! -f "rtl/$(module_of "$name").v" ]; then
+      echo "SKIP $name: removed, replaced by ${state#replaced-by:}"
+    else
+      units+=("$name")
+    fi
+  done
+  for file in rtl/brm_*.v; do
+    name=$(basename "$file" .v)
+    [ -n "${status[$name]+set}" ] || units+=("$name")
+  done
 fi
 
 # Sources of a unit: the block file list that names it
@@ -50,22 +80,31 @@ wait_for_memory() {
 
 run_unit() {
   local unit=$1
+  local module
+  module=$(module_of "$unit")
   local dir=$root/$build/$unit
   local result=$dir/result.txt
   rm -rf "$dir"
   mkdir -p "$dir"
 
+  if [ ! -f "rtl/$module.v" ]; then
+    echo "MISSING $unit: rtl/$module.v does not exist, not synthesized" > "$result"; return
+  fi
   local files
-  if ! files=$(unit_files "$unit"); then
+  if ! files=$(unit_files "$module"); then
     echo "FAIL $unit: not in any rtl/*.f list" > "$result"; return
   fi
-  local vars=(UNIT="$unit" UNIT_FILES="$(echo $files)" WORK_HOME="$dir")
+  local top_params=""
+  local param=${params[$unit]:--}
+  [ "$param" = - ] || top_params=$(tr ',=' '  ' <<< "$param")
+  local vars=(UNIT="$module" UNIT_FILES="$(echo $files)" WORK_HOME="$dir"
+              VERILOG_TOP_PARAMS="$top_params")
 
   # Synthesis
   timeout "$time_limit" make --no-print-directory -C "$FLOW_HOME" \
     DESIGN_CONFIG="$root/syn/config.mk" "${vars[@]}" synth > "$dir/flow.log" 2>&1
   local status=$?
-  local netlist=$dir/results/asap7/$unit/base/1_2_yosys.v
+  local netlist=$dir/results/asap7/$module/base/1_2_yosys.v
   if [ $status -ne 0 ] || [ ! -s "$netlist" ]; then
     local reason="synthesis failed"
     [ $status -eq 124 ] && reason="synthesis timed out after ${time_limit}s"
@@ -83,7 +122,7 @@ foreach lib {$libs} {
   read_liberty \$lib
 }
 read_verilog $netlist
-link_design $unit
+link_design $module
 read_sdc $root/syn/constraint.sdc
 
 # Reset nets get their buffer tree only at placement, so until then we time
@@ -139,14 +178,57 @@ done
 wait
 
 failed=0
+declare -A cells
 for unit in "${units[@]}"; do
   result=$root/$build/$unit/result.txt
   if [ -s "$result" ]; then
     cat "$result"
     grep -q '^PASS ' "$result" || failed=1
+    count=$(sed -n 's/^[A-Z]* [^:]*: cells \([0-9]*\),.*/\1/p' "$result")
+    [ -n "$count" ] && cells[$unit]=$count
   else
     echo "FAIL $unit: no result"
     failed=1
   fi
 done
+
+# Roll-up from the table counts, only for a full run
+[ $# -eq 0 ] || exit $failed
+echo
+echo "Cell roll-up (unit cells x copies)"
+instance_total=0
+chip_total=0
+missing=()
+for name in "${listed[@]}"; do
+  state=${status[$name]}
+  [ "$state" = skip ] && continue
+  if [[ $state == replaced-by:* ]]; then
+    successor=${state#replaced-by:}
+    if [ -f "rtl/$successor.v" ]; then
+      echo "  $name: replaced by $successor, not counted"
+      continue
+    fi
+  fi
+  copies=$(( ${per_instance[$name]} + ${per_chip[$name]} ))
+  [ $copies -gt 0 ] || continue
+  if [ -z "${cells[$name]:-}" ]; then
+    missing+=("$name")
+    continue
+  fi
+  instance_total=$(( instance_total + ${per_instance[$name]} * ${cells[$name]} ))
+  chip_total=$(( chip_total + ${per_chip[$name]} * ${cells[$name]} ))
+  printf "  %-22s %9d cells x %2d per instance + %d at chip level\n" \
+    "$name" "${cells[$name]}" "${per_instance[$name]}" "${per_chip[$name]}"
+done
+for unit in "${units[@]}"; do
+  [ -n "${status[$unit]+set}" ] || missing+=("$unit (not in $table)")
+done
+n_inst=$(awk '$2 == "BRM_N_INST" {print $3}' rtl/brm_defs.vh)
+chip_total=$(( chip_total + n_inst * instance_total ))
+printf "  instance %d cells, chip %d cells (%d instances and the chip-level units)\n" \
+  "$instance_total" "$chip_total" "$n_inst"
+if [ ${#missing[@]} -gt 0 ]; then
+  echo "  INCOMPLETE roll-up, not counted: ${missing[*]}"
+  failed=1
+fi
 exit $failed

@@ -25,7 +25,7 @@ operators=(
 )
 control_re='state|valid|start|count|cnt|credit|ptr|pop|push|full|empty|done|last|flag|err|win|lock|ack|req|busy|sel|if \(|case'
 
-next_id=$(( $( (grep -v '^id' "$table" 2>/dev/null || true) | wc -l) + 1 ))
+next_id=$(( $( (grep -v '^id' "$table" 2>/dev/null || true) | cut -f1 | sort -n | tail -1) + 1 ))
 [[ -s $table ]] || printf 'id\ttest\tfile\tline\tclass\told\tnew\n' > "$table"
 
 have_control=0; have_data=0
