@@ -137,7 +137,7 @@ Second review
      - major
      - Weighted pT has its own format, 20 bits with an LSB of 1/256 GeV, from
        the weight stage to the output word.
-     - ``pipe_back_smoke``, ``inst_random`` (format). The accuracy target
+     - ``sorter``, ``inst_random`` (format). The accuracy target
        itself needs the weight engine, which is not built yet.
    * - S3
      - A stage that copied its configuration at its first new-epoch event

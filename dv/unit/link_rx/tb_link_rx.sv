@@ -351,7 +351,16 @@ module tb_link_rx;
   logic rx_win_evt = 1'b0;
   logic rx_deadline = 1'b0;
 
-  always #1 clk = ~clk;
+  logic unit_done = 1'b0;
+  logic smoke_done;
+
+  always #1 if (!unit_done) clk = ~clk;
+
+  // Receivers behind the event sequencer, once the unit cases are done
+  tb_link_rx_smoke u_smoke (
+      .start(unit_done),
+      .done (smoke_done)
+  );
 
   logic m_obj_valid[NumDut];
   logic [46:0] m_obj_data[NumDut];
@@ -574,7 +583,9 @@ module tb_link_rx;
       $display("  %-18s %0d", kind.name(), case_count[k]);
     end
     $display("latest close marker seen at t=%0d", latest_close);
-    $display("TEST PASSED %0d events checked on 2 receivers, %0d objects forwarded",
+    unit_done = 1'b1;
+    wait (smoke_done);
+    $display("TEST PASSED %0d events checked on 2 receivers, %0d objects forwarded, smoke passed",
              checked_events, forwarded_objects);
     $finish;
   end

@@ -89,7 +89,16 @@ module tb_pf_front;
     );
   end
 
-  always #5 clk = ~clk;
+  logic unit_done = 1'b0;
+  logic smoke_done;
+
+  always #5 if (!unit_done) clk = ~clk;
+
+  // Directed smoke regions on sectors 0 and 5, once the unit cases are done
+  tb_pf_front_smoke u_smoke (
+      .start(unit_done),
+      .done (smoke_done)
+  );
 
   // A run stops at the first mismatch unless +max_errors=N asks for more
   int max_errors = 1;
@@ -899,6 +908,8 @@ module tb_pf_front;
     foreach (ResetPoints[i]) reset_in_traffic(ResetPoints[i]);
     repeat (5) @(negedge clk);
     if (errors > 0) $fatal(1, "%0d mismatches", errors);
+    unit_done = 1'b1;
+    wait (smoke_done);
     $display(
         "TEST PASSED %0d regions, %0d candidates (%0d charged, %0d electron, %0d muon, %0d neutral, %0d photon), %0d residuals kept, %0d dropped, %0d resets",
         regions_checked, cands_checked, type_count[1], type_count[2], type_count[3], type_count[4], type_count[5],

@@ -251,7 +251,16 @@ module tb_regionizer;
   logic [NumRegions*5-1:0] m_bank_clu_cnt;
   logic [NumRegions*3-1:0] m_bank_mu_cnt;
 
-  always #1 clk = ~clk;
+  logic unit_done = 1'b0;
+  logic smoke_done;
+
+  always #1 if (!unit_done) clk = ~clk;
+
+  // Worst-case single-region loads with every checker bound, once the unit cases are done
+  tb_regionizer_smoke u_smoke (
+      .start(unit_done),
+      .done (smoke_done)
+  );
 
   brm_regionizer u_regionizer (
       .clk           (clk),
@@ -589,6 +598,8 @@ module tb_regionizer;
     if (stored_objects + dropped_objects != region_copies)
       $fatal(1, "stored plus dropped %0d differs from region copies %0d",
              stored_objects + dropped_objects, region_copies);
+    unit_done = 1'b1;
+    wait (smoke_done);
     $display("TEST PASSED %0d events, %0d banks checked, latest close needed t=%0d (schedule %0d)",
              checked_events, checked_banks, worst, CloseTime);
     $finish;

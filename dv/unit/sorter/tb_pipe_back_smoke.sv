@@ -1,7 +1,11 @@
 `include "brm_defs.vh"
 
-// Weight stage, sorter and packer on the fixed event schedule
-module tb_pipe_back_smoke;
+// Weight stage, sorter and packer on the fixed event schedule, run after
+// the unit bench in tb_sorter
+module tb_pipe_back_smoke (
+    input  logic start,
+    output logic done
+);
 
   localparam int N_CAND = `BRM_N_CAND;
   localparam int N_OUT = `BRM_N_OUT_CAND;
@@ -26,7 +30,7 @@ module tb_pipe_back_smoke;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #5 clk = ~clk;
+  always #5 if (start && !done) clk = ~clk;
 
   // weight stage input
   logic                      w_start;
@@ -249,6 +253,8 @@ module tb_pipe_back_smoke;
   int case_hits[10];
 
   initial begin
+    done = 1'b0;
+    wait (start);
     process::self().srandom(32'd20261);
     for (int e = 0; e < N_EVENTS_A; e++) event_t0[e] = BASE_A + PERIOD * e;
     reset_at  = event_t0[N_EVENTS_A-1] + 200;
@@ -393,9 +399,9 @@ module tb_pipe_back_smoke;
       for (int k = 0; k < 10; k++)
       if (case_hits[k] == 0) $fatal(1, "region case %0d never checked", k);
       $display(
-          "TEST PASSED: %0d events, %0d regions, %0d beats, %0d weight outputs, reset in traffic",
+          "smoke passed %0d events, %0d regions, %0d beats, %0d weight outputs, reset in traffic",
           events_checked, regions_checked, beats_checked, weight_checked);
-      $finish;
+      done = 1'b1;
     end
   end
 

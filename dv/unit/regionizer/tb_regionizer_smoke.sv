@@ -1,7 +1,11 @@
-// Regionizer smoke test: worst-case single-region load and random events
+// Regionizer smoke bench, run after the unit bench in tb_regionizer:
+// worst-case single-region load and random events
 `include "brm_defs.vh"
 
-module tb_regionizer_smoke;
+module tb_regionizer_smoke (
+    input  logic start,
+    output logic done
+);
 
   localparam int NL = 20;
   localparam int NR = 18;
@@ -22,7 +26,7 @@ module tb_regionizer_smoke;
 
   logic clk = 0;
   logic rst_n = 0;
-  always #1 clk = ~clk;
+  always #1 if (start) clk = ~clk;
 
   logic [NL-1:0] s_obj_valid;
   logic [NL*47-1:0] s_obj_data;
@@ -408,6 +412,8 @@ module tb_regionizer_smoke;
   // run
   initial begin
     int worst_late, worst, worst_random, worst_complete;
+    done = 1'b0;
+    wait (start);
     for (int e = 0; e < NE; e++) begin
       last_write[e] = -1;
       last_complete[e] = -1;
@@ -451,13 +457,14 @@ module tb_regionizer_smoke;
     $display("latest completion push t = %0d", worst_complete);
     if (forced_checked != N_FORCED / 2) fail("forced banks not all seen");
     $display(
-        "TEST PASSED %0d events (%0d force-closed), %0d banks, %0d objects checked, %0d drops, worst last store write t = %0d",
+        "smoke passed %0d events (%0d force-closed), %0d banks, %0d objects checked, %0d drops, worst last store write t = %0d",
         NE, N_FORCED / 2, checked_banks, checked_objects, total_drops,
         (worst_late > worst) ? worst_late : worst);
-    $finish;
+    done = 1'b1;
   end
 
   initial begin
+    wait (start);
     #(2 * (T_FIRST + PERIOD * (NE + 4) + 200));
     $fatal(1, "watchdog: test did not finish");
   end

@@ -1,9 +1,13 @@
 `include "brm_defs.vh"
 `timescale 1ns / 1ps
 
-// Smoke test of the pipeline front: directed regions, then random ones, on
-// two sectors (0 and 5, which straddles the phi wrap)
-module tb_pf_front_smoke;
+// Pipeline front smoke bench, run after the unit bench in tb_pf_front:
+// directed regions, then random ones, on two sectors (0 and 5, which
+// straddles the phi wrap)
+module tb_pf_front_smoke (
+    input  logic start,
+    output logic done
+);
 
   localparam int N_TRK = `BRM_CAP_TRK;
   localparam int N_CLU = `BRM_CAP_CLU;
@@ -50,7 +54,7 @@ module tb_pf_front_smoke;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  always #1.25 if (start) clk = ~clk;
 
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -622,6 +626,8 @@ module tb_pf_front_smoke;
     region_t cone_case;
     region_t link_case;
     region_t full_case;
+    done = 1'b0;
+    wait (start);
     void'($urandom(32'd20261));
     bank_trk = '{default: '0};
     bank_clu = '{default: '0};
@@ -678,10 +684,10 @@ module tb_pf_front_smoke;
     if (checked != N_DUT * regions)
       $fatal(1, "checked %0d regions, expected %0d", checked, N_DUT * regions);
     $display(
-        "TEST PASSED: %0d regions on %0d sectors, %0d muon links, %0d cluster links, %0d ties, %0d electrons, %0d residuals kept, %0d dropped",
+        "smoke passed %0d regions on %0d sectors, %0d muon links, %0d cluster links, %0d ties, %0d electrons, %0d residuals kept, %0d dropped",
         regions, N_DUT, seen_mu_link, seen_clu_link, seen_tie, seen_electron, seen_resid_kept,
         seen_resid_dropped);
-    $finish;
+    done = 1'b1;
   end
 
   initial begin

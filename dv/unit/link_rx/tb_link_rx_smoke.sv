@@ -1,7 +1,10 @@
-// Smoke test of the receivers behind brm_event_seq
+// Receivers behind brm_event_seq, run after the unit bench in tb_link_rx
 `include "brm_defs.vh"
 
-module tb_link_rx_smoke;
+module tb_link_rx_smoke (
+    input  logic start,
+    output logic done
+);
 
   localparam int Seed = 7321;
   localparam int NEvents = 600;
@@ -165,7 +168,7 @@ module tb_link_rx_smoke;
       .m_zpv_valid  (vtx_zpv_valid)
   );
 
-  always #5 clk = ~clk;
+  always #5 if (start) clk = ~clk;
 
   // The regionizer reports one cycle after the close
   always @(posedge clk) rpt_valid <= rst_n && rgn_close;
@@ -496,6 +499,8 @@ module tb_link_rx_smoke;
   endtask
 
   initial begin
+    done = 1'b0;
+    wait (start);
     void'($urandom(Seed));
     build_events();
     drive_cycle(0);
@@ -509,10 +514,10 @@ module tb_link_rx_smoke;
     if (n_flag_checks != NEvents - n_resets)
       $fatal(1, "tb_link_rx_smoke: %0d flag checks", n_flag_checks);
     $display(
-        "TEST PASSED %0d events, %0d objects, %0d closes, %0d error packets, %0d error vertex words, %0d resets",
+        "smoke passed %0d events, %0d objects, %0d closes, %0d error packets, %0d error vertex words, %0d resets",
         NEvents, n_objects, n_closes, 2 * NEvents - case_count[0], NEvents - vtx_case_count[0],
         n_resets);
-    $finish;
+    done = 1'b1;
   end
 
 endmodule

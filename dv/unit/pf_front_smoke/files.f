@@ -1,6 +1,0 @@
--Irtl
--Idv/checkers
--f rtl/brm_pf_front.f
-dv/checkers/brm_linker_chk.sv
-dv/checkers/brm_pf_front_chk.sv
-dv/unit/pf_front_smoke/tb_pf_front_smoke.sv
