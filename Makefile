@@ -2,55 +2,116 @@
 SHELL        := /bin/bash
 BUILD        ?= build
 VERILATOR    ?= verilator
-SLANG        ?= slang
-YOSYS        ?= yosys
 JOBS         ?= 2
 export TMPDIR := /tmp
+export BUILD
 
-RTL_F        := rtl/brm.f
-VFLAGS_TB    := --binary --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
-                -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique -j $(JOBS) \
-                --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# Every build and run is a job of this make, and the C++ compiles of the
+# testbenches take their slots from the same jobserver, so JOBS (or -j)
+# bounds the whole load. A nested make keeps the jobserver it was given.
+ifeq ($(findstring jobserver,$(MAKEFLAGS))$(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS    += -j$(JOBS)
+endif
+MAKEFLAGS    += --output-sync=target --no-print-directory
+
+RTL_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv)
+VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
+                -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
+                --output-split 20000 --output-split-cfuncs 2000
+VMAKE_FLAGS  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
+TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
+MUTANT_IDS   := $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
+RESULTS      := $(BUILD)/results
+INST_BIN     := $(BUILD)/tb/instance/Vtb_instance
+CHIP_BIN     := $(BUILD)/tb/chip/obj/Vtb_chip
+TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tb/*.vlt) $(RTL_SOURCES)
+LINT_CHECKS  := $(foreach tool,verilator slang,$(foreach top,brm_top brm_instance,lint-$(tool)-$(top)))
+ELAB_CHECKS  := elab-instance elab-top
+FORMAL_TASKS := prove prove_queue
 
-.PHONY: all lint test elab mutants formal synth clean test-units test-top $(addprefix test-,$(UNIT_TESTS))
+.PHONY: all lint test elab mutants formal soak synth clean test-units test-top FORCE \
+        $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 all: lint test elab
 
-# Unit testbenches: dv/unit/NAME/files.f lists sources, top is tb_NAME
+# Unit testbenches: dv/unit/NAME/files.f lists sources, top is tb_NAME.
+# A failed build leaves no binary, and the run then reports the failure.
 define unit_rule
-$(BUILD)/$(1)/Vtb_$(1): $$(shell cat dv/unit/$(1)/files.f 2>/dev/null | grep -v '^-' ) rtl/brm_defs.vh
-	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VFLAGS_TB) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+$(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+	@rm -rf $(BUILD)/$(1); mkdir -p $(BUILD)/$(1)
+	+@$(VERILATOR) $(VFLAGS_TB) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) \
+	    > $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(BUILD)/$(1)/build.log 2>&1 \
+	  || { echo "FAIL build $(1)"; tail -40 $(BUILD)/$(1)/build.log; }
 
-test-$(1): $(BUILD)/$(1)/Vtb_$(1)
-	@bash dv/run_test.sh $(1) $(BUILD)/$(1)/Vtb_$(1) $(BUILD)/$(1)/run.log
+$(RESULTS)/$(1): $(BUILD)/$(1)/Vtb_$(1) FORCE
+	@bash dv/run_all.sh unit $(1)
+
+test-$(1): $(RESULTS)/$(1)
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 
-test-units: $(addprefix test-,$(UNIT_TESTS))
+# Top-level tests: dv/top_tests.txt names the runner of each. The instance
+# and chip testbenches are built once and every test of theirs reuses them.
+top_runner = $(word 2,$(shell grep -E '^$(1)[[:space:]]' dv/top_tests.txt))
+top_needs = $(if $(filter dv/tb/run_tb.sh,$(1)),$(INST_BIN),$(if $(filter dv/tb/run_chip.sh,$(1)),$(CHIP_BIN),$(INST_BIN) $(CHIP_BIN)))
+define top_rule
+$(RESULTS)/$(1): $(call top_needs,$(call top_runner,$(1))) FORCE
+	@bash dv/run_all.sh top $(1)
 
-test: 
-	@bash dv/run_all.sh
+test-$(1): $(RESULTS)/$(1)
+endef
+$(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 
-lint:
-	@bash syn/lint.sh
+$(INST_BIN): $(TB_SOURCES)
+	+@bash dv/tb/run_tb.sh --build || true
 
-elab:
-	@bash syn/elab.sh
+$(CHIP_BIN): $(TB_SOURCES)
+	+@bash dv/tb/run_chip.sh --build || true
 
-mutants:
-	@bash dv/mutants/run_mutants.sh
+# The two big builds are listed first so that they start first
+test: $(INST_BIN) $(CHIP_BIN) $(addprefix $(RESULTS)/,$(UNIT_TESTS) $(TOP_TESTS))
+	@bash dv/run_all.sh summary $(UNIT_TESTS) $(TOP_TESTS)
 
-formal:
+test-units: $(addprefix $(RESULTS)/,$(UNIT_TESTS))
+	@bash dv/run_all.sh summary $(UNIT_TESTS)
+
+test-top: $(INST_BIN) $(CHIP_BIN) $(addprefix $(RESULTS)/,$(TOP_TESTS))
+	@bash dv/run_all.sh summary $(TOP_TESTS)
+
+# Longer random runs than CI needs
+soak: $(INST_BIN) $(CHIP_BIN)
+	@bash dv/tb/run_tb.sh inst_random +events=20000 +seed=2
+	@bash dv/tb/run_chip.sh chip_random +events=2000 +seed=2
+
+lint: $(LINT_CHECKS)
+
+$(LINT_CHECKS): lint-%:
+	@bash syn/lint.sh $(firstword $(subst -, ,$*)) $(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
+
+elab: $(ELAB_CHECKS)
+
+$(ELAB_CHECKS): elab-%:
+	@bash syn/elab.sh $*
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	@for task in prove prove_queue; do \
-	  rm -rf $(BUILD)/formal/$$task; \
-	  (cd dv/formal && sby -f -d ../../$(BUILD)/formal/$$task brm_credit.sby $$task > /dev/null 2>&1); \
-	  if grep -q "^PASS" $(BUILD)/formal/$$task/status 2>/dev/null; \
-	  then echo "PASS formal credit $$task (abc pdr, unbounded)"; \
-	  else echo "FAIL formal credit $$task"; tail -20 $(BUILD)/formal/$$task/logfile.txt 2>/dev/null; exit 1; fi; \
-	done
+	@rm -rf $(BUILD)/formal/$*
+	@(cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* brm_credit.sby $* > /dev/null 2>&1); \
+	if grep -q "^PASS" $(BUILD)/formal/$*/status 2>/dev/null; \
+	then echo "PASS formal credit $* (abc pdr, unbounded)"; \
+	else echo "FAIL formal credit $*"; tail -20 $(BUILD)/formal/$*/logfile.txt 2>/dev/null; exit 1; fi
+
+# Each mutant is a job of its own that rebuilds only the unit testbench of its row
+mutants: $(addprefix $(BUILD)/mutants/outcome-,$(MUTANT_IDS))
+	@bash dv/mutants/run_mutants.sh summary $(MUTANT_IDS)
+
+$(BUILD)/mutants/outcome-%: FORCE
+	+@bash dv/mutants/run_mutants.sh one $*
 
 synth:
 	@bash syn/synth.sh

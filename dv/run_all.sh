@@ -1,49 +1,65 @@
 #!/usr/bin/env bash
-# Build and run every unit test and top-level test; known failures do not fail the run
+# Run one unit or top-level test and record its result, or judge the results
+#   run_all.sh unit NAME | top NAME | summary NAME...
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build
-jobs=$(nproc)
-results=build/results.txt
-: > "$results"
-
-known() { grep -q "^$1 " dv/known_failures.txt 2>/dev/null; }
+build=${BUILD:-build}
+results=$build/results
+mkdir -p "$results"
 
 record() {
   local name=$1 rc=$2
-  if [[ $rc -eq 0 ]]; then echo "pass $name" >> "$results"
-  elif known "$name"; then echo "known $name" >> "$results"
-  else echo "fail $name" >> "$results"; fi
+  if [[ $rc -eq 0 ]]; then echo pass > "$results/$name"; else echo fail > "$results/$name"; fi
 }
 
-# Unit tests, built in parallel
-units=$(ls dv/unit)
-make -s -j"$jobs" -k $(for u in $units; do echo "build/$u/Vtb_$u"; done) > build/unit_build.log 2>&1
-for u in $units; do
-  make -s "test-$u"
-  record "$u" $?
-done
+mode=${1:?usage: run_all.sh unit NAME | top NAME | summary NAME...}
+shift
+case $mode in
+  unit)
+    name=$1
+    rm -f "$results/$name"
+    bash dv/run_test.sh "$name" "$build/$name/Vtb_$name" "$build/$name/run.log"
+    record "$name" $?
+    ;;
 
-# Top-level tests: one line per test, name then the runner and its arguments.
-# The first instance test builds the testbench and the others reuse it.
-while read -r name runner args; do
-  [[ -z $name || $name == \#* ]] && continue
-  bash "$runner" $args > "build/top_$name.log" 2>&1
-  rc=$?
-  [[ $runner == dv/tb/run_tb.sh ]] && export TB_NOBUILD=1
-  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "build/top_$name.log"; then
-    echo "PASS $(grep '^TEST PASSED' "build/top_$name.log" | head -1 | cut -c13-)"; rc=0
-  else
-    echo "FAIL $name (exit $rc)"; tail -15 "build/top_$name.log"; rc=1
-  fi
-  record "$name" $rc
-done < <(grep -v '^#' dv/top_tests.txt)
+  top)
+    # One line per test in dv/top_tests.txt: name, then the runner and its arguments
+    name=$1
+    rm -f "$results/$name"
+    read -r _ runner args < <(grep -E "^$name[[:space:]]" dv/top_tests.txt)
+    if [[ -z ${runner:-} ]]; then echo "FAIL $name (not in dv/top_tests.txt)"; record "$name" 1; exit 0; fi
+    log=$build/top_$name.log
+    TB_NOBUILD=1 bash "$runner" $args > "$log" 2>&1
+    rc=$?
+    if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log"; then
+      echo "PASS $name: $(grep '^TEST PASSED' "$log" | head -1 | cut -c13-)"
+    else
+      echo "FAIL $name (exit $rc)"; tail -15 "$log"; rc=1
+    fi
+    record "$name" $rc
+    ;;
 
-passed=$(grep -c '^pass' "$results")
-failed=$(grep -c '^fail' "$results")
-known_count=$(grep -c '^known' "$results")
-if [[ $known_count -gt 0 ]]; then
-  echo "Known failures (listed in dv/known_failures.txt): $(grep '^known' "$results" | cut -d' ' -f2 | tr '\n' ' ')"
-fi
-echo "test: $passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+  summary)
+    # A test with no result did not run, and counts as failed
+    passed=0; failed=0; known_list=""
+    for name in "$@"; do
+      result=$(cat "$results/$name" 2>/dev/null || echo "not run")
+      if [[ $result == pass ]]; then
+        passed=$((passed + 1))
+      elif grep -q "^$name " dv/known_failures.txt 2>/dev/null; then
+        known_list="$known_list $name"
+      else
+        [[ $result == "not run" ]] && echo "FAIL $name (not run)"
+        failed=$((failed + 1))
+      fi
+    done
+    if [[ -n $known_list ]]; then
+      echo "Known failures (listed in dv/known_failures.txt):$known_list"
+    fi
+    echo "test: $passed passed, $failed failed"
+    [[ $failed -eq 0 ]]
+    ;;
+
+  *)
+    echo "usage: run_all.sh unit NAME | top NAME | summary NAME..."; exit 2 ;;
+esac

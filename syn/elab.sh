@@ -2,13 +2,16 @@
 # Yosys elaboration: no latch, combinational loop, undriven or multiply driven net.
 # The six instances are identical, so one run checks brm_instance whole and a
 # second checks the chip top around it with the instance as a black box.
+# elab.sh [instance|top], both when no part is given.
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build/elab
+build=${BUILD:-build}
+mkdir -p "$build/elab"
 export TMPDIR=/tmp
 status=0
-for part in instance top; do
-  log=build/elab/yosys_$part.log
+for part in ${1:-instance top}; do
+  log=$build/elab/yosys_$part.log
+  if [[ ! -f syn/elab_$part.ys ]]; then echo "FAIL elab $part (no script)"; status=1; continue; fi
   if ! yosys -q -l "$log" -s "syn/elab_$part.ys" > /dev/null 2>&1; then
     echo "FAIL elab $part"; grep -E "ERROR|rror:|Assert|latch|loop" "$log" | head -20; status=1; continue
   fi

@@ -1,14 +1,18 @@
 #!/usr/bin/env bash
-# Apply each fault of mutants.tsv to a copy of the tree and run its unit test
+# Apply one fault of mutants.tsv to a copy of the tree and run its unit test,
+# or judge the outcomes: run_mutants.sh one ID | summary ID...
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
-work=build/mutants
+work=${BUILD:-build}/mutants
 mkdir -p "$work"
 if [[ ! -s $table ]]; then echo "FAIL mutants: no table"; exit 1; fi
 
 run_one() {
-  local id=$1 test_name=$2 file=$3 line=$4 old=$5 new=$6
+  local id=$1 row test_name file line old new
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [[ -z $row ]]; then echo "FAIL mutant $id: no such row"; return 1; fi
+  IFS=$'\t' read -r _ test_name file line _ old new <<< "$row"
   local dir=$work/m$id
   rm -rf "$dir"; mkdir -p "$dir"
   cp -r rtl dv Makefile "$dir"/
@@ -22,29 +26,54 @@ lines = open(path).read().split('\n')
 lines[line - 1] = new
 open(path, 'w').write('\n'.join(lines))
 PY
-  if ! make -s -C "$dir" BUILD=build "build/$test_name/Vtb_$test_name" > "$dir/build.log" 2>&1; then
-    echo "nobuild $id"; return
-  fi
-  if make -s -C "$dir" BUILD=build "test-$test_name" > "$dir/run.log" 2>&1; then
+
+  # Under make the nested build takes its compile jobs from the same jobserver
+  local bin=build/$test_name/Vtb_$test_name
+  make -C "$dir" BUILD=build "$bin" > "$dir/build.log" 2>&1
+  if [[ ! -x $dir/$bin ]]; then echo "nobuild $id"; return; fi
+  if (cd "$dir" && bash dv/run_test.sh "$test_name" "$bin" "build/$test_name/run.log") > "$dir/run.log" 2>&1; then
     echo "survived $id"
   else
     echo "killed $id"
   fi
+
+  # Keep the logs and drop the objects
+  find "$dir/build" -type f ! -name '*.log' -delete
 }
-export -f run_one
-export work
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id test_name file line class old new; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$test_name" "$file" "$line" "$old" "$new"
-done | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _ > "$work/outcome.txt"
+mode=${1:?usage: run_mutants.sh one ID | summary ID...}
+shift
+case $mode in
+  one)
+    id=$1
+    rm -f "$work/outcome-$id"
+    outcome=$(run_one "$id")
+    echo "$outcome" > "$work/outcome-$id"
+    echo "mutant $outcome"
+    ;;
 
-total=$(wc -l < "$work/outcome.txt")
-killed=$(grep -c '^killed' "$work/outcome.txt")
-survived=$(grep '^survived' "$work/outcome.txt" | cut -d' ' -f2 | sort -n | tr '\n' ' ')
-unwaived=""
-for id in $survived; do
-  grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null || unwaived="$unwaived $id"
-done
-echo "mutants: $killed of $total killed; not built: $(grep -c '^nobuild' "$work/outcome.txt"); line gone: $(grep -c '^gone' "$work/outcome.txt"); survived: ${survived:-none}"
-if [[ -n $unwaived ]]; then echo "FAIL mutants: unwaived survivors$unwaived"; exit 1; fi
-echo "PASS mutants"
+  summary)
+    # A mutant with no outcome did not run, and fails the step
+    : > "$work/outcome.txt"
+    missing=""
+    for id in "$@"; do
+      if [[ -s $work/outcome-$id ]]; then cat "$work/outcome-$id" >> "$work/outcome.txt"
+      else missing="$missing $id"; fi
+    done
+    total=$(wc -l < "$work/outcome.txt")
+    killed=$(grep -c '^killed' "$work/outcome.txt")
+    survived=$(grep '^survived' "$work/outcome.txt" | cut -d' ' -f2 | sort -n | tr '\n' ' ')
+    unwaived=""
+    for id in $survived; do
+      grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null || unwaived="$unwaived $id"
+    done
+    echo "mutants: $killed of $total killed; not built: $(grep -c '^nobuild' "$work/outcome.txt"); line gone: $(grep -c '^gone' "$work/outcome.txt"); survived: ${survived:-none}"
+    if [[ -n $missing ]]; then echo "FAIL mutants: no outcome for$missing"; exit 1; fi
+    if grep -q '^FAIL' "$work/outcome.txt"; then echo "FAIL mutants: bad rows"; exit 1; fi
+    if [[ -n $unwaived ]]; then echo "FAIL mutants: unwaived survivors$unwaived"; exit 1; fi
+    echo "PASS mutants"
+    ;;
+
+  *)
+    echo "usage: run_mutants.sh one ID | summary ID..."; exit 2 ;;
+esac

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Chip testbench: run_chip.sh <chip_random|chip_config|chip_reset|chip_errors> [plusargs]
+# Chip testbench: run_chip.sh <mode> [plusargs], or run_chip.sh --build
 set -euo pipefail
-mode=${1:?usage: run_chip.sh <mode> [plusargs]}
+mode=${1:?usage: run_chip.sh <mode> [plusargs] | --build}
 shift
 cd "$(dirname "$0")/../.."
 
-build=${CHIP_BUILD:-build/tb/chip}
+build=${CHIP_BUILD:-${BUILD:-build}/tb/chip}
 seed=1
 for arg in "$@"; do
   case $arg in
@@ -13,23 +13,40 @@ for arg in "$@"; do
   esac
 done
 
-# One build serves every mode; it is redone only when a source is newer than the binary
-mkdir -p "$build"
-sources="dv/tb/chip.f $(grep -hv '^[-+]' dv/tb/chip.f) $(ls rtl/*.f rtl/*.v rtl/*.vh)"
-stale=0
-[[ -x $build/obj/Vtb_chip ]] || stale=1
-if [[ $stale == 0 ]]; then
-  for f in $sources; do
-    [[ -f $f && $f -nt $build/obj/Vtb_chip ]] && { stale=1; break; }
+# brm_instance is verilated once as a hierarchical block and reused for all
+# six instances (dv/tb/brm_hier.vlt). As in run_tb.sh, the testbench module's
+# own files are compiled at -O0 because its initial block is one huge
+# coroutine. Under make the compiles share its job slots.
+jobs="-j ${TB_JOBS:-$(nproc)}"
+[[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
+build_tb() {
+  rm -rf "$build/obj"
+  mkdir -p "$build/obj"
+  verilator --cc --exe --main --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -O2 --hierarchical dv/tb/brm_hier.vlt \
+    --output-split 20000 --output-split-cfuncs 2000 \
+    -f dv/tb/chip.f --top-module tb_chip --Mdir "$build/obj" -o Vtb_chip > "$build/build.log" 2>&1 \
+    && printf 'Vtb_chip___024root__%%.o: override %s\n' "OPT_FAST = -O0" \
+      "VK_PCH_I_FAST = -include Vtb_chip__pch.h" > "$build/obj/tb_top.mk" \
+    && make $jobs -C "$build/obj" -f Vtb_chip.mk -f tb_top.mk \
+      OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/build.log" 2>&1 \
+    || { echo "FAIL build tb_chip"; tail -40 "$build/build.log"; rm -f "$build/obj/Vtb_chip"; exit 1; }
+}
+
+# Outside make, one build serves every mode and is redone only when a source
+# is newer than the binary
+stale() {
+  local f
+  [[ -x $build/obj/Vtb_chip ]] || return 0
+  for f in dv/tb/chip.f dv/tb/brm_hier.vlt $(grep -hv '^[-+]' dv/tb/chip.f) rtl/*.f rtl/*.v rtl/*.vh; do
+    [[ -f $f && $f -nt $build/obj/Vtb_chip ]] && return 0
   done
-fi
-if [[ $stale == 1 ]]; then
-  verilator --binary --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -O2 -j "${TB_JOBS:-$(nproc)}" \
-    --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    -f dv/tb/chip.f --top-module tb_chip \
-    --Mdir "$build/obj" -o Vtb_chip > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 1; }
-fi
+  return 1
+}
+
+if [[ $mode == --build ]]; then build_tb; exit 0; fi
+if [[ -z ${TB_NOBUILD:-} ]] && stale; then build_tb; fi
+if [[ ! -x $build/obj/Vtb_chip ]]; then echo "FAIL $mode (no binary $build/obj/Vtb_chip)"; exit 1; fi
 
 log=$build/$mode.log
 "$build/obj/Vtb_chip" +test="$mode" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \

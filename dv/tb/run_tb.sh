@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Build the instance testbench and run one test: run_tb.sh <test> [plusargs]
+# Instance testbench: run_tb.sh <test> [plusargs], or run_tb.sh --build
 set -euo pipefail
-test=${1:?usage: run_tb.sh <test> [plusargs]}
+test=${1:?usage: run_tb.sh <test> [plusargs] | --build}
 shift
 cd "$(dirname "$0")/../.."
 
 top=tb_instance
-build=${TB_BUILD:-build/tb}/instance
+build=${TB_BUILD:-${BUILD:-build}/tb}/instance
 filelist=${TB_FILELIST:-dv/tb/instance.f}
 seed=1
 for arg in "$@"; do
@@ -15,16 +15,32 @@ for arg in "$@"; do
   esac
 done
 
-# Split the generated C++ and compile it at -O1: gcc spends tens of minutes on the
-# unsplit -Os output of a whole instance, and the run is only a little slower.
-mkdir -p "$build"
-if [[ -z ${TB_NOBUILD:-} ]]; then
-  verilator --binary --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j "${TB_JOBS:-$(nproc)}" \
-    --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    -f "$filelist" --top-module "$top" --Mdir "$build" -o "V$top" \
-    > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 1; }
-fi
+# The instance and the region pipeline stages are verilated as hierarchical
+# blocks (dv/tb/brm_hier.vlt). The generated C++ is split and compiled at -O1,
+# because gcc spends tens of minutes on unsplit -Os output and the run is only
+# a little slower. The testbench module itself becomes one coroutine of some
+# 45,000 lines that no split can cut, so its files are compiled at -O0, which
+# takes under a minute instead of over ten. Under make the compiles share its
+# job slots.
+jobs="-j ${TB_JOBS:-$(nproc)}"
+[[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
+build_tb() {
+  rm -rf "$build"
+  mkdir -p "$build"
+  verilator --cc --exe --main --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt \
+    --output-split 20000 --output-split-cfuncs 2000 \
+    -f "$filelist" --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
+    && printf 'V%s___024root__%%.o: override %s\n' "$top" "OPT_FAST = -O0" \
+      "$top" "VK_PCH_I_FAST = -include V${top}__pch.h" > "$build/tb_top.mk" \
+    && make $jobs -C "$build" -f "V$top.mk" -f tb_top.mk \
+      OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/build.log" 2>&1 \
+    || { echo "FAIL build $top"; tail -40 "$build/build.log"; rm -f "$build/V$top"; exit 1; }
+}
+
+if [[ $test == --build ]]; then build_tb; exit 0; fi
+if [[ -z ${TB_NOBUILD:-} ]]; then build_tb; fi
+if [[ ! -x $build/V$top ]]; then echo "FAIL $test (no binary $build/V$top)"; exit 1; fi
 
 "$build/V$top" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
   > "$build/$test.log" 2>&1 || { tail -60 "$build/$test.log"; exit 1; }

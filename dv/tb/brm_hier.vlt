@@ -1,0 +1,9 @@
+`verilator_config
+
+// Verilate each of these once and reuse it for every instance. The region
+// pipeline itself is left out because its SECTOR parameter would make six
+// blocks of it.
+hier_block -module "brm_instance"
+hier_block -module "brm_linker"
+hier_block -module "brm_pf_builder"
+hier_block -module "brm_sorter"

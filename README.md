@@ -59,20 +59,38 @@ Word formats, timing and registers are in `doc/interface.rst`, the design in
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
-GNU make. The test command is:
+GNU make. CI runs `.ci/run`, which installs what is missing and then runs:
 
 ```
-make lint test elab mutants
+make -k JOBS=$(nproc) test lint elab formal mutants
 ```
+
+Every build and every test run is a make job, so `JOBS` (or `-j`) bounds the
+whole load, and the C++ compiles of the testbenches take their slots from the
+same jobserver. The default is two jobs. One target of a single test, such as
+`make test-inst_corner` or `make test-regionizer`, builds only what it needs.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on `brm_top` and `brm_instance` |
-| `make test` | Every unit testbench in `dv/unit`, then the instance and chip testbenches in `dv/tb` |
+| `make test` | Every unit testbench in `dv/unit` and every test in `dv/top_tests.txt` |
 | `make elab` | Yosys reads the whole chip and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | Applies each fault of `dv/mutants/mutants.tsv` to a copy and runs its unit test |
 | `make formal` | SymbiYosys proof of the crosspoint credit invariant at 2 links x 2 regions |
+| `make mutants` | Applies each fault of `dv/mutants/mutants.tsv` to a copy and runs its unit test |
+| `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of single units at 2.5 ns (outside CI) |
+
+A unit testbench is a folder `dv/unit/NAME` with a `files.f` and a top module
+`tb_NAME`, and it is picked up without further changes. A top-level test is a
+line of `dv/top_tests.txt` with its name, its runner and the runner's
+arguments. The instance and chip testbenches are built once, and every test
+line runs from that build. They verilate `brm_instance`, `brm_linker`,
+`brm_pf_builder` and `brm_sorter` as hierarchical blocks
+(`dv/tb/brm_hier.vlt`), so the chip testbench compiles one instance for all
+six and one sorter for all 36 region pipelines. `brm_region_pipe` is not a
+block, because its `SECTOR` parameter would make six of it. `make test` ends
+with a count of passed and failed tests. A test with no result, for example because its build failed,
+counts as failed unless `dv/known_failures.txt` lists it.
 
 ## Measured results
 
@@ -82,7 +100,7 @@ make lint test elab mutants
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`) |
 | Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, all 153,600 beats per stream matched | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
-| Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer_smoke`, `regionizer`) |
+| Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, 12 units | non-negative | worst 314.6 ps (`brm_concentrator`), no wires | `make synth` |
 | Mutants killed | 30 drawn | 28 killed, 2 equivalent and waived | `make mutants` |
