@@ -83,8 +83,8 @@ test-top: $(INST_BIN) $(CHIP_BIN) $(addprefix $(RESULTS)/,$(TOP_TESTS))
 
 # Longer random runs than CI needs
 soak: $(INST_BIN) $(CHIP_BIN)
-	@bash dv/tb/run_tb.sh inst_random +events=20000 +seed=2
-	@bash dv/tb/run_chip.sh chip_random +events=2000 +seed=2
+	@TB_NOBUILD=1 bash dv/tb/run_tb.sh inst_random +events=20000 +seed=2
+	@TB_NOBUILD=1 bash dv/tb/run_chip.sh chip_random +events=2000 +seed=2
 
 lint: $(LINT_CHECKS)
 

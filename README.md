@@ -120,7 +120,7 @@ weakness.
 | Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
 | `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
 | Full-size synthesis of the whole design has not been run | Only single units were synthesized. `brm_sorter` maps to about 202,000 cells per pipeline, most of it the record fetch after the key sort. |
-| CI takes about 35 minutes on eight cores, over the ten-minute aim | The instance and chip testbenches each take several minutes to compile, and so does the regionizer testbench. |
+| `make lint test elab` has not been timed end to end since its jobs run in parallel, and it was over the ten-minute aim before | Verilator lint of `brm_top` still elaborates all six instances, and the sorter, regionizer and csr unit testbenches each take minutes to compile. |
 | Not tested: soft reset released in every cycle of a header window, soft reset at the first, a middle and the last output beat at chip level | The collector behaviour for a mid-event stop is tested at unit level only. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare, but it crosses two modules and has not seen wires. |
 | Late objects of a force-closed event are dropped but not counted | The overrun flag and the OVERRUNS counter record the event. Overruns never occurred within the link limits. |
