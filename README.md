@@ -62,7 +62,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
 GNU make. CI runs `.ci/run`, which installs what is missing and then runs:
 
 ```
-make -k JOBS=$(nproc) test lint elab formal mutants
+make -k JOBS=$(nproc) lint test elab formal mutants
 ```
 
 Every build and every test run is a make job, so `JOBS` (or `-j`) bounds the
