@@ -71,8 +71,8 @@ module brm_pu_weight (
   wire hold_load = delay_reg[HOLD_CYCLE-1];
   wire out_load = delay_reg[OUT_CYCLE-1];
 
-  // Region token and cone limits of the region's epoch
-  // Only the cone fields are read at the start
+  // Token and cone limits of the region's epoch, the only configuration
+  // fields read at the start
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] cfg_in = in_tok[TOK_EPOCH] ? cfg_bank1 : cfg_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
