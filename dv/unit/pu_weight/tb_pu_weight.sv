@@ -23,9 +23,10 @@ module tb_pu_weight;
   localparam int LphiHeld = SectorW / 2 + Halo;
   // Region token is {epoch, ctx[2:0], slot[1:0]}, and slot j is eta band j
   localparam int EpochBit = 5;
-  localparam int RandomEvents = 1000;
-  localparam int WatchdogCycles = 400_000;
-  localparam int Seed = 24_733;
+  localparam int DefaultEvents = 1000;
+  localparam int WatchdogBase = 100_000;
+  localparam int WatchdogPerEvent = 100;
+  localparam int DefaultSeed = 24_733;
   localparam int ResetCycles = 3;
   localparam int ResetPoints[10] = '{1, 2, 5, 12, 19, 20, 21, 31, 32, 45};
 
@@ -67,9 +68,10 @@ module tb_pu_weight;
   endfunction
 
   int cycle = 0;
+  int watchdog_cycles = WatchdogBase;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    if (cycle > watchdog_cycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
   end
 
   function automatic int rand_range(int low, int high);
@@ -787,13 +789,18 @@ module tb_pu_weight;
   initial begin
     region_case none[$];
     brm_cfg no_cfg[$];
-    void'($urandom(Seed));
+    int seed;
+    int events;
+    if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
+    if (!$value$plusargs("events=%d", events)) events = DefaultEvents;
+    void'($urandom(seed));
+    watchdog_cycles = WatchdogBase + WatchdogPerEvent * events;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
     directed_cases();
     commit_cases();
-    event_stream("random", RandomEvents, 50, 10, none, no_cfg);
+    event_stream("random", events, 50, 10, none, no_cfg);
     drain();
     foreach (ResetPoints[i]) reset_in_traffic(ResetPoints[i]);
     repeat (5) @(negedge clk);
