@@ -366,6 +366,31 @@ package brm_tb_pkg;
       return 0;
     endfunction
 
+    // One CSV line per event and per object as sent, for the accuracy model
+    function void dump(int fd);
+      bit [63:0] d;
+      int pos;
+      int eta;
+      int phi;
+      int z0;
+      d  = (beats[VtxLink].size() != 0) ? beats[VtxLink][0].data : 64'h0;
+      z0 = sext(d[`BRM_VTX_Z0], `BRM_Z0_W);
+      $fwrite(fd, "event,%0d,%0d,%0d,%0d\n", seq, id, z0, d[`BRM_VTX_VALID]);
+      for (int k = 0; k < NObjLinks; k++) begin
+        pos = 0;
+        foreach (beats[k][i]) begin
+          if (i == 0 || beats[k][i].last) continue;
+          d   = beats[k][i].data;
+          eta = sext(d[`BRM_OBJ_ETA], `BRM_ETA_W);
+          phi = sext(d[`BRM_OBJ_PHI], `BRM_PHI_W);
+          z0  = (link_kind(k) == KindClu) ? 0 : sext(d[`BRM_OBJ_Z0], `BRM_Z0_W);
+          $fwrite(fd, "obj,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d\n", seq, k, pos, link_kind(k),
+                  d[`BRM_OBJ_PT], eta, phi, z0, d[`BRM_OBJ_CHARGE], d[`BRM_OBJ_EM]);
+          pos++;
+        end
+      end
+    endfunction
+
     function void print();
       string line;
       $display(
@@ -822,9 +847,28 @@ package brm_tb_pkg;
 
     // Particles around a jet axis and from pile-up vertices
     function void physics_event();
-      int njets;
       for (int t = 0; t < 3; t++) objs[t].delete();
-      zpv   = $urandom_range(400, 0) - 200;
+      zpv = $urandom_range(400, 0) - 200;
+      add_jets();
+      for (int v = 0; v < pileup; v++) begin
+        int z;
+        z = $urandom_range(800, 0) - 400;
+        repeat ($urandom_range(
+            3, 0
+        )) begin
+          add(KindTrk, rand_pt(4, 60), $urandom_range(2046, 0) - 1023, $urandom_range(
+              PhiPeriod - 1, 0) - PhiHalf, z + tri_offset(4), 1'($urandom), 0);
+        end
+        if ($urandom_range(2, 0) == 0) begin
+          add(KindClu, rand_pt(2, 40), $urandom_range(2046, 0) - 1023, $urandom_range(
+              PhiPeriod - 1, 0) - PhiHalf, 0, 0, 1'($urandom));
+        end
+      end
+    endfunction
+
+    // Jets from the primary vertex
+    function void add_jets();
+      int njets;
       njets = $urandom_range(4, 1);
       for (int j = 0; j < njets; j++) begin
         int eta0;
@@ -864,18 +908,36 @@ package brm_tb_pkg;
           end
         end
       end
+    endfunction
+
+    // Jets, and pile-up vertices that each give a few soft tracks at their own z
+    // with soft neutral clusters beside them. The neutrals sit 25 to 45 units off
+    // in phi, mostly outside the link cone, so most of them stay neutral candidates.
+    function void accuracy_event();
+      for (int t = 0; t < 3; t++) objs[t].delete();
+      zpv = $urandom_range(200, 0) - $urandom_range(200, 0);
+      add_jets();
       for (int v = 0; v < pileup; v++) begin
         int z;
-        z = $urandom_range(800, 0) - 400;
+        int eta0;
+        int phi0;
+        z = $urandom_range(300, 0) - $urandom_range(300, 0);
+        eta0 = $urandom_range(1800, 0) - 900;
+        phi0 = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
         repeat ($urandom_range(
-            3, 0
+            4, 1
         )) begin
-          add(KindTrk, rand_pt(4, 60), $urandom_range(2046, 0) - 1023, $urandom_range(
-              PhiPeriod - 1, 0) - PhiHalf, z + tri_offset(4), 1'($urandom), 0);
-        end
-        if ($urandom_range(2, 0) == 0) begin
-          add(KindClu, rand_pt(2, 40), $urandom_range(2046, 0) - 1023, $urandom_range(
-              PhiPeriod - 1, 0) - PhiHalf, 0, 0, 1'($urandom));
+          int eta;
+          int phi;
+          eta = eta0 + tri_offset(60);
+          phi = phi0 + tri_offset(60);
+          add(KindTrk, 2 + (($urandom_range(63, 0) * $urandom_range(63, 0)) >> 7), eta, phi,
+              z + tri_offset(4), 1'($urandom), 0);
+          if ($urandom_range(1, 0) == 0) begin
+            add(KindClu, 2 + (($urandom_range(47, 0) * $urandom_range(47, 0)) >> 6),
+                eta + tri_offset(30), phi + ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(45, 25
+                ), 0, 0, $urandom_range(2, 0) != 0);
+          end
         end
       end
     endfunction
@@ -994,6 +1056,15 @@ package brm_tb_pkg;
       brm_event ev;
       ev = new_event(t0);
       physics_event();
+      pack_event(ev);
+      return ev;
+    endfunction
+
+    function brm_event accuracy(longint t0);
+      brm_event ev;
+      ev = new_event(t0);
+      ev.kind = "accuracy";
+      accuracy_event();
       pack_event(ev);
       return ev;
     endfunction

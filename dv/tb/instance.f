@@ -11,5 +11,6 @@ dv/checkers/brm_pf_front_chk.sv
 dv/checkers/brm_sorter_chk.sv
 dv/checkers/brm_packer_chk.sv
 dv/checkers/brm_inst_regs_chk.sv
+dv/checkers/brm_pu_monitor.sv
 dv/tb/brm_tb_pkg.sv
 dv/tb/tb_instance.sv

@@ -73,6 +73,7 @@ module tb_instance;
   int                    pileup;
   bit                    full;
   int                    skew;
+  string                 dump_dir;
   longint                cycle;
   longint                max_cycles;
   brm_generator          gen;
@@ -105,11 +106,13 @@ module tb_instance;
   string                 traffic_mode;
   string                 error_kinds     [$];
   int                    error_index;
+  int                    dump_fd;
 
   function automatic brm_event next_event(longint t0);
     brm_event ev;
     case (traffic_mode)
       "one_region": ev = gen.one_region(t0, $urandom_range(NRegions - 1, 0));
+      "accuracy": ev = gen.accuracy(t0);
       "errors": begin
         ev = gen.physics(t0);
         if (ev.seq % 2 == 1) begin
@@ -163,7 +166,12 @@ module tb_instance;
 
     // Link traffic
     if (stage_rst_n && traffic_left > 0 && cycle + 10 >= traffic_t0) begin
-      drv.add(next_event(traffic_t0));
+      begin
+        brm_event ev;
+        ev = next_event(traffic_t0);
+        if (dump_fd != 0) ev.dump(dump_fd);
+        drv.add(ev);
+      end
       traffic_t0 += EventPeriod;
       traffic_left--;
     end
@@ -444,6 +452,13 @@ module tb_instance;
     check_counters();
   endtask
 
+  // Pile-up accuracy run, judged afterwards by the NumPy model on the dump
+  task automatic run_accuracy();
+    start_traffic(n_events, "accuracy", cycle + 10);
+    drain();
+    check_counters();
+  endtask
+
   task automatic run_one_region();
     start_traffic(n_events, "one_region", cycle + 10);
     drain();
@@ -596,6 +611,7 @@ module tb_instance;
       "inst_one_region": n_events = 50;
       "inst_errors": n_events = 400;
       "inst_config": n_events = 400;
+      "inst_accuracy": n_events = 2000;
       default: n_events = 0;
     endcase
     void'($value$plusargs("events=%d", n_events));
@@ -603,6 +619,11 @@ module tb_instance;
     if (skew < 0) skew = $urandom_range(3, 0);
     max_cycles = 100000 + 70 * longint'(n_events);
 
+    dump_fd = 0;
+    if ($value$plusargs("dump=%s", dump_dir)) begin
+      dump_fd = $fopen({dump_dir, "/events.csv"}, "w");
+      if (dump_fd == 0) $fatal(1, "cannot open %s/events.csv", dump_dir);
+    end
     gen = new(pileup, full, skew);
     void'($value$plusargs("late_last=%d", gen.late_last));
     drv = new();
@@ -624,6 +645,7 @@ module tb_instance;
       "inst_errors": run_errors();
       "inst_config": run_config();
       "inst_reset": run_reset();
+      "inst_accuracy": run_accuracy();
       default: $fatal(1, "unknown test %s", test);
     endcase
 
@@ -636,6 +658,7 @@ module tb_instance;
     $display(
         "TEST PASSED %s: %0d events checked, latency %0d..%0d, %0d register checks, %0d unique-exit checks",
         test, sb.events_out, sb.latency_min, sb.latency_max, reg_checks, sb.unique_checked);
+    if (dump_fd != 0) $fclose(dump_fd);
     $finish;
   end
 
