@@ -239,16 +239,19 @@ median, where the function has its kink.
      - ``M``
      - ``R``
    * - 0
+     - 5.9
      - 4.0
-     - 1.5
    * - 1
-     - 4.0
-     - 1.5
+     - 5.9
+     - 4.5
    * - 2
-     - 4.0
-     - 1.5
+     - 5.9
+     - 4.1
 
-The distance cuts default to ``R0_2 = 4728`` and ``RMIN2 = 5``, the integer
+These are the median and RMS of alpha around the pile-up charged tracks that
+have a primary neighbour, in the testbench's physics events at 120 pile-up
+vertices (the ``accuracy_high`` run of ``make test``). The distance cuts
+default to ``R0_2 = 4728`` and ``RMIN2 = 5``, the integer
 forms of ``0.01 < dR < 0.3`` (with ``dR = sqrt(d2) * pi / 720``).
 
 Precision. The table interpolations are good to better than 10^-4 in

@@ -4,8 +4,8 @@ import math
 import pathlib
 
 # Weight function per eta band: median and RMS of the physical alpha
-MEDIAN = (4.0, 4.0, 4.0)
-RMS = (1.5, 1.5, 1.5)
+MEDIAN = (5.9, 5.9, 5.9)
+RMS = (4.0, 4.5, 4.1)
 
 ALPHA_C = math.log((720.0 / math.pi) ** 2 / 16.0)
 ALPHA_FRAC = 14

@@ -47,8 +47,8 @@ PU_RMIN = 5
 RES_THR = tuple(8 + 4 * n for n in range(16))
 
 # Weight function per band, median and RMS of alpha_phys
-MEDIAN = (4.0, 4.0, 4.0)
-RMS = (1.5, 1.5, 1.5)
+MEDIAN = (5.9, 5.9, 5.9)
+RMS = (4.0, 4.5, 4.1)
 
 # Targets of the requirements
 NEUTRAL_PT_MIN = 2.0

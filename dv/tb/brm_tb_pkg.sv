@@ -257,8 +257,8 @@ package brm_tb_pkg;
   localparam int WeightFieldMax = (1 << `BRM_WEIGHT_W) - 1;
 
   // Weight function of the default tables, median and RMS of alpha per band
-  localparam real PuMedian[NBands] = '{4.0, 4.0, 4.0};
-  localparam real PuRms[NBands] = '{1.5, 1.5, 1.5};
+  localparam real PuMedian[NBands] = '{5.9, 5.9, 5.9};
+  localparam real PuRms[NBands] = '{4.0, 4.5, 4.1};
   localparam real Pi = 3.14159265358979323846;
 
   // We sum erf(x) = 2/sqrt(pi) exp(-x^2) sum 2^n x^(2n+1) / (2n+1)!! because its
