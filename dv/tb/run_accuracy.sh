@@ -9,7 +9,7 @@ dump=${TB_BUILD:-build/tb}/instance/$name
 rm -rf "$dump"
 mkdir -p "$dump"
 
-if ! bash dv/tb/run_tb.sh inst_accuracy +dump="$dump" "$@" > "$dump/testbench.txt" 2>&1; then
+if ! TB_LOG="$dump/inst_accuracy.log" bash dv/tb/run_tb.sh inst_accuracy +dump="$dump" "$@" > "$dump/testbench.txt" 2>&1; then
   cat "$dump/testbench.txt"
   echo "FAIL $name: testbench"
   exit 1

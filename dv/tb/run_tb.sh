@@ -42,6 +42,8 @@ if [[ $test == --build ]]; then build_tb; exit 0; fi
 if [[ -z ${TB_NOBUILD:-} ]]; then build_tb; fi
 if [[ ! -x $build/V$top ]]; then echo "FAIL $test (no binary $build/V$top)"; exit 1; fi
 
+# Runs of one test that may go in parallel name their own log
+log=${TB_LOG:-$build/$test.log}
 "$build/V$top" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
-  > "$build/$test.log" 2>&1 || { tail -60 "$build/$test.log"; exit 1; }
-grep -E '^(coverage|latency|throughput|TEST PASSED)' "$build/$test.log"
+  > "$log" 2>&1 || { tail -60 "$log"; exit 1; }
+grep -E '^(coverage|latency|throughput|TEST PASSED)' "$log"
