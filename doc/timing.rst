@@ -11,27 +11,56 @@ any unit goes to placement.
 How it is run
 -------------
 
-``make synth`` runs ``syn/synth.sh``. For each unit the script takes the
-sources from the block file list that names the unit (``rtl/brm_tm.f`` for
-``brm_tm_slot``, for example), runs the OpenROAD flow from ``$FLOW_HOME`` up to
-its ``synth`` step with ``syn/config.mk`` and ``syn/constraint.sdc``, and then
-times the netlist in OpenSTA with the slow-corner liberty files of the
+``make synth`` runs ``syn/synth.sh``. The units and their copy counts are
+listed in ``syn/units.txt``. A unit is a module, or a module with a second
+set of top-level parameters (``brm_region_out.clu`` is the store of the
+cluster type, for example). For each unit the script takes the sources from
+the block file list that names the module (``rtl/brm_tm.f`` for
+``brm_tm_slot``, for example), runs the OpenROAD flow from ``$FLOW_HOME`` up
+to its ``synth`` step with ``syn/config.mk`` and ``syn/constraint.sdc``, and
+then times the netlist in OpenSTA with the slow-corner liberty files of the
 platform (SS, 0.63 V, 100 C). Each unit is built in ``build/synth/<unit>/``.
-At most three units run at a time, and a unit is started only when 3 GB of
-memory are free. Units can be named on the command line
+At most three units run at a time (``SYNTH_JOBS``), and a unit is started only
+when 3 GB of memory are free. Units can be named on the command line
 (``syn/synth.sh brm_linker brm_sorter``).
 
+Every module of ``rtl/`` is timed except the tops (``brm_top``,
+``brm_instance``), the containers whose own logic is wiring and a few flops
+(``brm_regionizer``, ``brm_pf_front``, ``brm_region_pipe``) and the RAM
+wrapper ``brm_ram_sp``. Small units that also sit inside a larger one
+(``brm_crosspoint`` inside ``brm_region_out``, for example) are timed on their
+own as well. ``brm_region_out`` holds the crosspoints, the concentrator and
+the store of one region and type, so the path from a crosspoint's head
+through the concentrator's pick back to the crosspoint's pop is timed inside
+one netlist rather than against the port budgets. A module file in ``rtl/``
+that the table does not list is timed too, with its default parameters.
+
 The script prints one line per unit with the cell count, the worst setup slack
-and the start and end point of the worst path. It exits non-zero when a unit
-fails to synthesize, times out, has no timing report or no constrained path,
-or has negative slack. The 20 worst paths of a unit, one per endpoint, are in
-``paths.rpt`` and the 50 worst endpoints in ``endpoints.rpt`` of its folder.
+and the start and end point of the worst path. The 20 worst paths of a unit,
+one per endpoint, are in ``paths.rpt`` and the 50 worst endpoints in
+``endpoints.rpt`` of its folder. A unit that the table marks as planned and
+whose file does not exist yet (``brm_pu_weight``, ``brm_spy``) is reported as
+``MISSING``, not synthesized. Vertex association is part of
+``brm_pipe_load`` and has no unit of its own.
+
+After a full run the script adds the cells of every unit times its copies per
+instance, and the chip total as six instances plus the distributor, collector
+and CSR block. Units that are counted inside a larger one have no copies of
+their own. ``brm_weight_slot`` leaves the roll-up once ``brm_pu_weight``
+exists. The roll-up is marked incomplete when a counted unit has no cell
+figure, or when a module is missing from the table.
+
+The script exits non-zero when a unit fails to synthesize, times out, has no
+timing report or no constrained path, has negative slack or is missing, and
+when the roll-up is incomplete.
 
 Flow settings
 ~~~~~~~~~~~~~
 
 The design is read by the slang front end with ``-Irtl`` for
-``brm_defs.vh``. ``ADDER_MAP_FILE`` is left empty, so adders are not mapped
+``brm_defs.vh``. Top-level parameters of a unit are passed as
+``VERILOG_TOP_PARAMS``. A unit whose sources include ``brm_ram_sp`` gets the
+``fakeram7_64x256`` LEF and liberty views. ``ADDER_MAP_FILE`` is left empty, so adders are not mapped
 onto the platform's full-adder cells (which form a ripple carry) and are built
 by the flow's Kogge-Stone carry map instead.
 
@@ -105,9 +134,15 @@ were checked once on ``brm_tm_collector``, ``brm_inst_regs`` and
 Results
 -------
 
-Every figure below was measured by ``syn/synth.sh`` with its default unit
-list, which is what ``make synth`` runs. Slack is the worst setup slack at the
-slow corner.
+Every figure below was measured by ``make synth`` (``syn/synth.sh``). Slack
+is the worst setup slack at the slow corner.
+
+The full unit list was started with ``SYNTH_JOBS=2`` on a machine shared with
+other builds, and it did not finish. ``brm_trunc_store`` and
+``brm_region_out`` both hit the 1800 s time-out inside the ABC mapping, so
+they count as failed, and the units after ``brm_pipe_load`` in
+``syn/units.txt`` were not reached. The roll-up was therefore not produced.
+``brm_sorter`` was run on its own (``syn/synth.sh brm_sorter``).
 
 .. list-table::
    :header-rows: 1
@@ -120,84 +155,100 @@ slow corner.
      - 1,141
      - 778.0
      - ``rx_start`` to ``crc_reg[12]``
+   * - ``brm_link_rx.mu``
+     - 1,175
+     - 778.2
+     - ``rx_start`` to ``crc_reg[24]``
+   * - ``brm_vtx_rx``
+     - 334
+     - 1705.4
+     - ``beat_data_reg[55]`` to ``m_err_crc``
    * - ``brm_event_seq``
-     - 2,856
-     - 1593.9
-     - ``s_evt_offset[2]`` to ``timer_reg[41]``
-   * - ``brm_tm_slot``
-     - 1,237
-     - 1208.4
-     - ``s_request[1]`` to ``m_grant[5]``
-   * - ``brm_tm_collector``
-     - 31,765
-     - 1654.3
-     - ``s_sched_offset[3]`` to ``g_lane[1].fifo_due_reg[0][6]``
+     - 2,929
+     - 1615.9
+     - ``s_evt_offset[2]`` to ``ctx_epoch_reg[3]``
+   * - ``brm_region_filter``
+     - 212
+     - 1044.2
+     - ``s_phi[7]`` to ``m_core[1]``
+   * - ``brm_ingress``
+     - 18,475
+     - 1248.8
+     - queue register to ``m_xp_data[0]``
+   * - ``brm_ingress.mu``
+     - 8,164
+     - 1312.7
+     - queue register to ``m_xp_data[2]``
+   * - ``brm_crosspoint``
+     - 1,154
+     - 1703.7
+     - ``m_pop`` to ``entry_reg[107]``
    * - ``brm_concentrator``
      - 4,256
      - 314.6
      - ``s_head_valid[10]`` to ``m_pop[11]``
    * - ``brm_trunc_store``
-     - 33,403
-     - 568.2
-     - ``s_data[9]`` to ``list_reg[200]``
-   * - ``brm_linker``
-     - 78,751
-     - 1013.1
-     - ``in_start`` to ``g_lane[8].u_lane.diff_valid_reg``
-   * - ``brm_pf_builder``
-     - 63,697
-     - 813.5
-     - ``in_tok[5]`` to ``min_prod_reg[2][42]``
+     - none
+     - none
+     - timed out
+   * - ``brm_region_out``
+     - none
+     - none
+     - timed out
+   * - ``brm_region_out.mu``
+     - 6,978
+     - 1403.8
+     - ``s_close`` to ``u_store.arrivals_reg[2]``
    * - ``brm_sorter``
-     - 202,232
-     - 1404.2
-     - ``stage3_reg[285]`` to ``stage4_reg[367]``
-   * - ``brm_packer``
-     - 18,775
-     - 1570.0
-     - ``out_start`` to ``m_axis_tdata[51]``
-   * - ``brm_inst_regs``
-     - 34,654
-     - 1293.9
-     - ``ev_link_valid`` to ``g_link[11].g_kind[2].u_count.count[10]``
-   * - ``brm_csr``
-     - 1,531
-     - 1579.5
-     - ``ev_order_error`` to ``u_order_errors.count[10]``
+     - 45,346
+     - 743.2
+     - ``s_wcand[827]`` to ``sort1_reg[306]``
 
-No unit has negative slack, and none is under 200 ps. The whole list takes
-about 17 minutes, most of it in ``brm_sorter`` and ``brm_trunc_store``.
+No unit that finished has negative slack, and only ``brm_concentrator`` is
+under 200 ps. ``brm_region_out.clu``, ``brm_pipe_load`` and the later units
+of the list have no figure from this run. Earlier runs of the former
+twelve-unit list, on the same RTL, measured ``brm_trunc_store`` at 33,403
+cells and 568.2 ps, ``brm_linker`` at 78,751 cells and 1013.1 ps,
+``brm_pf_builder`` at 63,697 cells and 813.5 ps, ``brm_inst_regs`` at 34,654
+cells and 1293.9 ps, ``brm_tm_slot`` at 1,237 cells and 1208.4 ps,
+``brm_tm_collector`` at 31,765 cells and 1654.3 ps and ``brm_csr`` at 1,531
+cells and 1579.5 ps. ``brm_packer`` has changed since its earlier figure.
+
+Sorter area
+-----------
+
+``brm_sorter`` was 202,232 cells with 1404.2 ps of slack, most of it the
+record fetch, 16 parallel 64-to-1 multiplexers of 93-bit records. It is now
+45,346 cells with 743.2 ps, about 4.5 times smaller. One sort of 16 is shared
+by the three candidate groups and by both merge passes, and the records are
+fetched by two multiplexers over eight cycles into staging registers. Its
+worst path starts at the weight stage's output register (``s_wcand``) and goes
+through the key, the group select and the first two layers.
 
 Worst paths
 -----------
 
-The four tightest units are worth watching once wire delay is added.
-
 ``brm_concentrator`` (314.6 ps) has a path from input to output with no flop
 on it. The crosspoint head flags ``s_head_valid`` go through ``eligible``,
 the rotation by ``ptr_reg``, the running count ``taken`` of the round-robin
-pick and the rotation back to ``pick``, and leave as ``m_pop``. That is
-1185 ps of logic in one cycle. The crosspoint drives ``s_head_valid`` from its
-count register and takes ``m_pop`` back as its pop, so this path closes
-only if the 500 ps port budgets hold at the top level.
-
-``brm_trunc_store`` (568.2 ps) goes from ``s_data`` through the ``rank_key``
-comparisons ``new_above``, the rank count ``new_rank`` and the placement mux
-into ``list_reg``.
+pick and the rotation back to ``pick``, and leave as ``m_pop``. The
+crosspoint drives ``s_head_valid`` from its count register and takes
+``m_pop`` back as its pop. ``brm_region_out`` times that loop inside one
+netlist, but its run timed out, so the loop is still known only against the
+500 ps port budgets.
 
 ``brm_link_rx`` (778.0 ps) goes from ``rx_start`` through ``state_cur`` into
 the CRC update (``crc_base``, ``crc32_word`` over the 64-bit beat) and
 ``crc_next`` to ``crc_reg``.
-
-``brm_pf_builder`` (813.5 ps) goes from the epoch bit of ``in_tok`` through
-the bank select of ``cfg`` to ``ep_min`` and the multiply by ``trk_pt`` into
-``min_prod_reg``.
 
 Limits
 ------
 
 These are pre-placement figures. Nets have pin load only, with no wire load,
 and clocks are ideal, so the slacks are optimistic. ``brm_sorter``,
-``brm_linker`` and ``brm_pf_builder`` are above 40,000 cells, and
-``brm_sorter`` alone is about 200,000, so placement and routing must take
-them at reduced sizes. Hold is not checked at this stage.
+``brm_linker`` and ``brm_pf_builder`` are above 40,000 cells, and so will be
+the track ``brm_region_out`` (a store, a concentrator and twelve crosspoints),
+so placement and routing must take them at reduced sizes. Hold
+is not checked at this stage. Units are synthesized with one parameter set
+each, so the 18 ``brm_ingress`` copies are counted with the defaults of link
+0.

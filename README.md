@@ -84,7 +84,7 @@ make lint test elab mutants
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer_smoke`, `regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, 12 units | non-negative | worst 314.6 ps (`brm_concentrator`), no wires | `make synth` |
+| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | worst 314.6 ps (`brm_concentrator`) on the 11 units measured, no wires. The full unit list has not finished (see known issues). | `make synth` |
 | Mutants killed | 30 drawn | 28 killed, 2 equivalent and waived | `make mutants` |
 
 The synthesis figures are post-synthesis only, with an ideal clock and no wire
@@ -101,12 +101,12 @@ weakness.
 | Physics accuracy targets (weighted pT within 3 %, link agreement 99.5 %) are not measured | They need the weight engine and a double-precision NumPy model, neither of which exists yet. |
 | Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
 | `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
-| Full-size synthesis of the whole design has not been run | Only single units were synthesized. `brm_sorter` maps to about 202,000 cells per pipeline, most of it the record fetch after the key sort. |
+| Full-size synthesis of the whole design has not been run | Only single units were synthesized, and the full unit list of `make synth` has not finished: `brm_trunc_store` and `brm_region_out` timed out after 1800 s on a loaded machine, and the cell roll-up per instance and chip has not been produced. `brm_sorter` maps to 45,346 cells per pipeline. |
+| `make synth` reports `brm_pu_weight` and `brm_spy` as missing and exits non-zero | Their units are listed in `syn/units.txt` and are timed once their files exist. Until then the roll-up is incomplete. |
 | CI takes about 35 minutes on eight cores, over the ten-minute aim | The instance and chip testbenches each take several minutes to compile, and so does the regionizer testbench. |
 | Not tested: soft reset released in every cycle of a header window, soft reset at the first, a middle and the last output beat at chip level | The collector behaviour for a mid-event stop is tested at unit level only. |
-| The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare, but it crosses two modules and has not seen wires. |
+| The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare against the port budgets, but it crosses two modules and has not seen wires. `brm_region_out`, which times it inside one netlist, has not finished synthesis yet. |
 | Late objects of a force-closed event are dropped but not counted | The overrun flag and the OVERRUNS counter record the event. Overruns never occurred within the link limits. |
-| The packer matches ring entries to an event by region slot and epoch parity, not by event context | A region missing through an error inside the pipeline could be replaced by an older one of the same parity. No such error path exists today. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
 | The chip testbench binds only the distributor, collector and CSR checkers | Binding every instance checker six times made the chip testbench too large to compile in reasonable time. The instance tests bind them all. |
 | Ingress queues hold about 64,000 flops per instance, over the 48,000 of the storage budget | Each entry also carries the region mask and core region computed at the filter. |
