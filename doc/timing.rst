@@ -140,8 +140,8 @@ is the worst setup slack at the slow corner.
 The full unit list was started with ``SYNTH_JOBS=2`` on a machine shared with
 other builds, and it did not finish. ``brm_trunc_store`` and
 ``brm_region_out`` both hit the 1800 s time-out inside the ABC mapping, so
-they count as failed, and the units after ``brm_pipe_load`` in
-``syn/units.txt`` were not reached. The roll-up was therefore not produced.
+they count as failed, and the units after ``brm_min_tree`` in
+``syn/units.txt`` had not finished when the run was stopped. The roll-up was therefore not produced.
 ``brm_sorter`` was run on its own (``syn/synth.sh brm_sorter``).
 
 .. list-table::
@@ -199,14 +199,26 @@ they count as failed, and the units after ``brm_pipe_load`` in
      - 6,978
      - 1403.8
      - ``s_close`` to ``u_store.arrivals_reg[2]``
+   * - ``brm_pipe_load``
+     - 23,516
+     - 1264.4
+     - ``in_slot[1]`` to ``m_bank_pop[0]``
+   * - ``brm_link_lane``
+     - 1,763
+     - 1466.1
+     - ``a_eta[0]`` to ``deta_reg[10]``
+   * - ``brm_min_tree``
+     - 2,770
+     - 1590.0
+     - ``s_key[214]`` to ``g_node[12].key_reg[14]``
    * - ``brm_sorter``
      - 45,346
      - 743.2
      - ``s_wcand[827]`` to ``sort1_reg[306]``
 
 No unit that finished has negative slack, and only ``brm_concentrator`` is
-under 200 ps. ``brm_region_out.clu``, ``brm_pipe_load`` and the later units
-of the list have no figure from this run. Earlier runs of the former
+under 200 ps. ``brm_region_out.clu``, ``brm_linker`` and the later units of the
+list have no figure from this run. Earlier runs of the former
 twelve-unit list, on the same RTL, measured ``brm_trunc_store`` at 33,403
 cells and 568.2 ps, ``brm_linker`` at 78,751 cells and 1013.1 ps,
 ``brm_pf_builder`` at 63,697 cells and 813.5 ps, ``brm_inst_regs`` at 34,654

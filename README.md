@@ -84,7 +84,7 @@ make lint test elab mutants
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer_smoke`, `regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
-| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | worst 314.6 ps (`brm_concentrator`) on the 11 units measured, no wires. The full unit list has not finished (see known issues). | `make synth` |
+| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | worst 314.6 ps (`brm_concentrator`) on the 14 units measured, no wires. The full unit list has not finished (see known issues). | `make synth` |
 | Mutants killed | 30 drawn | 28 killed, 2 equivalent and waived | `make mutants` |
 
 The synthesis figures are post-synthesis only, with an ideal clock and no wire
