@@ -2,8 +2,8 @@
 
 // Verilate each of these once and reuse it for every instance. The region
 // pipeline itself is left out because its SECTOR parameter would make six
-// blocks of it.
+// blocks of it, and so is the sorter, whose bound checker reads its fetch
+// registers, which a hierarchical block hides.
 hier_block -module "brm_instance"
 hier_block -module "brm_linker"
 hier_block -module "brm_pf_builder"
-hier_block -module "brm_sorter"
