@@ -458,7 +458,7 @@ back as written, and bits above a field read zero.
      - ``8 + 4 x n``
    * - 0x0200 + 0x80 x ``B`` + 4 x ``t``
      - PU_WEIGHT ``B``, ``t`` (``t`` = 0 to 31)
-     - 15:0, weight of band ``B`` at ``alpha = PU_ALPHA0 + t / 4``, 32768 is 1.0
+     - 15:0, weight of band ``B`` at ``alpha = PU_ALPHA0 + t / 2``, 32768 is 1.0
      - from the weight function
 
 Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:

@@ -204,13 +204,13 @@ table has 65 entries, ``LT[i] = round(2^16 * ln(1 + i / 64))``, and
 
 Weight. Band ``B`` (the region's band, 0 to 2) has an origin ``ALPHA0[B]``
 (20 bits, signed, units of 2^-14) and a table ``W[B][0..31]`` of 16-bit
-weights, where 32768 is 1.0, with entries 0.25 apart in alpha (4096 units).
+weights, where 32768 is 1.0, with entries 0.5 apart in alpha (8192 units).
 Let ``u = alpha - ALPHA0[B]``:
 
 * ``S = 0`` (no neighbour) or ``u < 0``: ``w = W[B][0]``,
-* ``u >= 31 * 4096``: ``w = W[B][31]``,
-* otherwise, with ``t = u >> 12`` and ``f = u & 4095``:
-  ``w = W[B][t] + (((W[B][t+1] - W[B][t]) * f + 2048) >> 12)``.
+* ``u >= 31 * 8192``: ``w = W[B][31]``,
+* otherwise, with ``t = u >> 13`` and ``f = u & 8191``:
+  ``w = W[B][t] + (((W[B][t+1] - W[B][t]) * f + 4096) >> 13)``.
 
 Weighted pT. Every candidate gets ``wpt = (pt * w + 256) >> 9``, saturated to
 ``2^20 - 1``, with ``w`` = 32768 for a primary charged candidate and 0 for a
@@ -229,7 +229,7 @@ median ``M`` and an RMS ``R`` of alpha per band:
 cumulative distribution at ``(alpha_phys - M)^2 / R^2``.
 
 The defaults are ``ALPHA0[B] = round((M - C) * 2^14)`` and
-``W[B][t] = round(32768 * w(M + t / 4))``, so entry 0 sits exactly at the
+``W[B][t] = round(32768 * w(M + t / 2))``, so entry 0 sits exactly at the
 median, where the function has its kink.
 
 .. list-table::
@@ -259,8 +259,10 @@ relative terms, and ``alpha`` carries 14 fractional bits, so the error of
 alpha stays near 2 x 10^-4. Just above the median a weight is proportional to
 ``alpha_phys - M``, and its relative error is the alpha error divided by that
 distance, so 3 % accuracy holds once a neutral's alpha lies more than about
-0.01 above the median. The 0.25 step of the weight table with linear
-interpolation adds at most ``1 / (128 R^2)`` of relative error. The
+0.01 above the median. The 0.5 step of the weight table with linear
+interpolation adds at most ``1 / (32 R^2)`` of relative error, and the 32
+entries reach 15.5 past the median, where the function is within 0.1 % of 1.0
+for the default RMS values. The
 weighted-pT LSB of 1/256 GeV limits neutrals with ``pt * w`` below about
 0.07 GeV.
 
@@ -489,7 +491,7 @@ output register loads at ``S + 31``.
 
 We rearrange two steps so that each takes one multiply-add. The reciprocal is
 computed as ``((RT[i] << 12) + 2047 - RD[i] * g) >> 12`` and the interpolated
-weight as ``(W[t] * (4096 - f) + W[t+1] * f + 2048) >> 12``. Both are equal to
+weight as ``(W[t] * (8192 - f) + W[t+1] * f + 4096) >> 13``. Both are equal to
 the forms in the algorithm. The back end reads two table entries per neutral
 from the active bank, and the candidate records are copied in cycle
 ``S + 19``, the last of the input window.

@@ -54,10 +54,10 @@ module brm_pu_back (
   localparam ALPHA_SHIFT = 6;
   localparam U_W = BASE_W - ALPHA_SHIFT;
   localparam T_W = 5;
-  localparam F_W = 12;
+  localparam F_W = 13;
   localparam INTERP_W = WT_W + F_W;
-  localparam [F_W:0] F_ONE = 13'h1000;
-  localparam [INTERP_W-1:0] INTERP_ROUND = 2048;
+  localparam [F_W:0] F_ONE = 14'h2000;
+  localparam [INTERP_W-1:0] INTERP_ROUND = 4096;
   localparam PROD_W = PT_W + WT_W + 1;
   localparam [PROD_W-1:0] WPT_ROUND = 256;
   localparam WPT_SHIFT = 9;
@@ -242,8 +242,8 @@ module brm_pu_back (
     f_high_reg <= f_reg;
   end
 
-  // Interpolation, W[t] + (((W[t+1] - W[t]) * f + 2048) >> 12) written as
-  // (W[t] * (4096 - f) + W[t+1] * f + 2048) >> 12
+  // Interpolation, W[t] + (((W[t+1] - W[t]) * f + 4096) >> 13) written as
+  // (W[t] * (8192 - f) + W[t+1] * f + 4096) >> 13
   /* verilator lint_off UNUSEDSIGNAL */
   wire [INTERP_W-1:0] interp =
       {{(INTERP_W - WT_W) {1'b0}}, w_low_reg} * {{(INTERP_W - F_W - 1) {1'b0}}, f_low_reg} +

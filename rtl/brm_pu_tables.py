@@ -51,7 +51,7 @@ def main():
         a0 = round((MEDIAN[band] - ALPHA_C) * 2 ** ALPHA_FRAC)
         alpha0.append(a0 & ((1 << ALPHA_W) - 1))
         for t in range(N_WEIGHT):
-            w = weight(MEDIAN[band] + t / 4.0, MEDIAN[band], RMS[band])
+            w = weight(MEDIAN[band] + t / 2.0, MEDIAN[band], RMS[band])
             weights.append(round(WEIGHT_ONE * w))
 
     lines = [

@@ -287,7 +287,7 @@ package brm_tb_pkg;
   endfunction
 
   function automatic int default_weight(int band, int t);
-    return int'(32768.0 * pu_erf((t / 4.0) / (PuRms[band] * $sqrt(2.0))));
+    return int'(32768.0 * pu_erf((t / 2.0) / (PuRms[band] * $sqrt(2.0))));
   endfunction
 
   // Configuration image
@@ -650,11 +650,11 @@ package brm_tb_pkg;
       if (sum == 0) return cfg.pu_weight[band][0];
       u = alpha(sum) - cfg.pu_alpha0[band];
       if (u < 0) return cfg.pu_weight[band][0];
-      if (u >= (PuWtN - 1) * 4096) return cfg.pu_weight[band][PuWtN-1];
-      t = u >>> 12;
-      f = u & 4095;
+      if (u >= (PuWtN - 1) * 8192) return cfg.pu_weight[band][PuWtN-1];
+      t = u >>> 13;
+      f = u & 8191;
       return cfg.pu_weight[band][t] +
-          (((cfg.pu_weight[band][t+1] - cfg.pu_weight[band][t]) * f + 2048) >>> 12);
+          (((cfg.pu_weight[band][t+1] - cfg.pu_weight[band][t]) * f + 4096) >>> 13);
     endfunction
 
     // Sum over the primary charged neighbours of one neutral

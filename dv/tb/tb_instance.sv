@@ -272,7 +272,7 @@ module tb_instance;
     bit [11:0] addr;
     bit [31:0] data;
     case ($urandom_range(
-        3, 0
+        8, 0
     ))
       0: begin
         addr = 12'h100;
@@ -285,6 +285,26 @@ module tb_instance;
       2: begin
         addr = 12'h108;
         data = {16'($urandom), 8'($urandom_range(64, 16)), 8'($urandom_range(31, 0))};
+      end
+      3: begin
+        addr = 12'(12'h110 + 4 * $urandom_range(`BRM_N_DZ - 1, 0));
+        data = $urandom_range(40, 0) | ($urandom & 32'hFFFF_FC00);
+      end
+      4: begin
+        addr = 12'h120;
+        data = $urandom_range(9000, 1000);
+      end
+      5: begin
+        addr = 12'h124;
+        data = $urandom_range(40, 0);
+      end
+      6: begin
+        addr = 12'(12'h130 + 4 * $urandom_range(NBands - 1, 0));
+        data = 32'($urandom_range(120000, 0)) - 32'd100000;
+      end
+      7: begin
+        addr = 12'(12'h200 + 4 * $urandom_range(3 * `BRM_PU_WT_N - 1, 0));
+        data = $urandom_range(40000, 0);
       end
       default: begin
         addr = 12'(12'h140 + 4 * $urandom_range(NRes - 1, 0));
@@ -366,6 +386,7 @@ module tb_instance;
     int etas[$] = '{-185, -184, 183, 184};
     gen.physics_event();
     for (int t = 0; t < 3; t++) gen.objs[t].delete();
+    gen.zpv = 0;
     pt = 3000;
     // Four-region corners at the phi wrap, with aliases of the wrap outside -720 to 719
     foreach (phis[i]) begin
@@ -408,6 +429,7 @@ module tb_instance;
     };
     gen.physics_event();
     for (int t = 0; t < 3; t++) gen.objs[t].delete();
+    gen.zpv = 0;
     foreach (etas[i])
     gen.add(kind, 4000 + 16 * i + kind, etas[i], pmod(q, PhiPeriod) - PhiHalf, 0, 0, 1);
     ev = gen.directed(t0, (kind == KindTrk) ? "boundary_tracks" : "boundary_photons");
@@ -426,6 +448,7 @@ module tb_instance;
     eta_mid = (band == 0) ? -600 : (band == 1) ? 0 : 600;
     gen.physics_event();
     for (int t = 0; t < 3; t++) gen.objs[t].delete();
+    gen.zpv = 0;
     for (int i = 0; i < RegionBeats; i++)
     gen.add(KindTrk, 100 + i, eta_mid - 120 + 60 * (i % 4),
             SectorW * sector - PhiHalf + 20 + 45 * (i / 4), 0, 0, 0);
@@ -468,6 +491,11 @@ module tb_instance;
   task automatic run_corner();
     longint t0;
     int edges[$] = '{-58, -57, -1, 0, 1, 239, 296, 297};
+    // Flat weight tables give every neutral weight 1.0, so that every
+    // particle of these events leaves exactly once
+    for (int b = 0; b < NBands; b++)
+    for (int t = 0; t < `BRM_PU_WT_N; t++) reg_write(12'h200 + 12'(128 * b + 4 * t), 32'h8000);
+    commit();
     t0 = cycle + 10;
     for (int v = 0; v < 4; v++) begin
       queue_event(corner_event(t0, v));

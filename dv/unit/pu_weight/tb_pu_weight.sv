@@ -273,7 +273,7 @@ module tb_pu_weight;
       neutrals_with_sum++;
       if (rc.activity[i] == PuSumMax) neutrals_saturated++;
       u = brm_model::alpha(rc.activity[i]) - rc.cfg.pu_alpha0[rc.band()];
-      if (u >= 0 && u < (PuWtN - 1) * 4096) neutrals_interpolated++;
+      if (u >= 0 && u < (PuWtN - 1) * 8192) neutrals_interpolated++;
     end
   endfunction
 
@@ -444,7 +444,7 @@ module tb_pu_weight;
     c.pu_rmin = rmin2;
     c.pu_r0 = r0_2;
     for (int b = 0; b < NBands; b++) begin
-      c.pu_alpha0[b] = brm_model::alpha(s) - 5 * 4096 - 1234;
+      c.pu_alpha0[b] = brm_model::alpha(s) - 5 * 8192 - 1234;
       for (int t = 0; t < PuWtN; t++) c.pu_weight[b][t] = 1000 + 2000 * t;
     end
     return c;
