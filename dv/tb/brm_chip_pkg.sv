@@ -13,6 +13,13 @@ package brm_chip_pkg;
   localparam int LockQuiet = `BRM_HDR_WINDOW;
   localparam int TuserEpoch = `BRM_ID_W + `BRM_FLAG_EPOCH;
   localparam int TuserSubst = `BRM_ID_W + `BRM_FLAG_SUBST;
+  localparam int TuserError = `BRM_ID_W + `BRM_FLAG_ERROR;
+  localparam int TuserPlayback = `BRM_ID_W + `BRM_FLAG_PLAYBACK;
+  localparam int DistStages = `BRM_D_IN;
+
+  // The specification gives no delay from an APB write of COMMIT or SOFT_RESET to
+  // the instances. We allow the effect from one to five cycles after the access phase.
+  localparam int RegSkew = 4;
 
   // Chip registers
   localparam bit [15:0] RegId = 16'h0000;
@@ -260,11 +267,17 @@ package brm_chip_pkg;
     bit must_subst;
     bit may_subst;
     bit optional;
+    bit may_cut;
+    bit must_clean;
+    bit counted;
+    int cut_beat;
+    bit delivered;
 
     function new(brm_event ev, int lane, longint grid);
       this.ev = ev;
       this.lane = lane;
       this.grid = grid;
+      cut_beat = -1;
     endfunction
 
     function longint due();
@@ -286,17 +299,27 @@ package brm_chip_pkg;
     // Configuration epochs, index = commits acknowledged
     brm_cfg shadow;
     brm_cfg epoch_cfg[$];
+    brm_epoch_tracker epochs[NLanes];
     int acks;
     bit commit_pending;
+    bit commit_written;
     int parity0;
     int last_epoch[NLanes];
+    int last_position[NLanes];
     bit soft_active[NLanes];
+    bit rst_active;
+
+    // Events that must leave clean, per lane
+    longint clean_from[NLanes];
+    int clean_left[NLanes];
+    int clean_seen[NLanes];
 
     // Results
     int events_out;
     int events_flagged;
     int events_subst;
     int events_trunc;
+    int events_cut;
     int lane_out[NLanes];
     int parity_seen[2];
     longint latency_min;
@@ -316,7 +339,10 @@ package brm_chip_pkg;
       parity0 = 0;
       latency_min = 1 << 30;
       latency_max = -1;
-      for (int s = 0; s < NLanes; s++) clear_counters(s);
+      for (int s = 0; s < NLanes; s++) begin
+        clear_counters(s);
+        epochs[s] = new();
+      end
     endfunction
 
     function void clear_counters(int lane);
@@ -351,36 +377,89 @@ package brm_chip_pkg;
       brm_chip_expect x;
       x = new(ev, lane, cycle);
       ev.start_cycle = cycle;
-      ev.epoch_lo = acks;
-      ev.epoch_hi = commit_pending ? acks + 1 : acks;
       x.must_subst = soft_active[lane];
       queue[lane].push_back(x);
-      if (!soft_active[lane]) cnt_events[lane]++;
+      if (!soft_active[lane]) begin
+        cnt_events[lane]++;
+        x.counted = 1;
+      end
+      if (clean_left[lane] > 0 && cycle >= clean_from[lane]) begin
+        x.must_clean = 1;
+        clean_left[lane]--;
+      end
       return x;
+    endfunction
+
+    // The next count events of the lane from this grid point must leave unflagged
+    function void require_clean(int lane, longint from_grid, int count);
+      clean_from[lane] = from_grid;
+      clean_left[lane] = count;
+      clean_seen[lane] = 0;
+      foreach (queue[lane][i]) begin
+        if (clean_left[lane] > 0 && queue[lane][i].grid >= from_grid) begin
+          queue[lane][i].must_clean = 1;
+          clean_left[lane]--;
+        end
+      end
     endfunction
 
     function void on_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
       if (addr[15:12] == 4'h0 && brm_cfg::is_cfg_addr(addr[11:0])) shadow.write(addr[11:0], data, strb);
     endfunction
 
-    // Events whose grid point is a few cycles back may still start after the copy
     function void on_commit_req(longint cycle);
       epoch_cfg.push_back(shadow.copy());
       commit_pending = 1;
+      commit_written = 0;
+    endfunction
+
+    // Access phase of the COMMIT write: every instance gets the request
+    function void on_commit_write(longint cycle);
+      if (!commit_pending) on_commit_req(cycle);
+      if (commit_written) return;
       for (int s = 0; s < NLanes; s++)
-      foreach (queue[s][i]) if (queue[s][i].grid >= cycle - 8) queue[s][i].ev.epoch_hi = acks + 1;
+      epochs[s].request(epoch_cfg.size() - 1, cycle + 1, cycle + 1 + RegSkew);
+      commit_written = 1;
     endfunction
 
     function void on_commit_ack();
       acks++;
       commit_pending = 0;
+      commit_written = 0;
     endfunction
 
-    // s_apb_presetn: shadow to defaults, a pending COMMIT is dropped
-    function void on_presetn();
+    // Window in which the last instance copies the pending commit
+    function longint copy_done_first();
+      longint c;
+      c = epochs[0].latest_first();
+      for (int s = 1; s < NLanes; s++)
+      if (epochs[s].latest_first() > c) c = epochs[s].latest_first();
+      return c;
+    endfunction
+
+    function longint copy_done_last();
+      longint c;
+      c = epochs[0].latest_last();
+      for (int s = 1; s < NLanes; s++) if (epochs[s].latest_last() > c) c = epochs[s].latest_last();
+      return c;
+    endfunction
+
+    // Parity of the newest copy of an instance
+    function bit active_parity(int lane);
+      return 1'(parity0 ^ ((epochs[lane].size() - 1) & 1));
+    endfunction
+
+    // s_apb_presetn: shadow to defaults, a pending COMMIT is dropped where it has not been copied
+    function void on_presetn(longint cycle);
+      int dropped;
       shadow.set_defaults();
-      if (commit_pending) void'(epoch_cfg.pop_back());
+      if (commit_pending) begin
+        dropped = 0;
+        if (commit_written) for (int s = 0; s < NLanes; s++) dropped += epochs[s].abandon(cycle);
+        if (!commit_written || dropped == NLanes) void'(epoch_cfg.pop_back());
+      end
       commit_pending = 0;
+      commit_written = 0;
     endfunction
 
     // rst_n: every event in flight is lost, counters clear
@@ -392,17 +471,30 @@ package brm_chip_pkg;
       end
     endfunction
 
+    // Datapath reset levels seen by the commit rule, rst_n or soft reset
+    function void reset_level(bit rst_low, longint cycle);
+      rst_active = rst_low;
+      for (int s = 0; s < NLanes; s++)
+      epochs[s].datapath_reset(rst_active || soft_active[s], cycle, RegSkew);
+    endfunction
+
     function void soft_begin(int lane, longint cycle);
       soft_active[lane] = 1;
+      epochs[lane].datapath_reset(1, cycle + 1, RegSkew);
+      if (current[lane] != null) current[lane].may_cut = 1;
       foreach (queue[lane][i]) begin
         if (queue[lane][i].due() > cycle + 3) queue[lane][i].must_subst = 1;
-        else if (queue[lane][i].due() >= cycle - 3) queue[lane][i].may_subst = 1;
+        else if (queue[lane][i].due() >= cycle - 3) begin
+          queue[lane][i].may_subst = 1;
+          queue[lane][i].may_cut   = 1;
+        end
       end
       clear_counters(lane);
     endfunction
 
     function void soft_end(int lane, longint cycle);
       soft_active[lane] = 0;
+      epochs[lane].datapath_reset(rst_active, cycle + 1, RegSkew);
       foreach (queue[lane][i]) begin
         if (queue[lane][i].grid > cycle - 4) begin
           queue[lane][i].must_subst = 0;
@@ -416,14 +508,18 @@ package brm_chip_pkg;
       return 1;
     endfunction
 
+    // Copy of the instance that the event uses, from its start at the instance
+    // ports three cycles after the header. Returns -1 when the parity fits no
+    // copy that the commit rule allows.
     local function int choose_epoch(int lane, brm_event ev, bit parity);
-      int e;
-      int hi;
-      e  = -1;
-      hi = ev.epoch_hi;
-      if (hi > epoch_cfg.size() - 1) hi = epoch_cfg.size() - 1;
-      for (int i = ev.epoch_lo; i <= hi; i++) if (((parity0 ^ i) & 1) == int'(parity)) e = i;
-      return e;
+      int low;
+      int high;
+      epochs[lane].allowed(ev.start_cycle + DistStages, low, high);
+      ev.epoch_lo = low;
+      ev.epoch_hi = high;
+      for (int i = low; i <= high; i++)
+      if (i >= last_position[lane] && ((parity0 ^ i) & 1) == int'(parity)) return i;
+      return -1;
     endfunction
 
     local function void begin_event(int lane, longint cycle, bit [47:0] tu);
@@ -441,6 +537,14 @@ package brm_chip_pkg;
       if (!tu[TuserSubst] && x.must_subst)
         fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tu));
 
+      if (!tu[TuserSubst]) begin
+        x.delivered = 1;
+        if (!x.counted) begin
+          cnt_events[lane]++;
+          x.counted = 1;
+        end
+      end
+
       if (tu[TuserSubst]) begin
         expected[lane] = null;
         flags = '0;
@@ -452,17 +556,27 @@ package brm_chip_pkg;
       end
 
       e = choose_epoch(lane, x.ev, tu[TuserEpoch]);
-      if (e < 0 || e < last_epoch[lane]) begin
+      if (e < 0) begin
         expected[lane] = model.predict(x.ev, epoch_cfg[last_epoch[lane]], tu[TuserEpoch]);
         fail(lane, $sformatf(
-             "epoch parity %0d not allowed: event started with %0d commits done, %0d pending, lane at epoch %0d",
-             tu[TuserEpoch], x.ev.epoch_lo, x.ev.epoch_hi - x.ev.epoch_lo, last_epoch[lane]));
+     "epoch parity %0d not allowed: start at the instance in cycle %0d may use copies %0d..%0d (newest at %0d..%0d), lane at copy %0d",
+     tu[TuserEpoch],
+     x.ev.start_cycle + DistStages,
+     x.ev.epoch_lo,
+     x.ev.epoch_hi,
+     epochs[lane].copy_first[x.ev.epoch_hi],
+     epochs[lane].copy_last[x.ev.epoch_hi],
+     last_position[lane]
+     ));
       end
-      last_epoch[lane] = e;
+      last_position[lane] = e;
+      last_epoch[lane] = epochs[lane].cfg_index[e];
       parity_seen[tu[TuserEpoch]]++;
-      expected[lane] = model.predict(x.ev, epoch_cfg[e], tu[TuserEpoch]);
+      expected[lane] = model.predict(x.ev, epoch_cfg[last_epoch[lane]], tu[TuserEpoch]);
       expected_tuser[lane] = tuser_of(x.ev.start_id, expected[lane].flags);
       tuser_mask[lane] = '1;
+      if (x.must_clean && expected[lane].flags[`BRM_FLAG_ERROR])
+        fail(lane, "stimulus of an event that must leave clean is flagged by the model");
     endfunction
 
     local function void end_event(int lane, longint cycle);
@@ -476,7 +590,10 @@ package brm_chip_pkg;
       if (cycle - x.grid > latency_max) latency_max = cycle - x.grid;
       events_out++;
       lane_out[lane]++;
-      if (res == null) begin
+      if (x.must_clean && res != null && x.cut_beat < 0) clean_seen[lane]++;
+      if (x.cut_beat >= 0) begin
+        events_cut++;
+      end else if (res == null) begin
         events_subst++;
       end else begin
         if (res.flags[`BRM_FLAG_ERROR]) begin
@@ -525,6 +642,17 @@ package brm_chip_pkg;
 
       if (tvalid != {NStreams{1'b1}})
         fail(lane, $sformatf("streams not aligned, TVALID %b at cycle %0d beat %0d", tvalid, cycle, beat[lane]));
+      if (current[lane].may_cut && current[lane].cut_beat < 0 && expected[lane] != null &&
+          tuser[TuserSubst]) begin
+        current[lane].cut_beat = beat[lane];
+        $display("lane %0d event %08h cut short at beat %0d, cycle %0d", lane,
+                 current[lane].ev.start_id, beat[lane], cycle);
+      end
+      if (current[lane].cut_beat >= 0) begin
+        check_cut_beat(lane, cycle, tdata, tlast, tuser);
+        return;
+      end
+
       for (int p = 0; p < NStreams; p++) begin
         tu = tuser[48*p+:48];
         observed[lane][p][beat[lane]] = tdata[64*p+:64];
@@ -541,6 +669,39 @@ package brm_chip_pkg;
           fail(lane, $sformatf("candidate word on stream %0d beat %0d at cycle %0d: expected %016h observed %016h",
                                p, beat[lane], cycle, exp_word, tdata[64*p+:64]));
         end
+      end
+      beat[lane]++;
+      if (beat[lane] == OutBeats) end_event(lane, cycle);
+    endfunction
+
+    // Remaining beats of an event whose instance was reset during its output:
+    // null words, the event id, error and substitution flags, TLAST on beat 47
+    local function void check_cut_beat(int lane, longint cycle, bit [NStreams*64-1:0] tdata,
+                                       bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser);
+      bit [47:0] tu;
+      for (int p = 0; p < NStreams; p++) begin
+        tu = tuser[48*p+:48];
+        observed[lane][p][beat[lane]] = tdata[64*p+:64];
+        if (tu[`BRM_TUSER_ID] != current[lane].ev.start_id || !tu[TuserError] || !tu[TuserSubst] ||
+            tu[TuserPlayback] || tu[47:42] != 0)
+          fail(lane, $sformatf(
+               "TUSER %012h on stream %0d beat %0d after the cut at beat %0d",
+               tu,
+               p,
+               beat[lane],
+               current[lane].cut_beat
+               ));
+        if (tlast[p] != (beat[lane] == OutBeats - 1))
+          fail(lane, $sformatf(
+               "TLAST %0d on stream %0d beat %0d after the cut", tlast[p], p, beat[lane]));
+        if (tdata[64*p+:64] != 64'h0)
+          fail(lane, $sformatf(
+               "word %016h on stream %0d beat %0d after the cut at beat %0d",
+               tdata[64*p+:64],
+               p,
+               beat[lane],
+               current[lane].cut_beat
+               ));
       end
       beat[lane]++;
       if (beat[lane] == OutBeats) end_event(lane, cycle);

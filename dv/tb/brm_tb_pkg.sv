@@ -1286,6 +1286,138 @@ package brm_tb_pkg;
     endfunction
   endclass
 
+  // Configuration epochs of one instance, predicted from the commit rule.
+  // Every copy is kept as a window of cycles at the instance ports, because the
+  // specification gives no exact delay from the request to the copy. An event
+  // started after the window uses the copy, one started before it does not, and
+  // one started inside it may use either.
+  class brm_epoch_tracker;
+    int cfg_index[$];
+    longint copy_first[$];
+    longint copy_last[$];
+    longint request_first[$];
+    bit armed[$];
+
+    // Drain of the latest copy that is not cleared by a datapath reset
+    bit drain_valid;
+    longint drain_first;
+    longint drain_last;
+    bit in_reset;
+
+    function new();
+      reset_config(0);
+    endfunction
+
+    // Both resets together: one epoch with the default bank
+    function void reset_config(int index);
+      cfg_index.delete();
+      copy_first.delete();
+      copy_last.delete();
+      request_first.delete();
+      armed.delete();
+      cfg_index.push_back(index);
+      copy_first.push_back(-(longint'(1) << 40));
+      copy_last.push_back(-(longint'(1) << 40));
+      request_first.push_back(-(longint'(1) << 40));
+      armed.push_back(0);
+      drain_valid = 0;
+    endfunction
+
+    function int size();
+      return cfg_index.size();
+    endfunction
+
+    // A request reaches the instance between first and last. The copy waits for
+    // the drain of the previous copy, unless a datapath reset cleared it.
+    function void request(int index, longint first, longint last);
+      longint c_first;
+      longint c_last;
+      c_first = first;
+      c_last  = last;
+      if (drain_valid) begin
+        if (drain_first + `BRM_COMMIT_DRAIN > c_first) c_first = drain_first + `BRM_COMMIT_DRAIN;
+        if (drain_last + `BRM_COMMIT_DRAIN > c_last) c_last = drain_last + `BRM_COMMIT_DRAIN;
+      end
+      cfg_index.push_back(index);
+      copy_first.push_back(c_first);
+      copy_last.push_back(c_last);
+      request_first.push_back(first);
+      armed.push_back(!in_reset);
+      if (!in_reset) begin
+        drain_valid = 1;
+        drain_first = c_first;
+        drain_last  = c_last;
+      end
+    endfunction
+
+    // Datapath reset: the drain clears, and a copy still waiting for it happens at once
+    function void datapath_reset(bit active, longint cycle, int skew);
+      int n;
+      n = cfg_index.size() - 1;
+      if (active && !in_reset) begin
+        drain_valid = 0;
+        if (copy_last[n] > cycle) begin
+          copy_first[n] = (request_first[n] > cycle) ? request_first[n] : cycle;
+          if (copy_last[n] > copy_first[n] + skew) copy_last[n] = copy_first[n] + skew;
+          armed[n] = 0;
+        end
+      end
+      in_reset = active;
+    endfunction
+
+    // s_apb_presetn drops a pending request. Returns 1 when this instance had
+    // not copied yet, and fails when the copy window straddles the reset.
+    function bit abandon(longint cycle);
+      int n;
+      n = cfg_index.size() - 1;
+      if (n == 0 || copy_last[n] < cycle) return 0;
+      if (copy_first[n] <= cycle)
+        $fatal(
+            1,
+            "s_apb_presetn at cycle %0d inside the copy window %0d..%0d",
+            cycle,
+            copy_first[n],
+            copy_last[n]
+        );
+      void'(cfg_index.pop_back());
+      void'(copy_first.pop_back());
+      void'(copy_last.pop_back());
+      void'(request_first.pop_back());
+      void'(armed.pop_back());
+      drain_valid = 0;
+      for (int i = n - 1; i > 0; i--) begin
+        if (armed[i]) begin
+          drain_valid = 1;
+          drain_first = copy_first[i];
+          drain_last  = copy_last[i];
+          break;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Positions an event started at this cycle may use: newest copy surely done, newest possibly done
+    function void allowed(longint start, output int low, output int high);
+      low  = 0;
+      high = 0;
+      for (int i = 0; i < cfg_index.size(); i++) begin
+        if (copy_last[i] < start) low = i;
+        if (copy_first[i] <= start) high = i;
+      end
+    endfunction
+
+    function longint latest_first();
+      return copy_first[cfg_index.size()-1];
+    endfunction
+
+    function longint latest_last();
+      return copy_last[cfg_index.size()-1];
+    endfunction
+  endclass
+
+  // Delay from cfg_commit_req to the copy that the testbench allows
+  localparam int InstCommitSkew = 3;
+
   // Scoreboard: expected events, epochs, output checks and counters
   class brm_scoreboard;
     brm_model model;
@@ -1301,11 +1433,15 @@ package brm_tb_pkg;
     // Configuration epochs
     brm_cfg shadow;
     brm_cfg epoch_cfg[$];
+    brm_epoch_tracker epochs;
     int acks;
     bit commit_pending;
+    longint commit_cycle;
     int parity0;
     int last_epoch;
+    int last_position;
     bit presetn_low;
+    longint now;
 
     // Port timing, instance or chip
     int out_first;
@@ -1337,6 +1473,7 @@ package brm_tb_pkg;
       out_first = TOutFirst;
       latency = InstLatency;
       shadow = new();
+      epochs = new();
       cfg_reset();
       latency_min   = 1 << 30;
       latency_max   = -1;
@@ -1358,17 +1495,17 @@ package brm_tb_pkg;
       epoch_cfg.delete();
       epoch_cfg.push_back(shadow.copy());
       epoch_cfg[0].set_defaults();
+      epochs.reset_config(0);
       acks = 0;
       commit_pending = 0;
       parity0 = -1;
       last_epoch = 0;
+      last_position = 0;
     endfunction
 
     // Hooks from the test
     function void on_start(brm_event ev, longint cycle);
       ev.start_cycle = cycle;
-      ev.epoch_lo = acks;
-      ev.epoch_hi = commit_pending ? acks + 1 : acks;
       pending.push_back(ev);
       events_started++;
       cnt_events++;
@@ -1386,19 +1523,38 @@ package brm_tb_pkg;
       shadow.write(addr, data, strb);
     endfunction
 
-    function void on_commit_req();
+    // cfg_commit_req rises in this cycle
+    function void on_commit_req(longint cycle);
+      epoch_cfg.push_back(shadow.copy());
+      epochs.request(epoch_cfg.size() - 1, cycle, cycle + InstCommitSkew);
       commit_pending = 1;
+      commit_cycle   = cycle;
     endfunction
 
-    function void on_commit_ack();
-      epoch_cfg.push_back(shadow.copy());
+    // First cycle in which m_commit_ack is seen high
+    function void on_commit_ack(longint cycle);
+      if (cycle <= epochs.latest_first() || cycle > epochs.latest_last() + 1 + InstCommitSkew)
+        $fatal(
+            1,
+            "m_commit_ack at cycle %0d for the request at %0d, copy predicted at %0d..%0d",
+            cycle,
+            commit_cycle,
+            epochs.latest_first(),
+            epochs.latest_last()
+        );
       acks++;
       commit_pending = 0;
     endfunction
 
     function void on_presetn();
       shadow.set_defaults();
+      if (commit_pending && epochs.abandon(now + 1)) void'(epoch_cfg.pop_back());
       commit_pending = 0;
+    endfunction
+
+    // Datapath reset level in this cycle
+    function void on_datapath_reset(bit active, longint cycle);
+      epochs.datapath_reset(active, cycle, InstCommitSkew);
     endfunction
 
     function void on_rst();
@@ -1440,12 +1596,21 @@ package brm_tb_pkg;
       $fatal(1, "scoreboard mismatch");
     endfunction
 
+    // Position of the copy the event uses, -1 when the parity fits none it may use
     local function int choose_epoch(brm_event ev, bit parity);
+      int low;
+      int high;
       int e;
+      epochs.allowed(ev.start_cycle, low, high);
+      ev.epoch_lo = low;
+      ev.epoch_hi = high;
+      if (parity0 < 0) parity0 = int'(parity) ^ (low & 1);
       e = -1;
-      if (parity0 < 0) parity0 = int'(parity) ^ (ev.epoch_lo & 1);
-      for (int i = ev.epoch_lo; i <= ev.epoch_hi; i++)
-      if (((parity0 ^ i) & 1) == int'(parity)) e = i;
+      for (int i = low; i <= high; i++)
+      if (i >= last_position && ((parity0 ^ i) & 1) == int'(parity)) begin
+        e = i;
+        break;
+      end
       return e;
     endfunction
 
@@ -1454,6 +1619,7 @@ package brm_tb_pkg;
                           bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit rst_n_last);
       bit [47:0] tu;
       int e;
+      now = cycle;
       if (!rst_n_last) begin
         if (tvalid != 0)
           fail($sformatf("TVALID %b at cycle %0d, one cycle after rst_n low", tvalid, cycle), -1, 0,
@@ -1488,19 +1654,23 @@ package brm_tb_pkg;
         current = pending.pop_front();
         beat = 0;
         e = choose_epoch(current, tu[32+`BRM_FLAG_EPOCH]);
-        if (e < 0 || e < last_epoch || e > acks) begin
+        if (e < 0) begin
           expected = model.predict(current, epoch_cfg[last_epoch], tu[32+`BRM_FLAG_EPOCH]);
           fail($sformatf(
-               "epoch parity %0d not allowed (started with %0d acked commits, %0d pending, last epoch %0d)",
+               "epoch parity %0d not allowed: start at cycle %0d may use copies %0d..%0d (copy %0d at %0d..%0d), last copy used %0d",
                tu[32+`BRM_FLAG_EPOCH],
+               current.start_cycle,
                current.epoch_lo,
-               current.epoch_hi - current.epoch_lo,
-               last_epoch
+               current.epoch_hi,
+               current.epoch_hi,
+               epochs.copy_first[current.epoch_hi],
+               epochs.copy_last[current.epoch_hi],
+               last_position
                ), -1, 0, 0, 0, tu);
-          e = last_epoch;
         end
-        last_epoch = e;
-        expected = model.predict(current, epoch_cfg[e], tu[32+`BRM_FLAG_EPOCH]);
+        last_position = e;
+        last_epoch = epochs.cfg_index[e];
+        expected = model.predict(current, epoch_cfg[last_epoch], tu[32+`BRM_FLAG_EPOCH]);
         expected_tuser = {expected.flags, current.start_id};
         if (cycle != current.t0 + out_first) begin
           fail($sformatf(

@@ -75,6 +75,9 @@ module tb_chip;
   int                 commits_done;
   longint             commit_wait_max;
   int                 tvalid_first_reset_cycle;
+  longint             presetn_release_cycle;
+  logic [LaneLinks-1:0] tready_at_release;
+  int                 findings;
 
   // One clock cycle: drive at the falling edge, sample what the DUT shows before the next rise
   task automatic tick();
@@ -86,8 +89,10 @@ module tb_chip;
 
     rst_n_last = rst_n;
     rst_n = stage_rst_n;
+    sb.reset_level(!rst_n, cycle);
     if (rst_n && !rst_n_last) release_cycle = cycle;
-    if (s_apb_presetn && !stage_presetn) sb.on_presetn();
+    if (s_apb_presetn && !stage_presetn) sb.on_presetn(cycle);
+    if (!s_apb_presetn && stage_presetn) presetn_release_cycle = cycle;
     s_apb_presetn = stage_presetn;
 
     apb.drive(cycle);
@@ -114,6 +119,7 @@ module tb_chip;
 
     if (rst_n && rst_n_last && s_axis_link_tready !== {LaneLinks{1'b1}})
       $fatal(1, "s_axis_link_tready %h at cycle %0d with rst_n high", s_axis_link_tready, cycle);
+    if (rst_n && !rst_n_last) tready_at_release = s_axis_link_tready;
     if (!rst_n && !rst_n_last && s_axis_link_tready !== {LaneLinks{1'b0}})
       $fatal(1, "s_axis_link_tready %h at cycle %0d with rst_n low", s_axis_link_tready, cycle);
 
@@ -158,6 +164,34 @@ module tb_chip;
     rdata  = apb.rdata;
     slverr = apb.slverr;
     if (write && !slverr && s_apb_presetn) sb.on_write(addr, wdata, strb);
+    if (write && !slverr && s_apb_presetn && addr == RegCommit && wdata[0])
+      sb.on_commit_write(apb.end_cycle);
+  endtask
+
+  // A check whose failure is reported at the end of the test, so the later steps still run
+  function automatic void finding(string what);
+    $display("FAIL %s", what);
+    findings++;
+  endfunction
+
+  // Access phase of the write lands on the given cycle
+  task automatic apb_write_at(longint when, bit [15:0] addr, bit [31:0] data);
+    if (when < cycle + 2)
+      $fatal(1, "APB write to %04h planned for cycle %0d, now %0d", addr, when, cycle);
+    while (cycle < when - 2) tick();
+    apb_write(addr, data);
+    if (apb.end_cycle != when)
+      $fatal(1, "APB write to %04h ended at cycle %0d, planned for %0d", addr, apb.end_cycle, when);
+  endtask
+
+  function automatic longint next_grid(int lane, longint after);
+    return after + (EventPeriod - lanes.phase(lane, after)) % EventPeriod;
+  endfunction
+
+  task automatic soft_reset(int lane, bit hold);
+    apb_write(RegSoftReset, hold ? 32'(1 << lane) : 32'h0);
+    if (hold) sb.soft_begin(lane, apb.end_cycle);
+    else sb.soft_end(lane, apb.end_cycle);
   endtask
 
   task automatic apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
@@ -184,31 +218,48 @@ module tb_chip;
     reg_checks++;
   endtask
 
-  function automatic bit epoch_parity(int epoch);
-    return 1'(sb.parity0 ^ (epoch & 1));
-  endfunction
-
+  // An instance in soft reset refuses the access
   task automatic check_status(string when);
     for (int i = 0; i < NLanes; i++)
-    apb_check(inst_reg(i, InstStatus), {30'h0, 1'b0, epoch_parity(sb.acks)}, 32'h3,
-              $sformatf("STATUS of instance %0d %s", i, when));
+      apb_check(inst_reg(i, InstStatus), {30'h0, 1'b0, sb.active_parity(i)}, 32'h3, $sformatf(
+                "STATUS of instance %0d %s", i, when), sb.soft_active[i]);
   endtask
 
-  // COMMIT, then poll until every instance has copied
-  task automatic commit(bit expect_pending);
+  // Poll COMMIT until it clears. It must not clear before the last predicted
+  // copy and must clear within a few cycles of it.
+  task automatic wait_commit_clear(bit expect_pending);
     bit [31:0] value;
-    longint t0;
     int polls;
-    t0 = cycle;
-    sb.on_commit_req(cycle);
-    apb_write(RegCommit, 32'h1);
     polls = 0;
     do begin
       apb_read(RegCommit, value);
       if (polls == 0 && expect_pending && !value[0])
         $fatal(1, "COMMIT read 0 right after it was set within the drain of the previous commit");
+      if (value[0] && apb.end_cycle > sb.copy_done_last() + RegSkew + 1)
+        $fatal(
+            1,
+            "COMMIT still 1 at cycle %0d, every copy predicted by %0d",
+            apb.end_cycle,
+            sb.copy_done_last()
+        );
       polls++;
     end while (value[0]);
+    if (apb.end_cycle <= sb.copy_done_first())
+      $fatal(
+          1,
+          "COMMIT read 0 at cycle %0d, the last copy cannot happen before %0d",
+          apb.end_cycle,
+          sb.copy_done_first()
+      );
+  endtask
+
+  // COMMIT, then poll until every instance has copied
+  task automatic commit(bit expect_pending);
+    longint t0;
+    t0 = cycle;
+    sb.on_commit_req(cycle);
+    apb_write(RegCommit, 32'h1);
+    wait_commit_clear(expect_pending);
     sb.on_commit_ack();
     commits_done++;
     if (cycle - t0 > commit_wait_max) commit_wait_max = cycle - t0;
@@ -393,12 +444,283 @@ module tb_chip;
     if (irq) $fatal(1, "irq high after IRQ_STATUS was cleared");
   endtask
 
+  // Mode 5: soft reset released in every cycle of a header window and the cycles around it
+  task automatic run_soft_window();
+    int lane;
+    longint grid;
+    brm_chip_expect window_event[int];
+    bit used[NLanes];
+    start_traffic(n_events);
+    ticks(400);
+    for (int k = -1; k <= HdrLast + 1; k++) begin
+      lane = (k + 1) % NLanes;
+      while (used[lane] && (sb.clean_left[lane] > 0 || sb.clean_seen[lane] < 10)) tick();
+      used[lane] = 1;
+
+      // Hold the instance over one event start, then release it at grid point + k
+      soft_reset(lane, 1);
+      grid = next_grid(lane, cycle + EventPeriod + 10);
+      apb_write_at(grid + k, RegSoftReset, 32'h0);
+      sb.soft_end(lane, grid + k);
+      sb.require_clean(lane, grid + EventPeriod, 10);
+      while (cycle <= grid) tick();
+      foreach (sb.queue[lane][i])
+      if (sb.queue[lane][i].grid == grid) window_event[k] = sb.queue[lane][i];
+      if (!window_event.exists(k)) $fatal(1, "no event at grid point %0d of lane %0d", grid, lane);
+    end
+    for (int s = 0; s < NLanes; s++)
+      while (used[s] && (sb.clean_left[s] > 0 || sb.clean_seen[s] < 10)) tick();
+    lanes.events_left = 0;
+    drain();
+
+    foreach (window_event[k])
+      $display(
+          "release at grid point %0d on lane %0d: window event %s, next 10 events unflagged",
+          k,
+          (k + 1) % NLanes,
+          window_event[k].delivered ? "delivered" : "substituted"
+      );
+    for (int s = 0; s < NLanes; s++)
+      if (sb.clean_seen[s] < 10)
+        $fatal(1, "lane %0d: %0d clean events after the release", s, sb.clean_seen[s]);
+    check_instance_counters(0);
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
+  endtask
+
+  // Mode 6: soft reset written in the cycle of chosen output beats of an event
+  task automatic run_soft_output();
+    int offsets[$];
+    int lane;
+    brm_chip_expect target;
+    brm_chip_expect cases[$];
+    int first_cut;
+    int middle_cut;
+    int last_cut;
+    bit [31:0] value;
+    offsets = '{-6, -5, -4, -3, -2, -1, 0, 1, 23, 41, 42, 43, 44, 45, 46, 47};
+    start_traffic(n_events);
+    ticks(400);
+    foreach (offsets[n]) begin
+      lane   = n % NLanes;
+      target = null;
+      while (target == null) begin
+        foreach (sb.queue[lane][i]) begin
+          if (target == null && !sb.queue[lane][i].must_subst && !sb.queue[lane][i].may_subst &&
+              sb.queue[lane][i].due() + offsets[n] >= cycle + 4)
+            target = sb.queue[lane][i];
+        end
+        if (target == null) tick();
+      end
+      apb_write_at(target.due() + offsets[n], RegSoftReset, 32'(1 << lane));
+      sb.soft_begin(lane, apb.end_cycle);
+      target.must_subst = 0;
+      target.may_subst = 1;
+      target.may_cut = 1;
+      cases.push_back(target);
+      ticks(20);
+      soft_reset(lane, 0);
+    end
+    lanes.events_left = 0;
+    drain();
+
+    first_cut  = 0;
+    middle_cut = 0;
+    last_cut   = 0;
+    foreach (cases[n]) begin
+      $display(
+          "soft reset at output beat %0d on lane %0d: %s", offsets[n], n % NLanes,
+          !cases[n].delivered ? "substituted" : (cases[n].cut_beat < 0) ? "all 48 beats delivered" : $sformatf
+          ("null beats from beat %0d", cases[n].cut_beat));
+      if (cases[n].cut_beat == 1) first_cut++;
+      if (cases[n].cut_beat >= RegionBeats && cases[n].cut_beat < 2 * RegionBeats) middle_cut++;
+      if (cases[n].cut_beat == OutBeats - 1) last_cut++;
+    end
+    if (first_cut == 0 || middle_cut == 0 || last_cut == 0)
+      $fatal(
+          1,
+          "cuts after the first beat %0d, in the middle %0d, at the last beat %0d",
+          first_cut,
+          middle_cut,
+          last_cut
+      );
+    check_instance_counters(0);
+    apb_read(RegSubstituted, value);
+    if (value < sb.events_subst || value > sb.events_subst + sb.events_cut)
+      $fatal(
+          1,
+          "SUBSTITUTED %0d with %0d substituted and %0d cut events",
+          value,
+          sb.events_subst,
+          sb.events_cut
+      );
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+  endtask
+
+  // Mode 7: COMMIT while one instance is held in soft reset
+  task automatic run_commit_soft();
+    int victim;
+    bit [31:0] value;
+    victim = 2;
+    start_traffic(n_events);
+    ticks(500);
+    apb_write(RegLinkCone, 32'd700);
+    commit(0);
+
+    wait_phase(victim, 4);
+    soft_reset(victim, 1);
+    ticks(30);
+
+    // Inside the drain the instance in reset copies at once and the others wait
+    apb_write(RegResThr + 16'd8, 32'd3);
+    apb_write(RegMuonCone, 32'd900);
+    sb.on_commit_req(cycle);
+    apb_write(RegCommit, 32'h1);
+    apb_check(RegCommit, 32'h1, 32'h1, "COMMIT inside the drain");
+    for (int i = 0; i < NLanes; i++)
+      apb_check(inst_reg(i, InstStatus), {30'h0, 1'b1, !sb.active_parity(i)}, 32'h3, $sformatf(
+                "STATUS of instance %0d with the COMMIT pending", i), i == victim);
+    wait_commit_clear(1);
+    sb.on_commit_ack();
+    commits_done++;
+
+    // Shadow writes after the COMMIT cleared take no wait states
+    apb_write(RegLinkCone, 32'd1500);
+    if (apb.waits != 0)
+      $fatal(1, "LINK_CONE write after COMMIT cleared waited %0d cycles", apb.waits);
+    apb_write(RegEpWindow, 32'h0000_3006);
+    if (apb.waits != 0)
+      $fatal(1, "EP_WINDOW write after COMMIT cleared waited %0d cycles", apb.waits);
+    check_status("after COMMIT cleared with one instance in soft reset");
+
+    // A second COMMIT in the drain of the first, the instance still in reset
+    commit(1);
+    apb_write(RegResThr + 16'd20, 32'd120);
+    if (apb.waits != 0)
+      $fatal(1, "RES_THR write after COMMIT cleared waited %0d cycles", apb.waits);
+    ticks(200);
+
+    wait_phase(victim, 4);
+    soft_reset(victim, 0);
+    sb.require_clean(victim, cycle, 10);
+    check_status("after the soft reset");
+    while (sb.clean_left[victim] > 0 || sb.clean_seen[victim] < 10) tick();
+    lanes.events_left = 0;
+    drain();
+    check_instance_counters(0);
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+  endtask
+
+  // Mode 8: each reset alone in mid-traffic, then an APB access and a header in the first cycle after it
+  task automatic run_reset_first();
+    int lane;
+    longint grid;
+    bit [31:0] value;
+    bit slverr;
+    int checked_lanes[$];
+    checked_lanes = '{1, 4, 3};
+    start_traffic(n_events);
+    ticks(700);
+
+    // rst_n: the access is served, the header is too early for the lock rule and is not taken
+    lane = 1;
+    grid = next_grid(lane, cycle + 40);
+    while (cycle < grid - 31) tick();
+    stage_rst_n = 0;
+    while (cycle < grid - 1) tick();
+    stage_rst_n = 1;
+    apb.start(0, inst_reg(lane, InstEvents), 0, 0);
+    apb_access(0, inst_reg(lane, InstEvents), 0, 0, value, slverr);
+    if (release_cycle != grid || apb.setup_cycle != grid)
+      $fatal(
+          1,
+          "rst_n released at %0d, access at %0d, header at %0d",
+          release_cycle,
+          apb.setup_cycle,
+          grid
+      );
+    if (tready_at_release !== {LaneLinks{1'b1}})
+      finding($sformatf("s_axis_link_tready %h in the first cycle after rst_n", tready_at_release));
+    if (slverr || value != 0)
+      finding($sformatf(
+              "EVENTS of instance %0d in the first cycle after rst_n: %0d, PSLVERR %0d",
+              lane,
+              value,
+              slverr
+              ));
+    if (skipped_headers != 1)
+      finding($sformatf("%0d headers skipped after rst_n", skipped_headers));
+    sb.require_clean(lane, grid + EventPeriod, 10);
+    ticks(700);
+
+    // s_apb_presetn: a write in the first cycle is kept, the header's event leaves as usual
+    lane = 4;
+    apb_write(RegIrqMask, 32'h0000_0400);
+    apb_write(RegResThr + 16'd12, 32'd40);
+    grid = next_grid(lane, cycle + 20);
+    while (cycle < grid - 6) tick();
+    stage_presetn = 0;
+    while (cycle < grid - 1) tick();
+    stage_presetn = 1;
+    apb.start(1, RegResThr + 16'd20, 32'd33, 4'hF);
+    apb_access(1, RegResThr + 16'd20, 32'd33, 4'hF, value, slverr);
+    if (presetn_release_cycle != grid || apb.setup_cycle != grid)
+      $fatal(
+          1,
+          "s_apb_presetn released at %0d, access at %0d, header at %0d",
+          presetn_release_cycle,
+          apb.setup_cycle,
+          grid
+      );
+    if (slverr) finding("RES_THR write in the first cycle after s_apb_presetn: PSLVERR");
+    sb.require_clean(lane, grid, 10);
+    apb_check(RegResThr + 16'd20, 32'd33, '1,
+              "RES_THR 5 written in the first cycle after s_apb_presetn");
+    apb_check(RegResThr + 16'd12, 32'd20, '1, "RES_THR 3 after s_apb_presetn");
+    apb_check(RegIrqMask, 32'h0, '1, "IRQ_MASK after s_apb_presetn");
+    apb_check(RegIrqStatus, 32'h0, 32'hFFF, "IRQ_STATUS after s_apb_presetn");
+    ticks(700);
+
+    // Soft reset: the instance answers in the first cycle after the release, and the header's event leaves clean
+    lane = 3;
+    soft_reset(lane, 1);
+    ticks(150);
+    grid = next_grid(lane, cycle + 10);
+    apb_write_at(grid - 1, RegSoftReset, 32'h0);
+    sb.soft_end(lane, grid - 1);
+    sb.require_clean(lane, grid, 10);
+    apb.start(0, inst_reg(lane, InstEvents), 0, 0);
+    apb_access(0, inst_reg(lane, InstEvents), 0, 0, value, slverr);
+    if (apb.setup_cycle != grid)
+      $fatal(1, "access after the soft reset set up at %0d, header at %0d", apb.setup_cycle, grid);
+    if (slverr || value != 0)
+      finding($sformatf(
+              "EVENTS of instance %0d in the first cycle after its soft reset: %0d, PSLVERR %0d",
+              lane,
+              value,
+              slverr
+              ));
+
+    foreach (checked_lanes[n])
+      while (sb.clean_left[checked_lanes[n]] > 0 || sb.clean_seen[checked_lanes[n]] < 10) tick();
+    lanes.events_left = 0;
+    drain();
+    check_instance_counters(0);
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
+  endtask
+
   initial begin
     bit [31:0] value;
     if (!$value$plusargs("test=%s", test)) test = "chip_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
-    if (!$value$plusargs("events=%d", n_events)) n_events = (test == "chip_reset") ? 480 : 360;
+    if (!$value$plusargs("events=%d", n_events))
+      n_events = (test == "chip_reset") ? 480 : (test == "chip_random" || test == "chip_config" ||
+                                                  test == "chip_errors") ? 360 : 3000;
     full = !$test$plusargs("nofull");
     process::self().srandom(seed);
     max_cycles = 40000 + 20 * longint'(n_events);
@@ -432,8 +754,13 @@ module tb_chip;
       "chip_config": run_config();
       "chip_reset": run_reset();
       "chip_errors": run_errors();
+      "chip_soft_window": run_soft_window();
+      "chip_soft_output": run_soft_output();
+      "chip_commit_soft": run_commit_soft();
+      "chip_reset_first": run_reset_first();
       default: $fatal(1, "unknown test %s", test);
     endcase
+    if (findings != 0) $fatal(1, "%0d checks failed, listed above", findings);
 
     if (sb.events_out == 0) $fatal(1, "no event was checked");
     $display("latency at the chip ports: %0d..%0d cycles from the grid point to beat 47",

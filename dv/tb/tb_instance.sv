@@ -137,12 +137,13 @@ module tb_instance;
     if (cfg_rst_n && !stage_cfg_rst_n) sb.cfg_reset();
     sb.presetn_low = !stage_presetn;
     rst_n = stage_rst_n;
-    presetn = stage_presetn;
+    sb.on_datapath_reset(!rst_n, cycle);
+    presetn   = stage_presetn;
     cfg_rst_n = stage_cfg_rst_n;
 
     // Configuration bus
     if (stage_commit && !cfg_commit_req) begin
-      sb.on_commit_req();
+      sb.on_commit_req(cycle);
       commit_phase = 1;
     end
     req_prev = cfg_commit_req;
@@ -184,7 +185,7 @@ module tb_instance;
     if (presetn && m_commit_ack === 1'b1 && !cfg_commit_req && !req_prev)
       $fatal(1, "m_commit_ack high at cycle %0d with cfg_commit_req low", cycle);
     if (commit_phase == 1 && m_commit_ack === 1'b1) begin
-      sb.on_commit_ack();
+      sb.on_commit_ack(cycle);
       commit_phase = 2;
       commits_done++;
     end
