@@ -23,6 +23,7 @@ VMAKE_FLAGS  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
 MUTANT_IDS   := $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
+EQUIV_IDS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.txt)
 RESULTS      := $(BUILD)/results
 INST_BIN     := $(BUILD)/tb/instance/Vtb_instance
 CHIP_BIN     := $(BUILD)/tb/chip/obj/Vtb_chip
@@ -107,8 +108,12 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	else echo "FAIL formal credit $*"; tail -20 $(BUILD)/formal/$*/logfile.txt 2>/dev/null; exit 1; fi
 
 # Each mutant is a job of its own that rebuilds only the unit testbench of its row
-mutants: $(addprefix $(BUILD)/mutants/outcome-,$(MUTANT_IDS))
+mutants: $(addprefix $(BUILD)/mutants/outcome-,$(MUTANT_IDS)) $(addprefix $(BUILD)/mutants/proof-,$(EQUIV_IDS))
 	@bash dv/mutants/run_mutants.sh summary $(MUTANT_IDS)
+
+$(BUILD)/mutants/proof-%: FORCE
+	@mkdir -p $(BUILD)/mutants
+	@if bash dv/mutants/equiv.sh $* > $@.log 2>&1; then echo "proved $*" > $@; else echo "unproved $*" > $@; fi; cat $@.log
 
 $(BUILD)/mutants/outcome-%: FORCE
 	+@bash dv/mutants/run_mutants.sh one $*

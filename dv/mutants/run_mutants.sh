@@ -64,8 +64,11 @@ case $mode in
     killed=$(grep -c '^killed' "$work/outcome.txt")
     survived=$(grep '^survived' "$work/outcome.txt" | cut -d' ' -f2 | sort -n | tr '\n' ' ')
     unwaived=""
+    # A survivor passes only when it is waived or its equivalence proof ran and held
     for id in $survived; do
-      grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null || unwaived="$unwaived $id"
+      if grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null; then continue; fi
+      if grep -q "^$id " dv/mutants/equivalent.txt 2>/dev/null && grep -q "^proved $id$" "$work/proof-$id" 2>/dev/null; then continue; fi
+      unwaived="$unwaived $id"
     done
     echo "mutants: $killed of $total killed; not built: $(grep -c '^nobuild' "$work/outcome.txt"); line gone: $(grep -c '^gone' "$work/outcome.txt"); survived: ${survived:-none}"
     if [[ -n $missing ]]; then echo "FAIL mutants: no outcome for$missing"; exit 1; fi

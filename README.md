@@ -5,9 +5,10 @@ ASIC. Six correlator instances sit behind a time-multiplex distributor and
 collector on one 400 MHz clock. Each instance takes one event every 60 cycles
 on 20 object links and a vertex link, sorts the objects into 18 overlapping
 eta-phi regions through a 20 x 18 credit-based crosspoint crossbar, links
-tracks, clusters and muons into particle-flow candidates, and sends the 16
-highest weighted-pT candidates per region on six output streams, exactly 300
-cycles after the event's first input word. The links are never stalled.
+tracks, clusters and muons into particle-flow candidates, weights the neutrals
+for pile-up, and sends the 16 highest weighted-pT candidates per region on six
+output streams, exactly 300 cycles after the event's first input word. The
+links are never stalled.
 
 ```
   6 input lanes x 21 links (s_axis)
@@ -24,8 +25,9 @@ cycles after the event's first input word. The links are never stalled.
    |  brm_inst_regs (shadow and       concentrators, truncating  | |
    |  active configuration, counters) stores (3 banks)           | |
    |                                                              v |
-   |  brm_region_pipe x6: load, linker (32 lanes), PF builder,     |
-   |  weight slot, bitonic sorter, packer --> 6 streams x 48 beats |
+   |  brm_region_pipe x6: load and vertex association, linker     |
+   |  (32 lanes), PF builder, pile-up weights (24 lanes), sorter, |
+   |  packer --> 6 streams x 48 beats                              |
    +--------+------------------------------------------------------+
             |
    +--------v---------+          +---------+
@@ -43,49 +45,71 @@ cycles after the event's first input word. The links are never stalled.
   the event, which still leaves at the fixed latency as null words.
 - Regionizer after the knockout switch (filter, concentrator, shared buffer)
   with 4-deep crosspoint buffers and credit backpressure, halo of 57 units and
-  phi wrap, truncation by pT with drop counts.
-- Linker with 32 distance lanes, particle-flow builder with E/p window and a
-  programmable residual threshold table, bitonic top-16 sorter on core
-  candidates only.
+  phi wrap, truncation by pT with drop counts. Objects that arrive after a
+  force-close are counted with the truncated ones.
+- Vertex association by a dz cut per eta bin, linker with 32 distance lanes,
+  particle-flow builder with E/p window and a programmable residual threshold
+  table.
+- Pile-up weight engine in the PUPPI style: 24 distance lanes per pipeline, a
+  reciprocal and a log from interpolated constant tables, and a programmable
+  weight table per eta band. Pile-up charged candidates get weight 0.
+- Bitonic top-16 sorter on core candidates only, and a packer that matches each
+  region to its event by epoch, context and slot.
 - Distributor with a per-slot 60-cycle grid, event-id sequence and relock,
   collector that substitutes flagged null events at fixed latency.
 - APB4 control with shadow configuration and configuration epochs, so every
   event sees one configuration, and saturating counters.
 
 Word formats, timing and registers are in `doc/interface.rst`, the design in
-`doc/spec.rst`, the review findings in `doc/design_review.rst`. Software uses
-`sw/brm_regs.h`.
+`doc/spec.rst`, the review findings in `doc/design_review.rst` and the
+synthesis flow in `doc/timing.rst`. Software uses `sw/brm_regs.h`. The
+constant tables of the weight engine and the default weight tables are in
+`rtl/brm_pu_tables.vh`, written by `rtl/brm_pu_tables.py`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
-GNU make. The test command is:
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+GNU make and Python 3 with NumPy. CI runs `.ci/run`, which installs what is
+missing and then runs:
 
 ```
-make lint test elab mutants
+make -k JOBS=$(nproc) lint test elab formal mutants
 ```
+
+Every build and every test run is a make job, so `JOBS` (or `-j`) bounds the
+whole load, and the C++ compiles of the testbenches take their slots from the
+same jobserver. The default is two jobs. One target of a single test, such as
+`make test-inst_corner` or `make test-regionizer`, builds only what it needs.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on `brm_top` and `brm_instance` |
-| `make test` | Every unit testbench in `dv/unit`, then the instance and chip testbenches in `dv/tb` |
+| `make test` | Every unit testbench in `dv/unit` and every test in `dv/top_tests.txt` |
 | `make elab` | Yosys reads the whole chip and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | Applies each fault of `dv/mutants/mutants.tsv` to a copy and runs its unit test |
 | `make formal` | SymbiYosys proof of the crosspoint credit invariant at 2 links x 2 regions |
+| `make mutants` | Applies each fault of `dv/mutants/mutants.tsv` to a copy and runs its unit test, and proves the rows of `dv/mutants/equivalent.txt` equivalent |
+| `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of single units at 2.5 ns (outside CI) |
+
+A unit testbench is a folder `dv/unit/NAME` with a `files.f` and a top module
+`tb_NAME`, and it is picked up without further changes. A top-level test is a
+line of `dv/top_tests.txt` with its name, its runner and the runner's
+arguments. The instance and chip testbenches are built once, and every test
+line runs from that build. They verilate `brm_instance`, `brm_linker` and
+`brm_pf_builder` as hierarchical blocks (`dv/tb/brm_hier.vlt`), so the chip
+testbench compiles one instance for all six. `make test` ends with a count of
+passed and failed tests. A test with no result, for example because its build
+failed, counts as failed unless `dv/known_failures.txt` lists it.
+
+The accuracy tests (`accuracy_low` and `accuracy_high`) run the instance
+testbench on 2,000 physics events with a dump of every input object and of the
+weight engine's and linker's results, taken by a bound monitor, and then the
+double-precision model `dv/models/brm_pf_model.py` on that dump. The dump is
+written into the build folder.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event (360 to 447 events per mode) | `make test` (`chip_random`, `chip_config`, `chip_errors`, `chip_reset`) |
-| Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`) |
-| Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, all 153,600 beats per stream matched | `make test` (`inst_random`) |
-| Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
-| Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer_smoke`, `regionizer`) |
-| Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
-| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | worst 314.6 ps (`brm_concentrator`) on the 14 units measured, no wires. The full unit list has not finished (see known issues). | `make synth` |
-| Mutants killed | 30 drawn | 28 killed, 2 equivalent and waived | `make mutants` |
+RESULTS_TABLE
 
 The synthesis figures are post-synthesis only, with an ideal clock and no wire
 load (see `doc/timing.rst`). Layout has not been run.
@@ -95,18 +119,4 @@ load (see `doc/timing.rst`). Layout has not been run.
 Each line is a missing feature, a missed or unmeasured target, or a known
 weakness.
 
-| Item | Reason |
-|---|---|
-| Vertex association and the pile-up weight engine are not built | Every candidate carries weight 1.0. The vertex word is received, checked and held per event, and the load and weight stages have their final latencies. |
-| Physics accuracy targets (weighted pT within 3 %, link agreement 99.5 %) are not measured | They need the weight engine and a double-precision NumPy model, neither of which exists yet. |
-| Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
-| `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
-| Full-size synthesis of the whole design has not been run | Only single units were synthesized, and the full unit list of `make synth` has not finished: `brm_trunc_store` and `brm_region_out` timed out after 1800 s on a loaded machine, and the cell roll-up per instance and chip has not been produced. `brm_sorter` maps to 45,346 cells per pipeline. |
-| `make synth` reports `brm_pu_weight` and `brm_spy` as missing and exits non-zero | Their units are listed in `syn/units.txt` and are timed once their files exist. Until then the roll-up is incomplete. |
-| CI takes about 35 minutes on eight cores, over the ten-minute aim | The instance and chip testbenches each take several minutes to compile, and so does the regionizer testbench. |
-| Not tested: soft reset released in every cycle of a header window, soft reset at the first, a middle and the last output beat at chip level | The collector behaviour for a mid-event stop is tested at unit level only. |
-| The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare against the port budgets, but it crosses two modules and has not seen wires. `brm_region_out`, which times it inside one netlist, has not finished synthesis yet. |
-| Late objects of a force-closed event are dropped but not counted | The overrun flag and the OVERRUNS counter record the event. Overruns never occurred within the link limits. |
-| A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
-| The chip testbench binds only the distributor, collector and CSR checkers | Binding every instance checker six times made the chip testbench too large to compile in reasonable time. The instance tests bind them all. |
-| Ingress queues hold about 64,000 flops per instance, over the 48,000 of the storage budget | Each entry also carries the region mask and core region computed at the filter. |
+KNOWN_ISSUES
