@@ -33,9 +33,10 @@ First review
        from the distributor's event start, which carries the offset of the
        claiming header from the grid point.
      - ``tm_distributor`` cases a and e (random fixed offsets, earliest header
-       wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``.
-       Soft reset released at each cycle of a header window is not tested
-       yet.
+       wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``,
+       ``chip_soft_window`` (soft reset released at grid point -1 to +8, then
+       10 unflagged events; the test fails later on the SUBSTITUTED counter,
+       see the README's known issues).
    * - R2
      - A particle in the halo of two regions was sent by both, and halo
        objects could push core particles out of a region's top 16.
@@ -51,9 +52,9 @@ First review
      - Once an event has started on a lane, the collector owns all 48 beats
        and completes it with flagged null beats and TLAST.
      - ``tm_collector`` (instance stops mid-event), ``chip_reset`` (soft
-       reset with events in flight, which leave substituted). Soft reset at
-       the first, a middle and the last output beat at chip level is not
-       tested yet.
+       reset with events in flight, which leave substituted),
+       ``chip_soft_output`` (soft reset written at output beats -6 to 1, 23
+       and 41 to 47, 48 beats per stream with TLAST on the 48th).
    * - R4
      - COMMIT waited for every stage of every instance. An instance held in
        soft reset never loaded, so COMMIT never cleared and the next shadow
@@ -66,7 +67,8 @@ First review
      - ``csr`` (commit with one instance in soft reset, ``s_apb_presetn``
        during a pending commit, shadow write held by COMMIT, access in the
        first cycle after each reset), ``inst_regs``, ``inst_config``,
-       ``chip_config``.
+       ``chip_config``, ``chip_commit_soft`` (COMMIT with one instance held
+       in soft reset, at chip level).
    * - R5
      - A played-back event carried its recorded id, so the collector replaced
        it and flagged the next live event.
@@ -89,16 +91,20 @@ First review
      - One vertex word per event with its own CRC-8 and the low id bits. The
        event context holds z for every event in flight.
      - ``vtx_rx`` and ``inst_errors`` (missing, repeated, late, corrupt,
-       wrong id). The use of z waits for vertex association, which is not
-       built yet.
+       wrong id), ``pf_front`` (vertex tags at every eta bin and cut edge,
+       valid bit clear), ``inst_random``, ``accuracy_low`` and
+       ``accuracy_high`` (every event with its own vertex, every track's tag
+       compared with the double-precision model).
    * - R8
      - Stages of 20 cycles with one input copy could not hold the linker's
        fill, and the pile-up engine's lane count was open.
      - major
      - Each stage takes a region every 20 cycles, has its own latency and
        output register. The schedule is a fixed sum in ``brm_defs.vh``.
-     - ``linker``, ``inst_random``, and ``make synth`` (linker 1013 ps of
-       slack after synthesis). The weight engine's lanes are not built yet.
+     - ``linker``, ``pu_weight``, ``inst_random``, and ``make synth``
+       (linker 1013 ps and ``brm_pu_weight`` over 500 ps of slack after
+       synthesis). The weight engine has 24 lanes and keeps its 32-cycle
+       latency.
    * - R9
      - The region's event completed at the last marker pop, so an object
        selected in the same cycle could reach the store after its bank had

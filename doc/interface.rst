@@ -344,6 +344,9 @@ Resets
    * - Soft reset of instance ``i``
      - That instance's datapath and counters. Its active configuration is
        kept. Events in flight in it leave as substituted events (bit 38).
+       When the instance stops during an event's output, the beats already
+       sent keep their data and TUSER, and the remaining beats are null
+       words whose TUSER adds bits 32 and 38, with TLAST on beat 48.
 
 An APB access to an instance register while that instance is in soft reset,
 or while ``rst_n`` is asserted, completes with PSLVERR and has no effect. The
