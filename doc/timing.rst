@@ -142,7 +142,10 @@ other builds, and it did not finish. ``brm_trunc_store`` and
 ``brm_region_out`` both hit the 1800 s time-out inside the ABC mapping, so
 they count as failed, and the units after ``brm_min_tree`` in
 ``syn/units.txt`` had not finished when the run was stopped. The roll-up was therefore not produced.
-``brm_sorter`` was run on its own (``syn/synth.sh brm_sorter``).
+``brm_sorter`` was run on its own (``syn/synth.sh brm_sorter``), and so were
+``brm_pu_weight``, ``brm_pipe_load`` (now with vertex association) and
+``brm_inst_regs`` (now with the weight tables), in one run of
+``syn/synth.sh brm_pu_weight brm_pipe_load brm_inst_regs``.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +203,8 @@ they count as failed, and the units after ``brm_min_tree`` in
      - 1403.8
      - ``s_close`` to ``u_store.arrivals_reg[2]``
    * - ``brm_pipe_load``
-     - 23,516
-     - 1264.4
+     - 30,173
+     - 1257.9
      - ``in_slot[1]`` to ``m_bank_pop[0]``
    * - ``brm_link_lane``
      - 1,763
@@ -215,6 +218,14 @@ they count as failed, and the units after ``brm_min_tree`` in
      - 45,346
      - 743.2
      - ``s_wcand[827]`` to ``sort1_reg[306]``
+   * - ``brm_pu_weight``
+     - 194,656
+     - 510.4
+     - ``s_cand[888]`` to ``g_lane[14].u_lane.sq_pt_reg[27]``
+   * - ``brm_inst_regs``
+     - 61,485
+     - 1252.1
+     - ``ev_link_valid`` to a link counter (``count[30]``)
 
 No unit that finished has negative slack, and only ``brm_concentrator`` is
 under 200 ps. ``brm_region_out.clu``, ``brm_linker`` and the later units of the
@@ -248,6 +259,11 @@ crosspoint drives ``s_head_valid`` from its count register and takes
 ``m_pop`` back as its pop. ``brm_region_out`` times that loop inside one
 netlist, but its run timed out, so the loop is still known only against the
 500 ps port budgets.
+
+``brm_pu_weight`` (510.4 ps) starts at its input port, which carries the
+500 ps budget, and goes through the 14 x 14 square of a lane's charged pT
+into ``sq_pt_reg``. Its worst register-to-register path, the lane's 16 x 17
+product, has more than 800 ps of slack.
 
 ``brm_link_rx`` (778.0 ps) goes from ``rx_start`` through ``state_cur`` into
 the CRC update (``crc_base``, ``crc32_word`` over the 64-bit beat) and
