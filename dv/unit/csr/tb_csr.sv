@@ -47,8 +47,8 @@ module tb_csr;
   localparam int DZ_DEFAULT[N_DZ] = '{12, 14, 16, 20};
   localparam int R0_DEFAULT = 4728;
   localparam int RMIN_DEFAULT = 5;
-  localparam real WT_MEDIAN = 4.0;
-  localparam real WT_RMS = 1.5;
+  localparam real WT_MEDIAN = 5.9;
+  localparam real WT_RMS[3] = '{4.0, 4.5, 4.1};
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -275,7 +275,7 @@ module tb_csr;
           v,
           16'h0200 + 16'(128 * b + 4 * t),
           32'(int'(32768.0 * erf(
-              (t / 4.0) / (WT_RMS * $sqrt(2.0)))))
+              (t / 2.0) / (WT_RMS[b] * $sqrt(2.0)))))
       );
     end
     return v;

@@ -109,7 +109,24 @@ written into the build folder.
 
 ## Measured results
 
-RESULTS_TABLE
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event (360 to 447 events per mode) | `make test` (`chip_random`, `chip_config`, `chip_errors`, `chip_reset`) |
+| Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
+| Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat of every stream matched, weights in place | `make test` (`inst_random`) |
+| Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
+| Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.95 % of 41,713 at 20 pile-up vertices, 99.88 % of 101,762 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
+| Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,018 and of 421,201 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
+| Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
+| Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
+| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
+| Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version had not finished when this was written, and rows 1 to 12 except the retired 6 were killed in it. | `make mutants` |
+| CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
+
+Every miss of the weighted-pT figure is a neutral whose alpha lies within a
+few hundredths of the band's median, where its weight is below 0.02 and its
+weighted pT is a few LSBs of 1/256 GeV, so the rounding of the output word
+alone exceeds 3 %. The model's listing prints each of them.
 
 The synthesis figures are post-synthesis only, with an ideal clock and no wire
 load (see `doc/timing.rst`). Layout has not been run.
@@ -119,4 +136,18 @@ load (see `doc/timing.rst`). Layout has not been run.
 Each line is a missing feature, a missed or unmeasured target, or a known
 weakness.
 
-KNOWN_ISSUES
+| Item | Reason |
+|---|---|
+| Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
+| `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
+| Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
+| `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
+| The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
+| The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare against the port budgets, but it crosses two modules and has not seen wires. `brm_region_out`, which times it inside one netlist, has not finished synthesis. |
+| `chip_soft_window` and `chip_reset_first` fail on the SUBSTITUTED counter | The chip reads 5 and 1 more substituted events than the scoreboard counts (0x47 against 0x42, 7 against 6). Every event checked before the counter read matched, including the 10 unflagged events after each soft-reset release. The specification does not say which events around a soft reset the collector counts, and the difference has not been traced to the design or the scoreboard. Listed in `dv/known_failures.txt`. |
+| The scoreboards accept a window of cycles for a configuration copy | The specification gives no delay from the COMMIT write to the copy, and does not say which epoch an event starting in the copy cycle takes, so the epoch predicted from the commit rule allows 1 to 5 cycles at chip level and 0 to 3 at instance level. |
+| The instance generator always sends the vertex word with its valid bit set | The rule that tags every track primary when the bit is clear is tested only at unit level (`pf_front`). |
+| The truncating store keeps at most three owed force-closes | A fourth force-close before the earlier events complete would count late objects against the wrong event's counters. They are still counted. This needs input far outside the link limits, and a bound checker asserts that it never happens. |
+| A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
+| The chip testbench binds only the distributor, collector and CSR checkers | The instance tests bind them all. With the instance now a hierarchical block of its own, binding them at chip level again has not been tried. |
+| Ingress queues hold about 64,000 flops per instance, over the 48,000 of the storage budget | Each entry also carries the region mask and core region computed at the filter. |
