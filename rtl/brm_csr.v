@@ -10,8 +10,9 @@
 // APB4 slave for the chip registers, the shared configuration and the
 // registers of the six instances. Every transfer takes at least one wait
 // state, so PREADY, PSLVERR and PRDATA all leave from flops. Configuration
-// writes go to every instance at once and wait while a COMMIT is pending,
-// and instance registers are read over the register bus in three cycles.
+// writes go to every instance at once and wait while a COMMIT is pending.
+// Instance registers are reached over the register bus, and the transfer
+// waits until the instance answers.
 module brm_csr (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -36,6 +37,8 @@ module brm_csr (
     output wire [               31:0] m_reg_wdata,
     output wire [                3:0] m_reg_strb,
     input  wire [ `BRM_N_INST*32-1:0] s_reg_rdata,
+    input  wire [    `BRM_N_INST-1:0] s_reg_ready,
+    input  wire [    `BRM_N_INST-1:0] s_reg_error,
     output wire                       m_commit_req,
     input  wire [    `BRM_N_INST-1:0] s_commit_ack,
     output wire [    `BRM_N_INST-1:0] m_soft_reset,
@@ -73,7 +76,9 @@ module brm_csr (
   localparam [3:0] GROUP_MAIN = 4'h8;
   localparam [3:0] GROUP_LINK = 4'h9;
   localparam [3:0] GROUP_DROP = 4'hA;
+  localparam [3:0] GROUP_SPY = 4'hC;
   localparam [5:0] MAIN_WORDS = 6'd4;
+  localparam [5:0] SPY_WORDS = 6'd7;
   localparam [5:0] LINK_WORDS = 3 * `BRM_N_LINKS;
   localparam [5:0] DROP_WORDS = 3 * `BRM_N_REGIONS;
 
@@ -89,8 +94,8 @@ module brm_csr (
   // Transfer states
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_HOLD = 3'd1;
-  localparam [2:0] ST_READ_ISSUE = 3'd2;
-  localparam [2:0] ST_READ_CAPTURE = 3'd3;
+  localparam [2:0] ST_BUS_ISSUE = 3'd2;
+  localparam [2:0] ST_BUS_WAIT = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
 
   // Address decode
@@ -126,7 +131,8 @@ module brm_csr (
   assign inst_hit = inst_page && addr_aligned &&
       (((addr_group == GROUP_MAIN) && (addr_word < MAIN_WORDS)) ||
        ((addr_group == GROUP_LINK) && (addr_word < LINK_WORDS)) ||
-       ((addr_group == GROUP_DROP) && (addr_word < DROP_WORDS)));
+       ((addr_group == GROUP_DROP) && (addr_word < DROP_WORDS)) ||
+       ((addr_group == GROUP_SPY) && (addr_word < SPY_WORDS)));
 
   // SOFT_RESET, CNT_CLEAR and the chip counters sit in the rst_n domain
   assign chip_datapath = (addr_word == WORD_SOFT_RESET) || (addr_word == WORD_CNT_CLEAR) ||
@@ -146,6 +152,12 @@ module brm_csr (
   wire       config_write;
   wire       config_issue;
   wire       bus_read;
+  wire       bus_access;
+  wire       inst_write;
+  wire       bus_ready;
+  wire       bus_error;
+  wire       bus_abort;
+  wire       bus_end;
 
   assign access_start = s_apb_psel && s_apb_penable && (state_reg == ST_IDLE);
   assign refuse = !(chip_hit || config_hit || inst_hit) ||
@@ -153,6 +165,13 @@ module brm_csr (
   assign chip_write = access_start && !refuse && chip_hit && s_apb_pwrite;
   assign config_write = access_start && !refuse && config_hit && s_apb_pwrite;
   assign bus_read = access_start && !refuse && (config_hit || inst_hit) && !s_apb_pwrite;
+  assign inst_write = access_start && !refuse && inst_hit && s_apb_pwrite;
+  assign bus_access = bus_read || inst_write;
+
+  // A reset of the instance ends a transfer that waits for it
+  assign bus_abort = inst_hit && inst_blocked;
+  assign bus_end = ((state_reg == ST_BUS_ISSUE) && bus_abort) ||
+      ((state_reg == ST_BUS_WAIT) && (bus_ready || bus_abort));
 
   // A configuration write issues once no COMMIT is pending
   assign config_issue = (config_write && !pending_reg) || ((state_reg == ST_HOLD) && !pending_reg);
@@ -164,8 +183,8 @@ module brm_csr (
         if (access_start) begin
           if (config_write && pending_reg) begin
             state_next = ST_HOLD;
-          end else if (bus_read) begin
-            state_next = ST_READ_ISSUE;
+          end else if (bus_access) begin
+            state_next = ST_BUS_ISSUE;
           end else begin
             state_next = ST_DONE;
           end
@@ -176,9 +195,13 @@ module brm_csr (
           state_next = ST_DONE;
         end
       end
-      ST_READ_ISSUE:   state_next = ST_READ_CAPTURE;
-      ST_READ_CAPTURE: state_next = ST_DONE;
-      default:         state_next = ST_IDLE;
+      ST_BUS_ISSUE: state_next = bus_abort ? ST_DONE : ST_BUS_WAIT;
+      ST_BUS_WAIT: begin
+        if (bus_end) begin
+          state_next = ST_DONE;
+        end
+      end
+      default: state_next = ST_IDLE;
     endcase
   end
 
@@ -193,7 +216,7 @@ module brm_csr (
   // Register bus
   reg [         N_INST-1:0] reg_wr_reg;
   reg [         N_INST-1:0] reg_rd_reg;
-  reg [         N_INST-1:0] read_select_reg;
+  reg [         N_INST-1:0] bus_select_reg;
   reg [`BRM_REG_ADDR_W-1:0] reg_addr_reg;
   reg [               31:0] reg_wdata_reg;
   reg [                3:0] reg_strb_reg;
@@ -203,7 +226,11 @@ module brm_csr (
       reg_wr_reg <= {N_INST{1'b0}};
       reg_rd_reg <= {N_INST{1'b0}};
     end else begin
-      reg_wr_reg <= {N_INST{config_issue}};
+      if (inst_write) begin
+        reg_wr_reg <= {{(N_INST - 1) {1'b0}}, 1'b1} << inst_index;
+      end else begin
+        reg_wr_reg <= {N_INST{config_issue}};
+      end
       if (bus_read) begin
         reg_rd_reg <= config_hit ? {{(N_INST - 1) {1'b0}}, 1'b1} :
             ({{(N_INST - 1) {1'b0}}, 1'b1} << inst_index);
@@ -219,8 +246,9 @@ module brm_csr (
       reg_wdata_reg <= s_apb_pwdata;
       reg_strb_reg  <= s_apb_pstrb;
     end
-    if (reg_rd_reg != {N_INST{1'b0}}) begin
-      read_select_reg <= reg_rd_reg;
+    if (bus_access) begin
+      bus_select_reg <= config_hit ? {{(N_INST - 1) {1'b0}}, 1'b1} :
+          ({{(N_INST - 1) {1'b0}}, 1'b1} << inst_index);
     end
   end
 
@@ -391,9 +419,12 @@ module brm_csr (
   always @(*) begin
     bus_rdata = 32'd0;
     for (inst = 0; inst < N_INST; inst = inst + 1) begin
-      bus_rdata = bus_rdata | (s_reg_rdata[32*inst+:32] & {32{read_select_reg[inst]}});
+      bus_rdata = bus_rdata | (s_reg_rdata[32*inst+:32] & {32{bus_select_reg[inst]}});
     end
   end
+
+  assign bus_ready = |(s_reg_ready & bus_select_reg);
+  assign bus_error = |(s_reg_error & bus_select_reg);
 
   always @(posedge clk) begin
     if (!presetn) begin
@@ -405,8 +436,9 @@ module brm_csr (
       if (access_start) begin
         pslverr_reg <= refuse;
         prdata_reg  <= (chip_hit && !refuse && !s_apb_pwrite) ? chip_rdata : 32'd0;
-      end else if (state_reg == ST_READ_CAPTURE) begin
-        prdata_reg <= bus_rdata;
+      end else if (bus_end) begin
+        pslverr_reg <= bus_abort || bus_error;
+        prdata_reg  <= (bus_abort || bus_error || s_apb_pwrite) ? 32'd0 : bus_rdata;
       end else if (state_reg == ST_DONE) begin
         pslverr_reg <= 1'b0;
         prdata_reg  <= 32'd0;

@@ -19,6 +19,7 @@ module brm_inst_regs (
     input  wire [                             3:0] s_reg_strb,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [                            31:0] m_reg_rdata,
+    output wire                                    m_reg_ready,
     input  wire                                    cfg_commit_req,
     output wire                                    m_commit_ack,
     input  wire                                    cnt_clear,
@@ -373,6 +374,19 @@ module brm_inst_regs (
     end
   end
 
+  // Every access is answered in the next cycle. Configuration reads must
+  // complete during rst_n, so the answer belongs to the APB reset.
+  reg ready_reg;
+
+  always @(posedge clk) begin
+    if (!presetn) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= s_reg_rd || s_reg_wr;
+    end
+  end
+
   assign m_reg_rdata = rdata_reg;
+  assign m_reg_ready = ready_reg;
 
 endmodule

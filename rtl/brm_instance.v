@@ -38,6 +38,8 @@ module brm_instance (
     input  wire [               31:0] s_reg_wdata,
     input  wire [                3:0] s_reg_strb,
     output wire [               31:0] m_reg_rdata,
+    output wire                       m_reg_ready,
+    output wire                       m_reg_error,
     input  wire                       cfg_commit_req,
     output wire                       m_commit_ack,
     input  wire                       cnt_clear,
@@ -55,6 +57,7 @@ module brm_instance (
   localparam CAP_MU = `BRM_CAP_MU;
   localparam DROPS_W = N_REGIONS * 3 * `BRM_DROP_W;
   localparam FIRST_MU_LINK = `BRM_N_TRK_LINKS + `BRM_N_CLU_LINKS;
+  localparam [3:0] SPY_GROUP = 4'hC;
 
   // Receiver timing
   wire                      rx_start;
@@ -63,6 +66,25 @@ module brm_instance (
   wire                      rx_win_hdr;
   wire                      rx_win_evt;
   wire                      rx_deadline;
+
+  // Links after the spy
+  wire [N_LINKS*`BRM_DATA_W-1:0] link_tdata;
+  wire [            N_LINKS-1:0] link_tvalid;
+  wire [            N_LINKS-1:0] link_tlast;
+  wire [        `BRM_DATA_W-1:0] vtx_tdata;
+  wire                           vtx_tvalid;
+  wire                           vtx_tlast;
+  wire [          `BRM_ID_W-1:0] check_id;
+  wire                           out_playback;
+  wire [       `BRM_FLAGS_W-1:0] event_flags;
+
+  // Register bus split
+  wire                           spy_hit;
+  wire                           regs_ready;
+  wire [                   31:0] regs_rdata;
+  wire                           spy_ready;
+  wire                           spy_error;
+  wire [                   31:0] spy_rdata;
 
   // Receiver outputs
   wire [       N_LINKS-1:0] obj_valid;
@@ -160,6 +182,50 @@ module brm_instance (
       .ev_flagged     (m_flagged_event)
   );
 
+  // Spy and playback memory
+  brm_spy u_spy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_evt_valid      (s_evt_valid),
+      .s_evt_id         (s_evt_id),
+      .s_evt_offset     (s_evt_offset),
+      .s_axis_obj_tdata (s_axis_obj_tdata),
+      .s_axis_obj_tvalid(s_axis_obj_tvalid),
+      .s_axis_obj_tlast (s_axis_obj_tlast),
+      .s_axis_vtx_tdata (s_axis_vtx_tdata),
+      .s_axis_vtx_tvalid(s_axis_vtx_tvalid),
+      .s_axis_vtx_tlast (s_axis_vtx_tlast),
+      .m_axis_obj_tdata (link_tdata),
+      .m_axis_obj_tvalid(link_tvalid),
+      .m_axis_obj_tlast (link_tlast),
+      .m_axis_vtx_tdata (vtx_tdata),
+      .m_axis_vtx_tvalid(vtx_tvalid),
+      .m_axis_vtx_tlast (vtx_tlast),
+      .rx_id            (rx_id),
+      .m_rx_id          (check_id),
+      .out_start        (out_start),
+      .m_out_playback   (out_playback),
+      .s_reg_wr         (s_reg_wr && spy_hit),
+      .s_reg_rd         (s_reg_rd && spy_hit),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_strb       (s_reg_strb),
+      .m_reg_rdata      (spy_rdata),
+      .m_reg_ready      (spy_ready),
+      .m_reg_error      (spy_error),
+      .cnt_clear        (cnt_clear)
+  );
+
+  // Register bus return, the spy answers its own group
+  assign spy_hit     = (s_reg_addr[11:8] == SPY_GROUP);
+  assign m_reg_rdata = spy_ready ? spy_rdata : regs_rdata;
+  assign m_reg_ready = spy_ready || regs_ready;
+  assign m_reg_error = spy_error;
+
+  // The playback flag joins the event flags for the output
+  assign event_flags = out_flags |
+      ({{(`BRM_FLAGS_W - 1) {1'b0}}, out_playback} << `BRM_FLAG_PLAYBACK);
+
   // Object link receivers
   genvar link;
   generate
@@ -169,11 +235,11 @@ module brm_instance (
       ) u_link_rx (
           .clk          (clk),
           .rst_n        (rst_n),
-          .s_axis_tdata (s_axis_obj_tdata[link*`BRM_DATA_W+:`BRM_DATA_W]),
-          .s_axis_tvalid(s_axis_obj_tvalid[link]),
-          .s_axis_tlast (s_axis_obj_tlast[link]),
+          .s_axis_tdata (link_tdata[link*`BRM_DATA_W+:`BRM_DATA_W]),
+          .s_axis_tvalid(link_tvalid[link]),
+          .s_axis_tlast (link_tlast[link]),
           .rx_start     (rx_start),
-          .rx_id        (rx_id),
+          .rx_id        (check_id),
           .rx_slot      (rx_slot),
           .rx_win_hdr   (rx_win_hdr),
           .rx_win_evt   (rx_win_evt),
@@ -193,11 +259,11 @@ module brm_instance (
   brm_vtx_rx u_vtx_rx (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_axis_tdata (s_axis_vtx_tdata),
-      .s_axis_tvalid(s_axis_vtx_tvalid),
-      .s_axis_tlast (s_axis_vtx_tlast),
+      .s_axis_tdata (vtx_tdata),
+      .s_axis_tvalid(vtx_tvalid),
+      .s_axis_tlast (vtx_tlast),
       .rx_start     (rx_start),
-      .rx_id        (rx_id),
+      .rx_id        (check_id),
       .rx_win_evt   (rx_win_evt),
       .rx_deadline  (rx_deadline),
       .m_err_crc    (vtx_err_crc),
@@ -254,7 +320,7 @@ module brm_instance (
           .cfg_bank1     (cfg_bank1),
           .out_start     (out_start),
           .out_id        (out_id),
-          .out_flags     (out_flags),
+          .out_flags     (event_flags),
           .m_axis_tdata  (m_axis_cand_tdata[pipe*`BRM_DATA_W+:`BRM_DATA_W]),
           .m_axis_tvalid (m_axis_cand_tvalid[pipe]),
           .m_axis_tlast  (m_axis_cand_tlast[pipe]),
@@ -269,12 +335,13 @@ module brm_instance (
       .rst_n          (rst_n),
       .presetn        (presetn),
       .cfg_rst_n      (cfg_rst_n),
-      .s_reg_wr       (s_reg_wr),
-      .s_reg_rd       (s_reg_rd),
+      .s_reg_wr       (s_reg_wr && !spy_hit),
+      .s_reg_rd       (s_reg_rd && !spy_hit),
       .s_reg_addr     (s_reg_addr),
       .s_reg_wdata    (s_reg_wdata),
       .s_reg_strb     (s_reg_strb),
-      .m_reg_rdata    (m_reg_rdata),
+      .m_reg_rdata    (regs_rdata),
+      .m_reg_ready    (regs_ready),
       .cfg_commit_req (cfg_commit_req),
       .m_commit_ack   (m_commit_ack),
       .cnt_clear      (cnt_clear),

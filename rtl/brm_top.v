@@ -70,6 +70,8 @@ module brm_top (
   wire [                    31:0] reg_wdata;
   wire [                     3:0] reg_strb;
   wire [           N_INST*32-1:0] reg_rdata;
+  wire [                N_INST-1:0] reg_ready;
+  wire [                N_INST-1:0] reg_error;
   wire                              commit_req;
   wire [                N_INST-1:0] commit_ack;
   wire [                N_INST-1:0] soft_reset;
@@ -142,6 +144,8 @@ module brm_top (
           .s_reg_wdata       (reg_wdata),
           .s_reg_strb        (reg_strb),
           .m_reg_rdata       (reg_rdata[inst*32+:32]),
+          .m_reg_ready       (reg_ready[inst]),
+          .m_reg_error       (reg_error[inst]),
           .cfg_commit_req    (commit_req),
           .m_commit_ack      (commit_ack[inst]),
           .cnt_clear         (cnt_clear[inst]),
@@ -191,6 +195,8 @@ module brm_top (
       .m_reg_wdata    (reg_wdata),
       .m_reg_strb     (reg_strb),
       .s_reg_rdata    (reg_rdata),
+      .s_reg_ready    (reg_ready),
+      .s_reg_error    (reg_error),
       .m_commit_req   (commit_req),
       .s_commit_ack   (commit_ack),
       .m_soft_reset   (soft_reset),

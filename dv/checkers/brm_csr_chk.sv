@@ -46,8 +46,8 @@ module brm_csr_chk (
 
   // Register bus
   a_write_broadcast :
-  assert property (@(posedge clk) disable iff (!presetn) m_reg_wr == 6'h00 || m_reg_wr == 6'h3f)
-  else $error("configuration write not sent to every instance");
+  assert property (@(posedge clk) disable iff (!presetn) $onehot0(m_reg_wr) || m_reg_wr == 6'h3f)
+  else $error("register-bus write neither to every instance nor to one");
 
   a_read_one :
   assert property (@(posedge clk) disable iff (!presetn) $onehot0(

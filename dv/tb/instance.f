@@ -1,4 +1,5 @@
 -f rtl/brm.f
+dv/models/fakeram7_64x256.v
 dv/checkers/brm_link_rx_chk.sv
 dv/checkers/brm_event_seq_chk.sv
 dv/checkers/brm_ingress_chk.sv
@@ -11,5 +12,6 @@ dv/checkers/brm_pf_front_chk.sv
 dv/checkers/brm_sorter_chk.sv
 dv/checkers/brm_packer_chk.sv
 dv/checkers/brm_inst_regs_chk.sv
+dv/checkers/brm_spy_chk.sv
 dv/tb/brm_tb_pkg.sv
 dv/tb/tb_instance.sv

@@ -30,6 +30,8 @@ module tb_instance;
   logic [               31:0] s_reg_wdata;
   logic [                3:0] s_reg_strb;
   wire  [               31:0] m_reg_rdata;
+  wire                        m_reg_ready;
+  wire                        m_reg_error;
   logic                       cfg_commit_req;
   wire                        m_commit_ack;
   logic                       cnt_clear;
@@ -60,6 +62,8 @@ module tb_instance;
       .s_reg_wdata       (s_reg_wdata),
       .s_reg_strb        (s_reg_strb),
       .m_reg_rdata       (m_reg_rdata),
+      .m_reg_ready       (m_reg_ready),
+      .m_reg_error       (m_reg_error),
       .cfg_commit_req    (cfg_commit_req),
       .m_commit_ack      (m_commit_ack),
       .cnt_clear         (cnt_clear),

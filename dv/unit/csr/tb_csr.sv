@@ -57,6 +57,7 @@ module tb_csr;
   wire  [         31:0] reg_wdata;
   wire  [          3:0] reg_strb;
   wire  [N_INST*32-1:0] reg_rdata;
+  wire  [   N_INST-1:0] reg_ready;
   wire                  commit_req;
   wire  [   N_INST-1:0] commit_ack;
   wire  [   N_INST-1:0] soft_reset;
@@ -94,6 +95,8 @@ module tb_csr;
       .m_reg_wdata    (reg_wdata),
       .m_reg_strb     (reg_strb),
       .s_reg_rdata    (reg_rdata),
+      .s_reg_ready    (reg_ready),
+      .s_reg_error    ({N_INST{1'b0}}),
       .m_commit_req   (commit_req),
       .s_commit_ack   (commit_ack),
       .m_soft_reset   (soft_reset),
@@ -120,6 +123,7 @@ module tb_csr;
         .s_reg_wdata    (reg_wdata),
         .s_reg_strb     (reg_strb),
         .m_reg_rdata    (reg_rdata[32*i+:32]),
+        .m_reg_ready    (reg_ready[i]),
         .cfg_commit_req (commit_req),
         .m_commit_ack   (commit_ack[i]),
         .cnt_clear      (cnt_clear[i]),
@@ -228,7 +232,8 @@ module tb_csr;
           (word == 2) ? sh_ep_window : sh_res[word-16];
     end else if (page >= 1 && page <= N_INST && aligned &&
                  ((group == 8 && word < 4) || (group == 9 && word < 63) ||
-                  (group == 10 && word < N_DROP_CNT))) begin
+                  (group == 10 && word < N_DROP_CNT) || (group == 12 && word < 7))) begin
+      // No spy sits behind this bench, so its group reads zero from brm_inst_regs
       int i = page - 1;
       if (!rst_n || soft_m[i]) err = 1'b1;
       else if (group == 8)

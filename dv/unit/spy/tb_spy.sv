@@ -1,0 +1,229 @@
+// Unit test of brm_spy: capture one window, play it back, register window
+`include "brm_defs.vh"
+
+module tb_spy;
+  localparam int NObj = `BRM_N_OBJ_LINKS;
+  localparam int NLinks = `BRM_N_LINKS;
+  localparam int Period = `BRM_EVENT_PERIOD;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                 rst_n;
+  logic                 s_evt_valid;
+  logic [         31:0] s_evt_id;
+  logic [          2:0] s_evt_offset;
+  logic [NLinks*64-1:0] live_tdata;
+  logic [   NLinks-1:0] live_tvalid;
+  logic [   NLinks-1:0] live_tlast;
+  wire  [  NObj*64-1:0] obj_tdata;
+  wire  [     NObj-1:0] obj_tvalid;
+  wire  [     NObj-1:0] obj_tlast;
+  wire  [         63:0] vtx_tdata;
+  wire                  vtx_tvalid;
+  wire                  vtx_tlast;
+  wire  [         31:0] rx_id_out;
+  logic                 out_start;
+  wire                  out_playback;
+  logic                 s_reg_wr;
+  logic                 s_reg_rd;
+  logic [         11:0] s_reg_addr;
+  logic [         31:0] s_reg_wdata;
+  logic [          3:0] s_reg_strb;
+  wire  [         31:0] m_reg_rdata;
+  wire                  m_reg_ready;
+  wire                  m_reg_error;
+
+  brm_spy u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_evt_valid      (s_evt_valid),
+      .s_evt_id         (s_evt_id),
+      .s_evt_offset     (s_evt_offset),
+      .s_axis_obj_tdata (live_tdata[NObj*64-1:0]),
+      .s_axis_obj_tvalid(live_tvalid[NObj-1:0]),
+      .s_axis_obj_tlast (live_tlast[NObj-1:0]),
+      .s_axis_vtx_tdata (live_tdata[NLinks*64-1:NObj*64]),
+      .s_axis_vtx_tvalid(live_tvalid[NLinks-1]),
+      .s_axis_vtx_tlast (live_tlast[NLinks-1]),
+      .m_axis_obj_tdata (obj_tdata),
+      .m_axis_obj_tvalid(obj_tvalid),
+      .m_axis_obj_tlast (obj_tlast),
+      .m_axis_vtx_tdata (vtx_tdata),
+      .m_axis_vtx_tvalid(vtx_tvalid),
+      .m_axis_vtx_tlast (vtx_tlast),
+      .rx_id            (32'h5555_0000),
+      .m_rx_id          (rx_id_out),
+      .out_start        (out_start),
+      .m_out_playback   (out_playback),
+      .s_reg_wr         (s_reg_wr),
+      .s_reg_rd         (s_reg_rd),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_strb       (s_reg_strb),
+      .m_reg_rdata      (m_reg_rdata),
+      .m_reg_ready      (m_reg_ready),
+      .m_reg_error      (m_reg_error),
+      .cnt_clear        (1'b0)
+  );
+
+  // Stimulus record: beats of each cycle, and the T0 of every event
+  longint cycle;
+  longint t0;
+  int checks;
+  logic [NLinks*64-1:0] rec_tdata[Period];
+  logic [NLinks-1:0] rec_tvalid[Period];
+  logic [NLinks-1:0] rec_tlast[Period];
+  bit recording;
+  bit playing;
+  int record_next;
+  longint starts[$];
+  bit played[$];
+  int flagged;
+  longint recorded_t0;
+  int play_next;
+  int discarded;
+  bit stage_wr;
+  bit stage_rd;
+  bit [11:0] stage_addr;
+  bit [31:0] stage_wdata;
+  bit [3:0] stage_strb;
+
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    s_reg_wr = stage_wr;
+    s_reg_rd = stage_rd;
+    s_reg_addr = stage_addr;
+    s_reg_wdata = stage_wdata;
+    s_reg_strb = stage_strb;
+    stage_wr = 0;
+    stage_rd = 0;
+    out_start = 0;
+    s_evt_valid = (cycle - t0 == Period);
+    if (s_evt_valid) begin
+      t0 = cycle;
+      recording = (record_next > 0);
+      playing = (play_next > 0);
+      if (record_next > 0) record_next--;
+      if (play_next > 0) play_next--;
+      if (recording) recorded_t0 = t0;
+      starts.push_back(cycle);
+      played.push_back(playing);
+    end else if (cycle - t0 >= Period) begin
+      recording = 0;
+      playing = 0;
+    end
+    s_evt_id = 32'(t0);
+    s_evt_offset = 0;
+    out_start = (starts.size() != 0 && starts[0] + `BRM_T_OUT_FIRST - 2 == cycle);
+    for (int k = 0; k < NLinks; k++) begin
+      live_tvalid[k] = ($urandom_range(2, 0) != 0);
+      live_tlast[k]  = 1'($urandom);
+      live_tdata[64*k+:64] = {$urandom, $urandom};
+    end
+    #1;
+    if (out_start) begin
+      void'(starts.pop_front());
+      if (out_playback !== played.pop_front())
+        $fatal(1, "playback flag %0d at the output start of cycle %0d", out_playback, cycle);
+      flagged += out_playback;
+    end
+    if (playing && rx_id_out !== 32'(recorded_t0) && cycle > t0)
+      $fatal(1, "played event checked against id %08h", rx_id_out);
+    if (recording && cycle - t0 < Period) begin
+      rec_tdata[cycle-t0] = live_tdata;
+      rec_tvalid[cycle-t0] = live_tvalid;
+      rec_tlast[cycle-t0] = live_tlast;
+    end
+    if (playing && cycle - t0 < Period) begin
+      int r;
+      r = int'(cycle - t0);
+      discarded += $countones(live_tvalid);
+      for (int k = 0; k < NLinks; k++) begin
+        logic v;
+        logic [63:0] d;
+        v = (k < NObj) ? obj_tvalid[k] : vtx_tvalid;
+        d = (k < NObj) ? obj_tdata[64*k+:64] : vtx_tdata;
+        if (v !== rec_tvalid[r][k] || (v && d !== rec_tdata[r][64*k+:64]))
+          $fatal(1, "row %0d link %0d played %0d %016h, recorded %0d %016h", r, k, v, d,
+                 rec_tvalid[r][k], rec_tdata[r][64*k+:64]);
+        checks++;
+      end
+    end else begin
+      if (obj_tdata !== live_tdata[NObj*64-1:0] || obj_tvalid !== live_tvalid[NObj-1:0])
+        $fatal(1, "live links not passed through at cycle %0d", cycle);
+    end
+  endtask
+
+  task automatic access(bit write, bit [5:0] word, bit [31:0] data, bit [3:0] strb,
+                        output bit [31:0] rdata, output bit err);
+    stage_wr = write;
+    stage_rd = !write;
+    stage_addr = {4'hC, word, 2'b00};
+    stage_wdata = data;
+    stage_strb = strb;
+    do tick(); while (!m_reg_ready);
+    rdata = m_reg_rdata;
+    err = m_reg_error;
+  endtask
+
+  task automatic expect_reg(bit write, bit [5:0] word, bit [31:0] data, bit [31:0] expected,
+                            bit expect_err);
+    bit [31:0] value;
+    bit err;
+    access(write, word, data, 4'hF, value, err);
+    if (err != expect_err || (!write && value != expected))
+      $fatal(1, "word %0d: read %08h error %0d, expected %08h error %0d", word, value, err,
+             expected, expect_err);
+    checks++;
+  endtask
+
+  initial begin
+    bit [31:0] value;
+    bit err;
+    cycle = 0;
+    t0 = 20;
+    rst_n = 0;
+    repeat (5) tick();
+    rst_n = 1;
+    repeat (70) tick();
+
+    // Capture the next window
+    expect_reg(1, 0, 32'h1, 0, 0);
+    expect_reg(0, 6, 0, 0, 1);
+    record_next = 1;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 2, 0, 32'(recorded_t0), 0);
+
+    // Window words against the record
+    for (int row = 0; row < Period; row += 7) begin
+      for (int word = 40; word < 44; word++) begin
+        bit [31:0] want;
+        want = (word == 42) ? 32'(rec_tvalid[row]) :
+            (word == 43) ? 32'(rec_tvalid[row] & rec_tlast[row]) :
+            rec_tdata[row][32*word+:32] & {32{rec_tvalid[row][word/2]}};
+        expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(word)}, 0, 0);
+        expect_reg(0, 6, 0, want, 0);
+      end
+    end
+
+    // Play it into the next two events
+    play_next = 2;
+    expect_reg(1, 0, 32'h0002_0002, 0, 0);
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+    repeat (5 * Period) tick();
+    if (flagged != 2) $fatal(1, "%0d events left with the playback flag", flagged);
+    $display("TEST PASSED %0d checks, %0d cycles", checks, cycle);
+    $finish;
+  end
+endmodule
