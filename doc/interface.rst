@@ -292,7 +292,7 @@ TUSER is the same on all 48 beats of an event and on all six streams:
    * - 39
      - Truncated: some region and type held more than its cap
    * - 40
-     - Playback (reserved, zero until the spy memory is built)
+     - Playback: the spy memory replaced the event's input (see Spy memory)
    * - 41
      - Configuration epoch parity of the event
    * - 47:42
@@ -463,6 +463,151 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
    * - 0xA00 + 4 x (3 x ``r`` + ``t``)
      - TRUNC
      - Region ``r``, type ``t`` (0 track, 1 cluster, 2 muon): objects dropped
+   * - 0xC00
+     - SPY_CTRL
+     - WO, commands (see Spy memory)
+   * - 0xC04
+     - SPY_STATUS
+     - RO, bits 2:0 state, bit 8 done
+   * - 0xC08
+     - SPY_RECORDED_ID
+     - RW, id of the captured event
+   * - 0xC0C
+     - SPY_PLAY_LEFT
+     - RO, bits 7:0 playbacks not yet started
+   * - 0xC10
+     - SPY_DISCARDED
+     - RO counter, live beats dropped by playback
+   * - 0xC14
+     - SPY_ADDR
+     - RW, bits 5:0 word, bits 13:8 row
+   * - 0xC18
+     - SPY_DATA
+     - RW, memory word at SPY_ADDR, with wait states
+
+Spy memory
+----------
+
+Every instance has a memory of 64 rows. A row holds one cycle of the
+instance's 21 links as the distributor delivers them, and row ``r`` of an
+event is the cycle ``T0 + r``. Only rows 0 to 59 take part in a capture or a
+playback. Rows 60 to 63 are plain storage for software. A row is 48 words of
+32 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 2 x ``k``
+     - TDATA bits 31:0 of link ``k`` (0 to 20, 20 is the vertex link)
+   * - 2 x ``k`` + 1
+     - TDATA bits 63:32 of link ``k``
+   * - 42
+     - Bit ``k``: TVALID of link ``k``
+   * - 43
+     - Bit ``k``: TLAST of link ``k``
+   * - 44 to 47
+     - Zero after a capture, ignored by playback
+
+A capture stores TDATA and TLAST as zero for a link without TVALID.
+
+SPY_CTRL takes one command per write. Bits 3:0 must hold exactly one of the
+command bits below, or none, in which case the write has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Command
+     - Effect
+   * - 0
+     - CAPTURE
+     - Arm a capture. The next event that starts after the write completes is
+       written to rows 0 to 59, and its event id to SPY_RECORDED_ID.
+   * - 1
+     - PLAY
+     - Arm a playback of the count in bits 23:16 (1 to 255). Each of the
+       next that many events that start after the write completes has its
+       input replaced by rows 0 to 59.
+   * - 2
+     - CLEAR
+     - Write zero to all 64 rows, which takes 64 cycles.
+   * - 3
+     - STOP
+     - Cancel an armed capture or the playbacks not yet started. An event
+       whose window has begun is completed.
+
+.. list-table:: SPY_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 2:0
+     - State: 0 idle, 1 capture armed, 2 capturing, 3 capture finishing, 4 and
+       5 playback armed, 6 playing, 7 clearing
+   * - 8
+     - Done: the last CAPTURE, PLAY or CLEAR finished. Cleared when the next
+       one is accepted. STOP of an armed capture leaves it clear.
+
+A played event keeps the live event's grid point, its slot and its event id,
+so it leaves on TUSER with the live id and bit 40 set, and the distributor's id
+sequence is not disturbed. Its object headers and vertex word are checked
+against SPY_RECORDED_ID instead of the live id. An event written by software
+must therefore carry the instance's slot in its headers and the id that
+software writes to SPY_RECORDED_ID. Every live beat that arrives while a
+played event replaces the input, from its event start to row 59, is dropped
+and counted in SPY_DISCARDED.
+
+The event start of a chip lane falls on the grid point. Where an instance
+sees its start ``n`` cycles after T0 (its earliest header missing), a capture
+records from row ``n`` and writes rows 0 to ``n - 1`` as zero after the
+window, and a playback replaces the input from the start on with row ``n``
+played empty.
+
+Software reaches the memory through SPY_ADDR and SPY_DATA. A SPY_DATA read
+takes two wait states more than the other instance registers. A SPY_DATA write
+reads the row of the word, merges the enabled bytes and writes the row back,
+because the macro has no write mask. SPY_ADDR is not incremented.
+
+Requests that meet on the spy have these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Spy state
+     - Outcome
+   * - SPY_DATA read or write
+     - Any state but idle
+     - PSLVERR, no effect, zero data
+   * - SPY_DATA with SPY_ADDR word 48 or above
+     - Any
+     - PSLVERR, no effect
+   * - CAPTURE, PLAY or CLEAR
+     - Any state but idle
+     - PSLVERR, no effect
+   * - More than one command bit, or PLAY with count zero
+     - Any
+     - PSLVERR, no effect
+   * - SPY_RECORDED_ID write
+     - Any state but idle
+     - PSLVERR, no effect
+   * - STOP
+     - Any
+     - Accepted. An event that starts in the same cycle is still captured or
+       played.
+   * - SPY_ADDR write, register reads
+     - Any
+     - Accepted
+
+The spy belongs to the instance's datapath reset. ``rst_n`` or the instance
+soft reset ends a capture, playback or clear at once and returns every spy
+register to zero. The memory itself is not reset. After a capture is cut short,
+the rows written before the reset hold the new event and the later rows their
+old contents. A playback never writes the memory, so it keeps the stored event.
+A SPY_DATA write that is in flight when ``rst_n`` is asserted completes with
+PSLVERR and may or may not have reached the memory.
 
 Configuration epochs
 --------------------
@@ -539,7 +684,8 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_reg_addr``
      - in
      - 12
-     - Byte offset: 0x100 to 0x1FF configuration, 0x800 to 0xAFF instance
+     - Byte offset: 0x100 to 0x1FF configuration, 0x800 to 0xAFF and 0xC00 to
+       0xC1B instance
    * - ``s_reg_wdata``
      - in
      - 32
@@ -547,7 +693,16 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``m_reg_rdata``
      - out
      - 32
-     - Valid in the cycle after ``s_reg_rd``
+     - Valid while ``m_reg_ready`` is high
+   * - ``m_reg_ready``
+     - out
+     - 1
+     - One-cycle answer to each strobe, in the next cycle, or in the third
+       cycle after it for SPY_DATA
+   * - ``m_reg_error``
+     - out
+     - 1
+     - With ``m_reg_ready``: the access was refused and had no effect
    * - ``cfg_commit_req``
      - in
      - 1
@@ -570,3 +725,10 @@ Instance timing, in cycles from T0 at the instance ports: headers 0 to 7,
 words 0 to 31, and the 48 output beats at 248 to 295. The instance latency,
 ``300 - 3 - 2``, leaves three cycles for the distributor and two for the
 collector.
+
+The CSR has one register-bus access open at a time. Configuration writes go
+to every instance and do not wait for an answer. Every other access goes to
+one instance, configuration reads to instance 0, and the APB transfer waits
+for ``m_reg_ready`` of that instance. With ``m_reg_error`` it completes with
+PSLVERR. A transfer that waits for an instance held in reset completes with
+PSLVERR.

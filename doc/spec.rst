@@ -238,6 +238,9 @@ Instance units
    * - ``brm_inst_regs``
      - 1
      - Shadow and active configuration, counters
+   * - ``brm_spy``
+     - 1
+     - Spy and playback memory
 
 Regionized object
 ~~~~~~~~~~~~~~~~~
@@ -324,6 +327,46 @@ events and acknowledges. Events carry the parity they started with. The drain
 counter is cleared by the datapath reset, so an instance in reset acknowledges
 at once. The commit state belongs to the APB reset.
 
+Spy and playback memory
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``brm_spy`` sits between the instance ports and the 21 receivers. It keeps
+its own copy of the sequencer's start rule, so it knows T0 and the row of the
+current cycle (cycles since T0) without waiting for the sequencer. The memory
+is six ``fakeram7_64x256`` macros behind ``brm_ram_sp``, read and written a
+whole row at a time (6 x 256 bits, of which 1,386 are used) with one shared
+address. Rows, words and registers are given in ``doc/interface.rst``.
+
+A capture writes the live row in every cycle from the accepted start to row
+59. A start that comes ``n`` cycles after T0 is written to row ``n``, and the
+rows before it are zeroed in the ``n`` cycles after the window, so the memory
+never mixes two events. The event id of the start goes to SPY_RECORDED_ID.
+
+A playback reads one row ahead. Arming reads row 0, so the row of a start on
+its grid point is already on the macro outputs in the start cycle, and every
+later cycle reads the next row. Row 59 reads row 0 again for the next armed
+event. A late start (``n`` > 0) cannot have row ``n`` in time, so that cycle is
+played with TVALID low. While a played event runs, the receivers take the
+memory rows instead of the ports, and the live beats are counted a cycle late
+into SPY_DISCARDED.
+
+We check a played event against the id it was recorded with rather than
+rewriting the headers, because the CRC-32 of every packet and the CRC-8 of the
+vertex word cover the id. The spy keeps a played bit for the newest event and
+hands SPY_RECORDED_ID to the receivers in place of the start id while it is
+set. The sequencer context keeps the live id, so the output, the collector's
+match and the distributor's id sequence see the live id. A played bit per
+event in flight (eight entries, pushed at each start and popped at the output
+start) adds TUSER bit 40 to the event flags. A model of a played event is the
+stored rows as link beats, the live start offset, and the recorded id as the
+start id. Its output carries the live id and bit 40.
+
+The register bus reaches the memory only while the spy is idle, and commands
+start only from idle, so the single port never sees two users. A SPY_DATA
+access reads the row of the word in the cycle after the strobe, and a write
+merges the enabled bytes into that word and writes the row back in the next
+cycle. The answer follows one cycle later.
+
 Chip level
 ~~~~~~~~~~
 
@@ -337,5 +380,7 @@ otherwise sends 48 substituted null beats with bits 32 and 38 set. It adds two
 register stages.
 
 ``brm_csr`` is the APB4 slave. It forwards configuration writes to all six
-instances, reads configuration back from instance 0, and reads each instance's
-registers through its register bus.
+instances, reads configuration back from instance 0, and reaches each
+instance's registers through its register bus. It waits for the instance's
+answer, so a register that needs more cycles, such as the spy's memory window,
+simply adds wait states.

@@ -265,7 +265,8 @@ module brm_spy (
         end
       end
 
-      ST_CLEAR: begin
+      // Clear
+      default: begin
         fill_row_next = fill_row_reg + 1'b1;
         if (fill_row_reg == LAST_CLEAR_ROW) begin
           state_next = ST_IDLE;
@@ -349,8 +350,8 @@ module brm_spy (
     end
   end
 
-  assign acc_macro_rdata = ram_rdata[acc_macro*MACRO_W+:MACRO_W];
-  assign acc_word = acc_macro_rdata[acc_lane*32+:32];
+  assign acc_macro_rdata = ram_rdata[{acc_macro, 8'd0}+:MACRO_W];
+  assign acc_word = acc_macro_rdata[{acc_lane, 5'd0}+:32];
 
   // Only one of the sources is active in a cycle, so the port is never shared
   always @* begin : port_select
@@ -380,7 +381,7 @@ module brm_spy (
       ram_wdata = {ROW_W{1'b0}};
     end else begin
       ram_wdata = ram_rdata;
-      ram_wdata[acc_macro*MACRO_W+acc_lane*32+:32] = (acc_word & ~byte_mask) | write_bytes;
+      ram_wdata[{acc_macro, acc_lane, 5'd0}+:32] = (acc_word & ~byte_mask) | write_bytes;
     end
   end
 

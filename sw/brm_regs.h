@@ -77,4 +77,41 @@
 #define BRM_INST_TRUNC(i, r, t) \
   (BRM_INST_BASE(i) + 0xA00u + 4u * (3u * (uint32_t)(r) + (uint32_t)(t)))
 
+/* Spy and playback memory, written and read only while SPY_STATUS reads idle */
+#define BRM_INST_SPY_CTRL(i)        (BRM_INST_BASE(i) + 0xC00u)
+#define BRM_INST_SPY_STATUS(i)      (BRM_INST_BASE(i) + 0xC04u)
+#define BRM_INST_SPY_RECORDED_ID(i) (BRM_INST_BASE(i) + 0xC08u)
+#define BRM_INST_SPY_PLAY_LEFT(i)   (BRM_INST_BASE(i) + 0xC0Cu)
+#define BRM_INST_SPY_DISCARDED(i)   (BRM_INST_BASE(i) + 0xC10u)
+#define BRM_INST_SPY_ADDR(i)        (BRM_INST_BASE(i) + 0xC14u)
+#define BRM_INST_SPY_DATA(i)        (BRM_INST_BASE(i) + 0xC18u)
+
+/* SPY_CTRL: one command bit per write */
+#define BRM_SPY_CAPTURE             (1u << 0)
+#define BRM_SPY_PLAY(n)             ((1u << 1) | (((uint32_t)(n) & 0xFFu) << 16))
+#define BRM_SPY_CLEAR               (1u << 2)
+#define BRM_SPY_STOP                (1u << 3)
+
+/* SPY_STATUS */
+#define BRM_SPY_STATE_MASK          0x00000007u
+#define BRM_SPY_STATE_IDLE          0u
+#define BRM_SPY_STATE_CAP_ARMED     1u
+#define BRM_SPY_STATE_CAPTURING     2u
+#define BRM_SPY_STATE_CAP_FILL      3u
+#define BRM_SPY_STATE_PLAY_PREP     4u
+#define BRM_SPY_STATE_PLAY_ARMED    5u
+#define BRM_SPY_STATE_PLAYING       6u
+#define BRM_SPY_STATE_CLEARING      7u
+#define BRM_SPY_DONE                (1u << 8)
+
+/* SPY_ADDR and the row layout: 64 rows of 48 words, rows 0 to 59 are T0 + row */
+#define BRM_SPY_ROWS                64u
+#define BRM_SPY_WINDOW_ROWS         60u
+#define BRM_SPY_ROW_WORDS           48u
+#define BRM_SPY_ADDR(row, word)     ((((uint32_t)(row) & 0x3Fu) << 8) | ((uint32_t)(word) & 0x3Fu))
+#define BRM_SPY_WORD_DATA_LO(k)     (2u * (uint32_t)(k))
+#define BRM_SPY_WORD_DATA_HI(k)     (2u * (uint32_t)(k) + 1u)
+#define BRM_SPY_WORD_TVALID         42u
+#define BRM_SPY_WORD_TLAST          43u
+
 #endif /* BRM_REGS_H */

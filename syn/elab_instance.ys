@@ -1,4 +1,4 @@
-read_slang -Irtl -f rtl/brm.f --top brm_instance
+read_slang -Irtl -f rtl/brm.f dv/models/fakeram7_64x256.v --blackboxed-module fakeram7_64x256 --top brm_instance
 hierarchy -check -top brm_instance
 proc
 opt_clean

@@ -40,8 +40,9 @@ module brm_spy_chk (
 
   // One user of the single port per cycle
   a_one_port_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({capture_write, zero_write, play_read, acc_read, acc_write}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {capture_write, zero_write, play_read, acc_read, acc_write}
+  ))
   else $error("two users of the spy memory port in one cycle");
 
   a_no_read_with_write :
@@ -79,7 +80,9 @@ module brm_spy_chk (
 
   a_capture_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == Capture |=> (state_reg == Capture) == ($past(age_reg) != LastRow))
+      state_reg == Capture |=> (state_reg == Capture) == ($past(
+      age_reg
+  ) != LastRow))
   else $error("capture window does not end at row %0d", LastRow);
 
   a_from_fill :
@@ -99,7 +102,9 @@ module brm_spy_chk (
 
   a_play_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == Play |=> (state_reg == Play) == ($past(age_reg) != LastRow))
+      state_reg == Play |=> (state_reg == Play) == ($past(
+      age_reg
+  ) != LastRow))
   else $error("playback window does not end at row %0d", LastRow);
 
   a_from_clear :
@@ -129,15 +134,23 @@ module brm_spy_chk (
   else $error("playbacks left outside a playback");
 
   a_left_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && left_reg != $past(left_reg) |->
-      $past(state_reg) == Idle || left_reg == 8'd0 ||
-      ($past(play_start) && left_reg == $past(left_reg) - 8'd1))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && left_reg != $past(
+      left_reg
+  ) |-> $past(
+      state_reg
+  ) == Idle || left_reg == 8'd0 || ($past(
+      play_start
+  ) && left_reg == $past(
+      left_reg
+  ) - 8'd1))
   else $error("playback counter moved by %0d", left_reg - $past(left_reg));
 
   a_left_counts_starts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      play_start && !stop |=> left_reg == $past(left_reg) - 8'd1)
+  assert property (@(posedge clk) disable iff (!rst_n) play_start && !stop |=> left_reg == $past(
+      left_reg
+  ) - 8'd1)
   else $error("played event not counted");
 
   // Played flags in flight

@@ -13,6 +13,7 @@ package brm_chip_pkg;
   localparam int LockQuiet = `BRM_HDR_WINDOW;
   localparam int TuserEpoch = `BRM_ID_W + `BRM_FLAG_EPOCH;
   localparam int TuserSubst = `BRM_ID_W + `BRM_FLAG_SUBST;
+  localparam int TuserPlayback = `BRM_ID_W + `BRM_FLAG_PLAYBACK;
 
   // Chip registers
   localparam bit [15:0] RegId = 16'h0000;
@@ -39,12 +40,64 @@ package brm_chip_pkg;
   localparam bit [11:0] InstLinkErr = 12'h900;
   localparam bit [11:0] InstTrunc = 12'hA00;
 
+  // Spy registers and memory row layout
+  localparam bit [11:0] InstSpyCtrl = 12'hC00;
+  localparam bit [11:0] InstSpyStatus = 12'hC04;
+  localparam bit [11:0] InstSpyRecordedId = 12'hC08;
+  localparam bit [11:0] InstSpyPlayLeft = 12'hC0C;
+  localparam bit [11:0] InstSpyDiscarded = 12'hC10;
+  localparam bit [11:0] InstSpyAddr = 12'hC14;
+  localparam bit [11:0] InstSpyData = 12'hC18;
+  localparam bit [31:0] SpyCapture = 32'h1;
+  localparam bit [31:0] SpyPlay = 32'h2;
+  localparam bit [31:0] SpyClear = 32'h4;
+  localparam bit [31:0] SpyStop = 32'h8;
+  localparam int SpyCountLsb = 16;
+  localparam int SpyDone = 8;
+  localparam int SpyIdle = 0;
+  localparam int SpyCapArmed = 1;
+  localparam int SpyCapturing = 2;
+  localparam int SpyPlayArmed = 5;
+  localparam int SpyPlaying = 6;
+  localparam int SpyWindow = EventPeriod;
+  localparam int SpyRows = 64;
+  localparam int SpyRowWords = 48;
+  localparam int SpyValidWord = 42;
+  localparam int SpyLastWord = 43;
+
   localparam int ErrCrc = 0;
   localparam int ErrFraming = 1;
   localparam int ErrId = 2;
 
   function automatic bit [15:0] inst_reg(int inst, bit [11:0] offset);
     return 16'(16'h1000 * (inst + 1)) + 16'(offset);
+  endfunction
+
+  // Word of a spy memory row holding the beats of an event, one row per cycle from T0
+  function automatic bit [31:0] spy_word(brm_event ev, int row, int word);
+    bit [31:0] w;
+    w = '0;
+    for (int k = 0; k < NLinks; k++) begin
+      foreach (ev.beats[k][i]) begin
+        if (ev.beats[k][i].t != row || row >= SpyWindow) continue;
+        if (word == 2 * k) w = ev.beats[k][i].data[31:0];
+        if (word == 2 * k + 1) w = ev.beats[k][i].data[63:32];
+        if (word == SpyValidWord) w[k] = 1'b1;
+        if (word == SpyLastWord) w[k] = ev.beats[k][i].last;
+      end
+    end
+    return w;
+  endfunction
+
+  // What the receivers see when a stored event replaces a live one: the stored
+  // beats, checked against the recorded id, at the live event's start offset
+  function automatic brm_event spy_played(brm_event stored, bit [31:0] recorded_id, brm_event live);
+    brm_event ev;
+    ev = new(live.seq, recorded_id, live.slot, live.t0, live.start_off);
+    ev.kind = $sformatf("played (recorded id %08h) in place of %s", recorded_id, live.kind);
+    for (int k = 0; k < NLinks; k++)
+    foreach (stored.beats[k][i]) if (stored.beats[k][i].t < SpyWindow) ev.beats[k].push_back(stored.beats[k][i]);
+    return ev;
   endfunction
 
   function automatic bit [47:0] tuser_of(bit [31:0] id, bit [15:0] flags);
@@ -260,6 +313,7 @@ package brm_chip_pkg;
     bit must_subst;
     bit may_subst;
     bit optional;
+    brm_event played;
 
     function new(brm_event ev, int lane, longint grid);
       this.ev = ev;
@@ -291,6 +345,16 @@ package brm_chip_pkg;
     int parity0;
     int last_epoch[NLanes];
     bit soft_active[NLanes];
+
+    // Spy: the next event after an arm cycle is captured or replaced
+    bit capture_armed[NLanes];
+    longint spy_arm_cycle[NLanes];
+    brm_event captured[NLanes];
+    brm_event play_source[NLanes];
+    bit [31:0] play_id[NLanes];
+    int play_left[NLanes];
+    longint spy_discarded[NLanes];
+    int events_played;
 
     // Results
     int events_out;
@@ -337,6 +401,7 @@ package brm_chip_pkg;
                  x.must_subst ? ", substituted" : "", x.may_subst ? ", may be substituted" : "",
                  x.optional ? ", optional" : "");
         x.ev.print();
+        if (x.played != null) x.played.print();
         if (current[lane] != null)
           $display("  expected TUSER %012h (mask %012h), flags %s, epoch %0d: %s",
                    expected_tuser[lane], tuser_mask[lane],
@@ -354,9 +419,38 @@ package brm_chip_pkg;
       ev.epoch_lo = acks;
       ev.epoch_hi = commit_pending ? acks + 1 : acks;
       x.must_subst = soft_active[lane];
+      spy_mark(lane, x, cycle);
       queue[lane].push_back(x);
       if (!soft_active[lane]) cnt_events[lane]++;
       return x;
+    endfunction
+
+    function void spy_mark(int lane, brm_chip_expect x, longint cycle);
+      if (cycle <= spy_arm_cycle[lane]) return;
+      if (capture_armed[lane]) begin
+        captured[lane] = x.ev;
+        capture_armed[lane] = 0;
+      end
+      if (play_left[lane] > 0) begin
+        x.played = spy_played(play_source[lane], play_id[lane], x.ev);
+        play_left[lane]--;
+        for (int k = 0; k < NLinks; k++)
+        foreach (x.ev.beats[k][i])
+        if (x.ev.beats[k][i].t >= x.ev.start_off && x.ev.beats[k][i].t < SpyWindow) spy_discarded[lane]++;
+      end
+    endfunction
+
+    function void arm_capture(int lane, longint cycle);
+      capture_armed[lane] = 1;
+      captured[lane] = null;
+      spy_arm_cycle[lane] = cycle;
+    endfunction
+
+    function void arm_play(int lane, longint cycle, brm_event source, bit [31:0] recorded_id, int count);
+      play_source[lane] = source;
+      play_id[lane] = recorded_id;
+      play_left[lane] = count;
+      spy_arm_cycle[lane] = cycle;
     endfunction
 
     function void on_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -460,7 +554,11 @@ package brm_chip_pkg;
       end
       last_epoch[lane] = e;
       parity_seen[tu[TuserEpoch]]++;
-      expected[lane] = model.predict(x.ev, epoch_cfg[e], tu[TuserEpoch]);
+      expected[lane] = model.predict((x.played != null) ? x.played : x.ev, epoch_cfg[e], tu[TuserEpoch]);
+      if (x.played != null) begin
+        expected[lane].flags[`BRM_FLAG_PLAYBACK] = 1;
+        events_played++;
+      end
       expected_tuser[lane] = tuser_of(x.ev.start_id, expected[lane].flags);
       tuser_mask[lane] = '1;
     endfunction

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Chip testbench: run_chip.sh <chip_random|chip_config|chip_reset|chip_errors> [plusargs]
+# Chip testbench: run_chip.sh <chip_random|chip_config|chip_reset|chip_errors|chip_spy|chip_spy_reset> [plusargs]
 set -euo pipefail
 mode=${1:?usage: run_chip.sh <mode> [plusargs]}
 shift

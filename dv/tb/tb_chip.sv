@@ -393,12 +393,322 @@ module tb_chip;
     if (irq) $fatal(1, "irq high after IRQ_STATUS was cleared");
   endtask
 
+  // Spy and playback memory
+  function automatic bit [15:0] spy_reg(int inst, bit [11:0] offset);
+    return inst_reg(inst, offset);
+  endfunction
+
+  task automatic spy_command(int inst, bit [31:0] command, bit expect_slverr, string what);
+    bit [31:0] unused;
+    bit slverr;
+    apb_access(1, spy_reg(inst, InstSpyCtrl), command, 4'hF, unused, slverr);
+    if (slverr != expect_slverr)
+      $fatal(1, "SPY_CTRL %08h (%s) at cycle %0d: PSLVERR %0d, expected %0d", command, what, cycle,
+             slverr, expect_slverr);
+    reg_checks++;
+  endtask
+
+  task automatic spy_window(int inst, int row, int word, bit write, bit [31:0] wdata,
+                            bit [3:0] strb, bit expect_slverr, output bit [31:0] rdata);
+    bit slverr;
+    apb_write(spy_reg(inst, InstSpyAddr), {18'h0, 6'(row), 2'h0, 6'(word)});
+    apb_access(write, spy_reg(inst, InstSpyData), wdata, strb, rdata, slverr);
+    if (slverr != expect_slverr)
+      $fatal(1, "SPY_DATA %s of row %0d word %0d at cycle %0d: PSLVERR %0d, expected %0d",
+             write ? "write" : "read", row, word, cycle, slverr, expect_slverr);
+    if (!write && !slverr && apb.waits < 2)
+      $fatal(1, "SPY_DATA read completed after %0d wait states", apb.waits);
+    reg_checks++;
+  endtask
+
+  task automatic spy_expect_word(int inst, int row, int word, bit [31:0] expected, string what);
+    bit [31:0] value;
+    spy_window(inst, row, word, 0, 0, 0, 0, value);
+    if (value != expected)
+      $fatal(1, "spy memory row %0d word %0d (%s): expected %08h, read %08h", row, word, what,
+             expected, value);
+  endtask
+
+  // Poll SPY_STATUS until the spy is idle again
+  task automatic spy_wait_idle(int inst, bit expect_done, string what);
+    bit [31:0] value;
+    longint t0;
+    t0 = cycle;
+    do begin
+      apb_read(spy_reg(inst, InstSpyStatus), value);
+      if (cycle - t0 > 20 * EventPeriod) $fatal(1, "spy of instance %0d still busy (%s)", inst, what);
+    end while (value[2:0] != SpyIdle);
+    if (value[SpyDone] != expect_done)
+      $fatal(1, "SPY_STATUS %08h after %s: done bit expected %0d", value, what, expect_done);
+  endtask
+
+  task automatic spy_wait_state(int inst, int state, string what);
+    bit [31:0] value;
+    longint t0;
+    t0 = cycle;
+    do begin
+      apb_read(spy_reg(inst, InstSpyStatus), value);
+      if (cycle - t0 > 4 * EventPeriod) $fatal(1, "spy of instance %0d never reached state %0d (%s)", inst, state, what);
+    end while (value[2:0] != state);
+  endtask
+
+  // Refused accesses while the spy is armed or busy, with their lack of effect
+  task automatic spy_refusals(int inst, string when);
+    bit [31:0] value;
+    bit slverr;
+    spy_window(inst, SpyRows - 1, 5, 0, 0, 0, 1, value);
+    spy_window(inst, SpyRows - 1, 5, 1, 32'hDEAD_BEEF, 4'hF, 1, value);
+    spy_command(inst, SpyCapture, 1, {"CAPTURE ", when});
+    spy_command(inst, SpyPlay | (32'd2 << SpyCountLsb), 1, {"PLAY ", when});
+    spy_command(inst, SpyClear, 1, {"CLEAR ", when});
+    apb_check(spy_reg(inst, InstSpyRecordedId), 0, 0, {"RECORDED_ID write ", when}, 0);
+    apb_access(1, spy_reg(inst, InstSpyRecordedId), 32'h1234_5678, 4'hF, value, slverr);
+    if (!slverr) $fatal(1, "RECORDED_ID write %s completed without PSLVERR", when);
+  endtask
+
+  // Capture the next event of an instance and read its rows back
+  task automatic spy_capture(int inst, output brm_event ev);
+    bit [31:0] value;
+    wait_phase(inst, 30);
+    sb.arm_capture(inst, cycle);
+    spy_command(inst, SpyCapture, 0, "capture");
+    apb_check(spy_reg(inst, InstSpyStatus), SpyCapArmed, 32'h1FF, "SPY_STATUS with capture armed");
+    spy_refusals(inst, "with capture armed");
+    spy_wait_idle(inst, 1, "capture");
+    ev = sb.captured[inst];
+    if (ev == null) $fatal(1, "capture finished but no event was seen on lane %0d", inst);
+    apb_check(spy_reg(inst, InstSpyRecordedId), ev.start_id, '1, "RECORDED_ID after capture");
+    for (int row = 0; row < SpyWindow; row++) begin
+      if (row > EvtLast + 2 && row < SpyWindow - 2) continue;
+      spy_expect_word(inst, row, SpyValidWord, spy_word(ev, row, SpyValidWord), "TVALID");
+      spy_expect_word(inst, row, SpyLastWord, spy_word(ev, row, SpyLastWord), "TLAST");
+    end
+    for (int row = 0; row <= EvtLast; row += 3)
+    for (int w = 0; w < 2 * NLinks; w += 13)
+    spy_expect_word(inst, row, w, spy_word(ev, row, w), "TDATA");
+  endtask
+
+  // Replace the next count events of an instance with the stored window
+  task automatic spy_play(int inst, brm_event source, bit [31:0] recorded_id, int count);
+    bit [31:0] value;
+    bit [31:0] last_left;
+    int played_before;
+    wait_phase(inst, 30);
+    sb.arm_play(inst, cycle, source, recorded_id, count);
+    spy_command(inst, SpyPlay | (32'(count) << SpyCountLsb), 0, "playback");
+    apb_check(spy_reg(inst, InstSpyPlayLeft), count, '1, "PLAY_LEFT after arming");
+    apb_check(spy_reg(inst, InstSpyStatus), SpyPlayArmed, 32'h1FF, "SPY_STATUS with playback armed");
+    spy_refusals(inst, "with playback armed");
+    last_left = count;
+    do begin
+      apb_read(spy_reg(inst, InstSpyPlayLeft), value);
+      if (value > last_left) $fatal(1, "PLAY_LEFT went up from %0d to %0d", last_left, value);
+      last_left = value;
+      apb_read(spy_reg(inst, InstSpyStatus), value);
+    end while (value[2:0] != SpyIdle);
+    if (!value[SpyDone]) $fatal(1, "SPY_STATUS %08h after playback: done bit clear", value);
+    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after playback");
+    apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1,
+              "SPY_DISCARDED after playback");
+    if (sb.play_left[inst] != 0) $fatal(1, "playback done with %0d events not seen", sb.play_left[inst]);
+  endtask
+
+  // A small event with three linked objects, written word by word
+  function automatic brm_event spy_crafted(int inst, bit [31:0] id);
+    brm_event ev;
+    beat_t b;
+    bit [63:0] words[NObjLinks][$];
+    bit [31:0] crc;
+    gobj_t o;
+    ev = new(0, id, 3'(inst), 0, 0);
+    ev.kind = "written over APB";
+    o = '{kind: KindTrk, pt: 160, eta: 20, phi: -650, z0: 3, charge: 1, em: 0};
+    words[0].push_back(object_word(o));
+    o = '{kind: KindTrk, pt: 90, eta: -300, phi: 100, z0: -7, charge: 0, em: 0};
+    words[0].push_back(object_word(o));
+    o = '{kind: KindClu, pt: 250, eta: 24, phi: -646, z0: 0, charge: 0, em: 0};
+    words[NTrk + 2].push_back(object_word(o));
+    o = '{kind: KindMu, pt: 40, eta: 400, phi: 500, z0: 0, charge: 1, em: 0};
+    words[NTrk + NClu + 1].push_back(object_word(o));
+    for (int k = 0; k < NObjLinks; k++) begin
+      crc = crc32_word(`BRM_CRC32_INIT, header_word(id, 3'(inst)));
+      b.t = k % 3;
+      b.data = header_word(id, 3'(inst));
+      b.last = 0;
+      ev.beats[k].push_back(b);
+      foreach (words[k][i]) begin
+        crc = crc32_word(crc, words[k][i]);
+        b.t++;
+        b.data = words[k][i];
+        ev.beats[k].push_back(b);
+      end
+      b.t++;
+      b.data = trailer_word(crc);
+      b.last = 1;
+      ev.beats[k].push_back(b);
+    end
+    b.t = 9;
+    b.data = vertex_word(-4, 1, id);
+    b.last = 1;
+    ev.beats[VtxLink].push_back(b);
+    return ev;
+  endfunction
+
+  task automatic spy_write_event(int inst, brm_event ev);
+    bit [31:0] value;
+    bit [31:0] w;
+    spy_command(inst, SpyClear, 0, "clear");
+    spy_wait_idle(inst, 1, "clear");
+    for (int row = 0; row < 12; row++)
+    for (int word = 0; word < SpyRowWords; word++) begin
+      w = spy_word(ev, row, word);
+      if (w == 0) continue;
+      // Half-word strobes exercise the read-modify-write
+      if (word % 5 == 0) begin
+        spy_window(inst, row, word, 1, w, 4'h3, 0, value);
+        spy_window(inst, row, word, 1, w, 4'hC, 0, value);
+      end else begin
+        spy_window(inst, row, word, 1, w, 4'hF, 0, value);
+      end
+    end
+    for (int row = 0; row < 12; row++)
+    for (int word = 0; word < SpyRowWords; word++)
+    if (spy_word(ev, row, word) != 0 || (word + row) % 7 == 0)
+      spy_expect_word(inst, row, word, spy_word(ev, row, word), "written event");
+    spy_expect_word(inst, SpyRows - 1, SpyRowWords - 1, 0, "cleared row");
+    apb_write(spy_reg(inst, InstSpyRecordedId), ev.start_id);
+    apb_check(spy_reg(inst, InstSpyRecordedId), ev.start_id, '1, "RECORDED_ID written");
+  endtask
+
+  // Mode 5: capture, playback of one and three events, a written event, STOP
+  task automatic run_spy();
+    bit [31:0] value;
+    brm_event captured;
+    brm_event crafted;
+    int inst;
+    inst = 2;
+    start_traffic(n_events);
+    ticks(400);
+
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS after reset");
+    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after reset");
+    apb_check(spy_reg(inst, InstSpyData + 12'h4), 0, 0, "unmapped spy word", 1);
+    spy_window(inst, 0, SpyRowWords, 0, 0, 0, 1, value);
+    spy_window(inst, SpyRows - 1, 5, 1, 32'h0BAD_F00D, 4'hF, 0, value);
+    spy_command(inst, SpyPlay, 1, "PLAY with a count of zero");
+    spy_command(inst, SpyCapture | SpyClear, 1, "two commands at once");
+
+    spy_capture(inst, captured);
+    spy_expect_word(inst, SpyRows - 1, 5, 32'h0BAD_F00D, "word written before the capture");
+    spy_play(inst, captured, captured.start_id, 1);
+    ticks(200);
+    spy_play(inst, captured, captured.start_id, 3);
+    ticks(200);
+
+    // STOP with capture armed, then during a long playback
+    wait_phase(inst, 30);
+    spy_command(inst, SpyCapture, 0, "capture before STOP");
+    spy_command(inst, SpyStop, 0, "STOP with capture armed");
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS after STOP");
+    apb_check(spy_reg(inst, InstSpyRecordedId), captured.start_id, '1, "RECORDED_ID after STOP");
+    wait_phase(inst, 30);
+    sb.arm_play(inst, cycle, captured, captured.start_id, 1);
+    spy_command(inst, SpyPlay | (32'd9 << SpyCountLsb), 0, "playback of nine");
+    do apb_read(spy_reg(inst, InstSpyPlayLeft), value); while (value == 9);
+    spy_command(inst, SpyStop, 0, "STOP during playback");
+    spy_wait_idle(inst, 1, "STOP during playback");
+    apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1, "SPY_DISCARDED after STOP");
+    ticks(200);
+
+    crafted = spy_crafted(inst, 32'h00C0_FFE0 | 32'(inst));
+    spy_write_event(inst, crafted);
+    spy_play(inst, crafted, crafted.start_id, 1);
+
+    // The traffic was sized generously, so it stops here
+    ticks(200);
+    lanes.events_left = 0;
+    drain();
+    if (sb.events_played != 6) $fatal(1, "%0d played events checked, expected 6", sb.events_played);
+    apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    check_instance_counters(0);
+    $display("spy: %0d played events checked, %0d live words discarded", sb.events_played,
+             sb.spy_discarded[inst]);
+  endtask
+
+  // Mode 6: rst_n during a capture, soft reset during a playback
+  task automatic run_spy_reset();
+    bit [31:0] value;
+    brm_event captured;
+    int inst;
+    inst = 4;
+    start_traffic(n_events);
+    ticks(400);
+
+    // rst_n in the middle of a capture window
+    wait_phase(inst, 30);
+    sb.arm_capture(inst, cycle);
+    spy_command(inst, SpyCapture, 0, "capture before rst_n");
+    spy_wait_state(inst, SpyCapturing, "capture before rst_n");
+    ticks(10);
+    stage_rst_n = 0;
+    tick();
+    sb.capture_armed[inst] = 0;
+    apb_check(spy_reg(inst, InstSpyStatus), 0, 0, "SPY_STATUS while rst_n is low", 1);
+    apb_check(spy_reg(inst, InstSpyData), 0, 0, "SPY_DATA while rst_n is low", 1);
+    ticks(12);
+    stage_rst_n = 1;
+    apb.start(0, spy_reg(inst, InstSpyStatus), 0, 0);
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS in the first cycle after rst_n");
+    if (apb.setup_cycle != release_cycle)
+      $fatal(1, "access after rst_n set up at cycle %0d, release at %0d", apb.setup_cycle, release_cycle);
+    apb_check(spy_reg(inst, InstSpyRecordedId), 0, '1, "RECORDED_ID after rst_n");
+    ticks(300);
+
+    // The spy works again: capture and play one event
+    spy_capture(inst, captured);
+    spy_play(inst, captured, captured.start_id, 1);
+    ticks(200);
+
+    // Soft reset in the first played event of three
+    wait_phase(inst, 30);
+    sb.arm_play(inst, cycle, captured, captured.start_id, 3);
+    spy_command(inst, SpyPlay | (32'd3 << SpyCountLsb), 0, "playback before soft reset");
+    spy_wait_state(inst, SpyPlaying, "playback before soft reset");
+    apb_write(RegSoftReset, 32'(1 << inst));
+    sb.soft_begin(inst, apb.end_cycle);
+    sb.play_left[inst] = 0;
+    sb.spy_discarded[inst] = 0;
+    apb_check(spy_reg(inst, InstSpyStatus), 0, 0, "SPY_STATUS in soft reset", 1);
+    apb_check(spy_reg(inst, InstSpyCtrl), 0, 0, "SPY_CTRL in soft reset", 1);
+    ticks(250);
+    wait_phase(inst, 4);
+    apb_write(RegSoftReset, 32'h0);
+    sb.soft_end(inst, apb.end_cycle);
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS right after the soft reset");
+    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT right after the soft reset");
+    apb_check(spy_reg(inst, InstSpyDiscarded), 0, '1, "SPY_DISCARDED right after the soft reset");
+    ticks(400);
+
+    // Playback leaves the memory as it was, so the captured event plays again
+    apb_write(spy_reg(inst, InstSpyRecordedId), captured.start_id);
+    spy_play(inst, captured, captured.start_id, 1);
+
+    ticks(200);
+    lanes.events_left = 0;
+    drain();
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
+    $display("spy reset: %0d played events checked, %0d substituted", sb.events_played, sb.events_subst);
+  endtask
+
   initial begin
     bit [31:0] value;
     if (!$value$plusargs("test=%s", test)) test = "chip_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
-    if (!$value$plusargs("events=%d", n_events)) n_events = (test == "chip_reset") ? 480 : 360;
+    if (!$value$plusargs("events=%d", n_events))
+      n_events = (test == "chip_reset") ? 480 : (test == "chip_spy" || test == "chip_spy_reset") ? 3000 : 360;
     full = !$test$plusargs("nofull");
     process::self().srandom(seed);
     max_cycles = 40000 + 20 * longint'(n_events);
@@ -432,6 +742,8 @@ module tb_chip;
       "chip_config": run_config();
       "chip_reset": run_reset();
       "chip_errors": run_errors();
+      "chip_spy": run_spy();
+      "chip_spy_reset": run_spy_reset();
       default: $fatal(1, "unknown test %s", test);
     endcase
 

@@ -83,6 +83,8 @@ module tb_spy;
   longint recorded_t0;
   int play_next;
   int discarded;
+  int late_next;
+  int start_offset;
   bit stage_wr;
   bit stage_rd;
   bit [11:0] stage_addr;
@@ -100,26 +102,32 @@ module tb_spy;
     stage_wr = 0;
     stage_rd = 0;
     out_start = 0;
-    s_evt_valid = (cycle - t0 == Period);
+    s_evt_valid = (cycle - t0 == Period + late_next);
+    s_evt_offset = 0;
     if (s_evt_valid) begin
-      t0 = cycle;
+      t0 = cycle - late_next;
+      start_offset = late_next;
+      s_evt_offset = 3'(late_next);
+      late_next = 0;
       recording = (record_next > 0);
       playing = (play_next > 0);
       if (record_next > 0) record_next--;
       if (play_next > 0) play_next--;
-      if (recording) recorded_t0 = t0;
+      if (recording) begin
+        recorded_t0 = t0;
+        for (int r = 0; r < start_offset; r++) rec_tvalid[r] = '0;
+      end
       starts.push_back(cycle);
       played.push_back(playing);
     end else if (cycle - t0 >= Period) begin
       recording = 0;
-      playing = 0;
+      playing   = 0;
     end
-    s_evt_id = 32'(t0);
-    s_evt_offset = 0;
+    s_evt_id  = 32'(t0);
     out_start = (starts.size() != 0 && starts[0] + `BRM_T_OUT_FIRST - 2 == cycle);
     for (int k = 0; k < NLinks; k++) begin
       live_tvalid[k] = ($urandom_range(2, 0) != 0);
-      live_tlast[k]  = 1'($urandom);
+      live_tlast[k] = 1'($urandom);
       live_tdata[64*k+:64] = {$urandom, $urandom};
     end
     #1;
@@ -132,22 +140,32 @@ module tb_spy;
     if (playing && rx_id_out !== 32'(recorded_t0) && cycle > t0)
       $fatal(1, "played event checked against id %08h", rx_id_out);
     if (recording && cycle - t0 < Period) begin
-      rec_tdata[cycle-t0] = live_tdata;
+      rec_tdata[cycle-t0]  = live_tdata;
       rec_tvalid[cycle-t0] = live_tvalid;
-      rec_tlast[cycle-t0] = live_tlast;
+      rec_tlast[cycle-t0]  = live_tlast;
     end
     if (playing && cycle - t0 < Period) begin
       int r;
+      logic [NLinks-1:0] want_valid;
       r = int'(cycle - t0);
+      want_valid = (r == start_offset && r != 0) ? '0 : rec_tvalid[r];
       discarded += $countones(live_tvalid);
       for (int k = 0; k < NLinks; k++) begin
         logic v;
         logic [63:0] d;
         v = (k < NObj) ? obj_tvalid[k] : vtx_tvalid;
         d = (k < NObj) ? obj_tdata[64*k+:64] : vtx_tdata;
-        if (v !== rec_tvalid[r][k] || (v && d !== rec_tdata[r][64*k+:64]))
-          $fatal(1, "row %0d link %0d played %0d %016h, recorded %0d %016h", r, k, v, d,
-                 rec_tvalid[r][k], rec_tdata[r][64*k+:64]);
+        if (v !== want_valid[k] || (v && d !== rec_tdata[r][64*k+:64]))
+          $fatal(
+              1,
+              "row %0d link %0d played %0d %016h, recorded %0d %016h",
+              r,
+              k,
+              v,
+              d,
+              want_valid[k],
+              rec_tdata[r][64*k+:64]
+          );
         checks++;
       end
     end else begin
@@ -156,8 +174,8 @@ module tb_spy;
     end
   endtask
 
-  task automatic access(bit write, bit [5:0] word, bit [31:0] data, bit [3:0] strb,
-                        output bit [31:0] rdata, output bit err);
+  task automatic access (bit write, bit [5:0] word, bit [31:0] data, bit [3:0] strb,
+                         output bit [31:0] rdata, output bit err);
     stage_wr = write;
     stage_rd = !write;
     stage_addr = {4'hC, word, 2'b00};
@@ -165,17 +183,24 @@ module tb_spy;
     stage_strb = strb;
     do tick(); while (!m_reg_ready);
     rdata = m_reg_rdata;
-    err = m_reg_error;
+    err   = m_reg_error;
   endtask
 
   task automatic expect_reg(bit write, bit [5:0] word, bit [31:0] data, bit [31:0] expected,
                             bit expect_err);
     bit [31:0] value;
     bit err;
-    access(write, word, data, 4'hF, value, err);
+    access (write, word, data, 4'hF, value, err);
     if (err != expect_err || (!write && value != expected))
-      $fatal(1, "word %0d: read %08h error %0d, expected %08h error %0d", word, value, err,
-             expected, expect_err);
+      $fatal(
+          1,
+          "word %0d: read %08h error %0d, expected %08h error %0d",
+          word,
+          value,
+          err,
+          expected,
+          expect_err
+      );
     checks++;
   endtask
 
@@ -221,8 +246,67 @@ module tb_spy;
     repeat (3) tick();
     expect_reg(0, 1, 0, 32'h100, 0);
     expect_reg(0, 4, 0, 32'(discarded), 0);
+
+    // Clear, then a read-modify-write with byte strobes
+    expect_reg(1, 0, 32'h4, 0, 0);
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
+    expect_reg(1, 5, {18'd0, 6'd5, 2'd0, 6'd3}, 0, 0);
+    expect_reg(0, 6, 0, 0, 0);
+    expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'd47}, 0, 0);
+    access (1, 6, 32'h1122_3344, 4'h5, value, err);
+    expect_reg(0, 6, 0, 32'h0022_0044, 0);
+    access (1, 6, 32'hAABB_CCDD, 4'hA, value, err);
+    expect_reg(0, 6, 0, 32'hAA22_CC44, 0);
+    expect_reg(0, 5, 0, {18'd0, 6'd63, 2'd0, 6'd47}, 0);
+    expect_reg(1, 5, {18'd0, 6'd0, 2'd0, 6'd48}, 0, 0);
+    expect_reg(0, 6, 0, 0, 1);
+    expect_reg(0, 7, 0, 0, 1);
+    expect_reg(1, 0, 32'h3, 0, 1);
+    expect_reg(1, 0, 32'h2, 0, 1);
+
+    // Refusals while armed, then STOP
+    expect_reg(1, 0, 32'h1, 0, 0);
+    expect_reg(0, 1, 0, 32'h1, 0);
+    expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'd47}, 0, 0);
+    expect_reg(1, 6, 32'h0, 0, 1);
+    expect_reg(0, 6, 0, 0, 1);
+    expect_reg(1, 0, 32'h4, 0, 1);
+    expect_reg(1, 0, 32'h0001_0002, 0, 1);
+    expect_reg(1, 2, 32'h0, 0, 1);
+    expect_reg(1, 0, 32'h8, 0, 0);
+    expect_reg(0, 1, 0, 32'h0, 0);
+    expect_reg(0, 6, 0, 32'hAA22_CC44, 0);
+
+    // Capture of a start two cycles after its grid point
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next = 1;
+    late_next   = 2;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
+    for (int row = 0; row < 4; row++) begin
+      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd42}, 0, 0);
+      expect_reg(0, 6, 0, 32'(rec_tvalid[row]), 0);
+    end
+
+    // Playback into a start three cycles late, stopped in its window
+    while (cycle - t0 != 20) tick();
+    play_next = 1;
+    late_next = 3;
+    expect_reg(1, 0, 32'h0004_0002, 0, 0);
+    expect_reg(0, 3, 0, 32'd4, 0);
+    do tick(); while (!s_evt_valid);
+    expect_reg(0, 3, 0, 32'd3, 0);
+    expect_reg(1, 0, 32'h8, 0, 0);
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 3, 0, 32'd0, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
     repeat (5 * Period) tick();
-    if (flagged != 2) $fatal(1, "%0d events left with the playback flag", flagged);
+    if (flagged != 3) $fatal(1, "%0d events left with the playback flag", flagged);
     $display("TEST PASSED %0d checks, %0d cycles", checks, cycle);
     $finish;
   end
