@@ -71,8 +71,11 @@ First review
      - A played-back event carried its recorded id, so the collector replaced
        it and flagged the next live event.
      - major
-     - Played events keep the live grid point and id.
-     - Not covered: the spy and playback memory is not built yet.
+     - Played events keep the live grid point and id, carry the playback flag
+       and have their headers checked against the recorded id.
+     - ``chip_spy`` (capture, playback of one and three events, the next live
+       event unflagged), ``chip_spy_reset``, ``spy``. The chip modes have not
+       yet run to completion.
    * - R6
      - The rule "id equals previous plus 6" flagged the first good event after
        every reset, discard or missing event.

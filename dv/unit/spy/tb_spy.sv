@@ -94,6 +94,7 @@ module tb_spy;
   task automatic tick();
     @(negedge clk);
     cycle++;
+    if (cycle > 20000) $fatal(1, "watchdog at cycle %0d", cycle);
     s_reg_wr = stage_wr;
     s_reg_rd = stage_rd;
     s_reg_addr = stage_addr;
@@ -258,13 +259,16 @@ module tb_spy;
     access (1, 6, 32'hAABB_CCDD, 4'hA, value, err);
     expect_reg(0, 6, 0, 32'hAA22_CC44, 0);
     expect_reg(0, 5, 0, {18'd0, 6'd63, 2'd0, 6'd47}, 0);
+    access (1, 2, 32'hAABB_CCDD, 4'h3, value, err);
+    expect_reg(0, 2, 0, (32'(recorded_t0) & 32'hFFFF_0000) | 32'h0000_CCDD, 0);
     expect_reg(1, 5, {18'd0, 6'd0, 2'd0, 6'd48}, 0, 0);
     expect_reg(0, 6, 0, 0, 1);
     expect_reg(0, 7, 0, 0, 1);
     expect_reg(1, 0, 32'h3, 0, 1);
     expect_reg(1, 0, 32'h2, 0, 1);
 
-    // Refusals while armed, then STOP
+    // Refusals while armed, then STOP, all before the next start
+    while (cycle - t0 != 1) tick();
     expect_reg(1, 0, 32'h1, 0, 0);
     expect_reg(0, 1, 0, 32'h1, 0);
     expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'd47}, 0, 0);

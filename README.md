@@ -23,6 +23,7 @@ cycles after the event's first input word. The links are never stalled.
    |  contexts, stage strobes)        20x18 crosspoints + credits,| |
    |  brm_inst_regs (shadow and       concentrators, truncating  | |
    |  active configuration, counters) stores (3 banks)           | |
+   |  brm_spy (64-row capture and playback of the 21 links)      | |
    |                                                              v |
    |  brm_region_pipe x6: load, linker (32 lanes), PF builder,     |
    |  weight slot, bitonic sorter, packer --> 6 streams x 48 beats |
@@ -99,7 +100,8 @@ weakness.
 |---|---|
 | Vertex association and the pile-up weight engine are not built | Every candidate carries weight 1.0. The vertex word is received, checked and held per event, and the load and weight stages have their final latencies. |
 | Physics accuracy targets (weighted pT within 3 %, link agreement 99.5 %) are not measured | They need the weight engine and a double-precision NumPy model, neither of which exists yet. |
-| Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
+| Spy and playback memory is not verified at chip level | `brm_spy` is built and bound to its checker. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion, and `brm_spy` has not been synthesized. |
+| A playback into an event whose start comes after its grid point loses one row | The row of the start cycle cannot be read in time and is played empty. On the chip lanes the start always falls on the grid point. |
 | `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
 | Full-size synthesis of the whole design has not been run | Only single units were synthesized. `brm_sorter` maps to about 202,000 cells per pipeline, most of it the record fetch after the key sort. |
 | CI takes about 35 minutes on eight cores, over the ten-minute aim | The instance and chip testbenches each take several minutes to compile, and so does the regionizer testbench. |
