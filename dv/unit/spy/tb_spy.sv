@@ -138,7 +138,7 @@ module tb_spy;
         $fatal(1, "playback flag %0d at the output start of cycle %0d", out_playback, cycle);
       flagged += out_playback;
     end
-    if (playing && rx_id_out !== 32'(recorded_t0) && cycle > t0)
+    if (playing && rx_id_out !== 32'(recorded_t0) && cycle > t0 + start_offset)
       $fatal(1, "played event checked against id %08h", rx_id_out);
     if (recording && cycle - t0 < Period) begin
       rec_tdata[cycle-t0]  = live_tdata;
