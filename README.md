@@ -24,6 +24,7 @@ links are never stalled.
    |  contexts, stage strobes)        20x18 crosspoints + credits,| |
    |  brm_inst_regs (shadow and       concentrators, truncating  | |
    |  active configuration, counters) stores (3 banks)           | |
+   |  brm_spy (64-row capture and playback of the 21 links)      | |
    |                                                              v |
    |  brm_region_pipe x6: load and vertex association, linker     |
    |  (32 lanes), PF builder, pile-up weights (24 lanes), sorter, |
@@ -138,7 +139,8 @@ weakness.
 
 | Item | Reason |
 |---|---|
-| Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
+| Spy and playback memory is not verified at chip level | `brm_spy` is built and bound to its checker. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion, and `brm_spy` has not been synthesized. |
+| A playback into an event whose start comes after its grid point loses one row | The row of the start cycle cannot be read in time and is played empty. On the chip lanes the start always falls on the grid point. |
 | `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
