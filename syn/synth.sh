@@ -16,20 +16,21 @@ for tool in yosys openroad sta; do
 done
 
 build=${SYNTH_BUILD:-build/synth}
-jobs=${SYNTH_JOBS:-3}
-time_limit=${SYNTH_TIMEOUT:-1800}
-min_free_gb=${SYNTH_MIN_FREE_GB:-3}
+jobs=${SYNTH_JOBS:-2}
+memory_budget_gb=${SYNTH_MEMORY_GB:-8}
 
-# Unit table: name, parameters, copies per instance and at chip level, status
+# Unit table
 table=syn/units.txt
 [ -s "$table" ] || { echo "FAIL synth: $table missing"; exit 1; }
-declare -A params per_instance per_chip status
+declare -A params per_instance per_chip limit memory status
 listed=()
-while read -r name param instance chip state; do
+while read -r name param instance chip seconds gigabytes state; do
   [ -n "$name" ] || continue
   params[$name]=$param
   per_instance[$name]=$instance
   per_chip[$name]=$chip
+  limit[$name]=$seconds
+  memory[$name]=$gigabytes
   status[$name]=$state
   listed+=("$name")
 done < <(grep -v -e '^#' -e '^[[:space:]]*$' "$table")
@@ -37,16 +38,13 @@ done < <(grep -v -e '^#' -e '^[[:space:]]*$' "$table")
 module_of() { echo "${1%%.*}"; }
 
 # Every listed unit that is not skipped, and every rtl/brm_*.v module missing
-# from the table, which is timed but leaves the roll-up incomplete.
+# from the table, which is timed but leaves the roll-up incomplete. The longest
+# units start first so that they do not hold up the end of the run.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   for name in "${listed[@]}"; do
-    state=${status[$name]}
-    if [ "$state" = skip ]; then
+    if [ "${status[$name]}" = skip ]; then
       echo "SKIP $name: top, container or RAM wrapper, not timed on its own"
-    elif [[ $state == replaced-by:* ]] && [ -f "rtl/${state#replaced-by:}.v" ] &&
-         [ ! -f "rtl/$(module_of "$name").v" ]; then
-      echo "SKIP $name: removed, replaced by ${state#replaced-by:}"
     else
       units+=("$name")
     fi
@@ -55,6 +53,10 @@ if [ ${#units[@]} -eq 0 ]; then
     name=$(basename "$file" .v)
     [ -n "${status[$name]+set}" ] || units+=("$name")
   done
+  mapfile -t units < <(for index in "${!units[@]}"; do
+    unit=${units[$index]}
+    printf "%s %s %s\n" "${limit[$unit]:-0}" "$index" "$unit"
+  done | sort -k1,1nr -k2,2n | cut -d' ' -f3)
 fi
 
 # Sources of a unit: the block file list that names it
@@ -69,13 +71,8 @@ flow() {
   make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" "$@"
 }
 
-wait_for_memory() {
-  local free_kb
-  while :; do
-    free_kb=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
-    [ "$free_kb" -ge $((min_free_gb * 1024 * 1024)) ] && return
-    sleep 10
-  done
+available_gb() {
+  awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo
 }
 
 run_unit() {
@@ -84,6 +81,8 @@ run_unit() {
   module=$(module_of "$unit")
   local dir=$root/$build/$unit
   local result=$dir/result.txt
+  local time_limit=${SYNTH_TIMEOUT:-${limit[$unit]:-1800}}
+  local started=$SECONDS
   rm -rf "$dir"
   mkdir -p "$dir"
 
@@ -107,10 +106,11 @@ run_unit() {
   local netlist=$dir/results/asap7/$module/base/1_2_yosys.v
   if [ $status -ne 0 ] || [ ! -s "$netlist" ]; then
     local reason="synthesis failed"
-    [ $status -eq 124 ] && reason="synthesis timed out after ${time_limit}s"
+    [ $status -eq 124 ] && reason="synthesis timed out after $time_limit s"
     local first_error
     first_error=$(grep -m1 -E "error:|ERROR" "$dir/flow.log" | cut -c1-150)
-    echo "FAIL $unit: $reason${first_error:+ ($first_error)}" > "$result"; return
+    echo "FAIL $unit: $reason${first_error:+ ($first_error)}, $((SECONDS - started)) s" > "$result"
+    return
   fi
 
   # Post-synthesis timing
@@ -147,7 +147,7 @@ if { [llength \$worst] == 0 } {
     [get_full_name [get_property \$path endpoint]]]
 }
 EOF
-  timeout 900 sta -no_init -no_splash -exit "$dir/timing.tcl" > "$dir/timing.log" 2>&1
+  timeout "$time_limit" sta -no_init -no_splash -exit "$dir/timing.tcl" > "$dir/timing.log" 2>&1
   status=$?
 
   local line
@@ -162,17 +162,40 @@ EOF
   fi
   local verdict=PASS
   awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && verdict=FAIL
-  printf "%s %s: cells %s, slack %s ps, %s -> %s\n" \
-    "$verdict" "$unit" "$cells" "$slack" "$start" "$end" > "$result"
+  printf "%s %s: cells %s, slack %s ps, %s -> %s, %d s\n" "$verdict" "$unit" \
+    "$cells" "$slack" "$start" "$end" $((SECONDS - started)) > "$result"
 }
 
-# Up to $jobs units at a time, each started once memory allows
+# Results of an earlier run must not stand in for a unit that this run does
+# not reach, so every result is cleared before the first unit starts.
 for unit in "${units[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
+  rm -f "$root/$build/$unit/result.txt"
+done
+
+# Up to $jobs units at a time, within the memory budget of the table figures.
+# ABC is single-threaded, so memory rather than cores limits how many run.
+declare -A reserved
+for unit in "${units[@]}"; do
+  need=${memory[$unit]:-2}
+  while :; do
+    running=0
+    held=0
+    for pid in $(jobs -rp); do
+      running=$((running + 1))
+      held=$((held + ${reserved[$pid]:-0}))
+    done
+    if [ $running -ge "$jobs" ] || [ $((held + need)) -gt "$memory_budget_gb" ]; then
+      if [ $running -gt 0 ]; then
+        wait -n
+        continue
+      fi
+    fi
+    [ "$(available_gb)" -ge "$need" ] && break
+    sleep 10
   done
-  wait_for_memory
+  echo "START $unit ($(date +%H:%M:%S), ${need} GB)"
   run_unit "$unit" &
+  reserved[$!]=$need
   sleep 5
 done
 wait
@@ -200,15 +223,7 @@ instance_total=0
 chip_total=0
 missing=()
 for name in "${listed[@]}"; do
-  state=${status[$name]}
-  [ "$state" = skip ] && continue
-  if [[ $state == replaced-by:* ]]; then
-    successor=${state#replaced-by:}
-    if [ -f "rtl/$successor.v" ]; then
-      echo "  $name: replaced by $successor, not counted"
-      continue
-    fi
-  fi
+  [ "${status[$name]}" = skip ] && continue
   copies=$(( ${per_instance[$name]} + ${per_chip[$name]} ))
   [ $copies -gt 0 ] || continue
   if [ -z "${cells[$name]:-}" ]; then
