@@ -20,39 +20,57 @@ the block file list that names the module (``rtl/brm_tm.f`` for
 to its ``synth`` step with ``syn/config.mk`` and ``syn/constraint.sdc``, and
 then times the netlist in OpenSTA with the slow-corner liberty files of the
 platform (SS, 0.63 V, 100 C). Each unit is built in ``build/synth/<unit>/``.
-At most three units run at a time (``SYNTH_JOBS``), and a unit is started only
-when 3 GB of memory are free. Units can be named on the command line
-(``syn/synth.sh brm_linker brm_sorter``).
+Units can be named on the command line (``syn/synth.sh brm_linker
+brm_sorter``).
 
 Every module of ``rtl/`` is timed except the tops (``brm_top``,
 ``brm_instance``), the containers whose own logic is wiring and a few flops
 (``brm_regionizer``, ``brm_pf_front``, ``brm_region_pipe``) and the RAM
 wrapper ``brm_ram_sp``. Small units that also sit inside a larger one
 (``brm_crosspoint`` inside ``brm_region_out``, for example) are timed on their
-own as well. ``brm_region_out`` holds the crosspoints, the concentrator and
-the store of one region and type, so the path from a crosspoint's head
-through the concentrator's pick back to the crosspoint's pop is timed inside
-one netlist rather than against the port budgets. A module file in ``rtl/``
-that the table does not list is timed too, with its default parameters.
+own as well. ``brm_region_out`` holds the twelve crosspoints, the
+concentrator and the store of one region and type, and the flow flattens it,
+so the path from a crosspoint head through the concentrator pick back to the
+crosspoint pop is timed inside one netlist rather than against the port
+budgets. ``brm_spy`` is synthesized with its six ``fakeram7_64x256`` macros
+as black boxes from their liberty view, and each macro counts as one cell.
+Vertex association is part of ``brm_pipe_load`` and has no unit of its own.
+A module file in ``rtl/`` that the table does not list is timed too, with
+its default parameters.
 
-The script prints one line per unit with the cell count, the worst setup slack
-and the start and end point of the worst path. The 20 worst paths of a unit,
-one per endpoint, are in ``paths.rpt`` and the 50 worst endpoints in
-``endpoints.rpt`` of its folder. A unit that the table marks as planned and
-whose file does not exist yet (``brm_pu_weight``, ``brm_spy``) is reported as
-``MISSING``, not synthesized. Vertex association is part of
-``brm_pipe_load`` and has no unit of its own.
+Each unit has a time-out and a memory figure in the table. The time-out
+applies to synthesis and again to timing. It is three times the run time
+measured on a loaded machine, rounded up to ten minutes and never under
+1800 s, because ABC runs single-threaded and slows down in step with the
+load. The merge network of ``brm_trunc_store`` takes ABC far longer than its
+cell count suggests, so the store gets 3000 s, ``brm_region_out`` 3600 s
+and ``brm_pu_weight`` 4200 s. The memory figure is twice the measured peak,
+rounded up to a whole GB.
+
+The script runs at most ``SYNTH_JOBS`` units at a time (two by default) and
+starts a unit only while the memory figures of the running units and its own
+stay within ``SYNTH_MEMORY_GB`` (8 by default) and the machine has that much
+memory available. The units with the longest time-out start first, so they
+do not hold up the end of the run. ``SYNTH_TIMEOUT`` overrides every
+time-out of the table. Results of an earlier run are cleared before the first
+unit starts, so a unit that is not reached counts as failed.
+
+The script prints one line per unit with the cell count, the worst setup
+slack, the start and end point of the worst path and the run time of
+synthesis and timing together. The 20 worst paths of a unit, one per
+endpoint, are in ``paths.rpt`` and the 50 worst endpoints in
+``endpoints.rpt`` of its folder.
 
 After a full run the script adds the cells of every unit times its copies per
 instance, and the chip total as six instances plus the distributor, collector
 and CSR block. Units that are counted inside a larger one have no copies of
-their own. ``brm_weight_slot`` leaves the roll-up once ``brm_pu_weight``
-exists. The roll-up is marked incomplete when a counted unit has no cell
-figure, or when a module is missing from the table.
+their own. The roll-up is marked incomplete when a counted unit has no cell
+figure, or when a module is missing from the table. The containers and tops
+are not counted, so the roll-up leaves out their wiring flops.
 
 The script exits non-zero when a unit fails to synthesize, times out, has no
-timing report or no constrained path, has negative slack or is missing, and
-when the roll-up is incomplete.
+timing report or no constrained path, has negative slack or has no result,
+and when the roll-up is incomplete.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -134,18 +152,12 @@ were checked once on ``brm_tm_collector``, ``brm_inst_regs`` and
 Results
 -------
 
-Every figure below was measured by ``make synth`` (``syn/synth.sh``). Slack
-is the worst setup slack at the slow corner.
-
-The full unit list was started with ``SYNTH_JOBS=2`` on a machine shared with
-other builds, and it did not finish. ``brm_trunc_store`` and
-``brm_region_out`` both hit the 1800 s time-out inside the ABC mapping, so
-they count as failed, and the units after ``brm_min_tree`` in
-``syn/units.txt`` had not finished when the run was stopped. The roll-up was therefore not produced.
-``brm_sorter`` was run on its own (``syn/synth.sh brm_sorter``), and so were
-``brm_pu_weight``, ``brm_pipe_load`` (now with vertex association) and
-``brm_inst_regs`` (now with the weight tables), in one run of
-``syn/synth.sh brm_pu_weight brm_pipe_load brm_inst_regs``.
+Every figure below comes from one full ``make synth`` run of the whole unit
+list with ``SYNTH_JOBS=2``, on a machine shared with other builds at a load
+of about 15 on eight cores. Every unit finished, none has negative slack, and
+the roll-up is complete. Slack is the worst setup slack at the slow corner.
+The run time covers synthesis and timing of the unit, and the whole list
+took about 62 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -153,89 +165,319 @@ they count as failed, and the units after ``brm_min_tree`` in
    * - Unit
      - Cells
      - Slack (ps)
+     - Run time (s)
      - Worst path
    * - ``brm_link_rx``
      - 1,141
      - 778.0
+     - 29
      - ``rx_start`` to ``crc_reg[12]``
    * - ``brm_link_rx.mu``
      - 1,175
      - 778.2
+     - 29
      - ``rx_start`` to ``crc_reg[24]``
    * - ``brm_vtx_rx``
      - 334
      - 1705.4
+     - 20
      - ``beat_data_reg[55]`` to ``m_err_crc``
    * - ``brm_event_seq``
      - 2,929
      - 1615.9
+     - 26
      - ``s_evt_offset[2]`` to ``ctx_epoch_reg[3]``
    * - ``brm_region_filter``
      - 212
      - 1044.2
+     - 20
      - ``s_phi[7]`` to ``m_core[1]``
    * - ``brm_ingress``
      - 18,475
      - 1248.8
+     - 57
      - queue register to ``m_xp_data[0]``
    * - ``brm_ingress.mu``
      - 8,164
      - 1312.7
+     - 35
      - queue register to ``m_xp_data[2]``
    * - ``brm_crosspoint``
      - 1,154
      - 1703.7
+     - 21
      - ``m_pop`` to ``entry_reg[107]``
    * - ``brm_concentrator``
      - 4,256
      - 314.6
+     - 60
      - ``s_head_valid[10]`` to ``m_pop[11]``
    * - ``brm_trunc_store``
-     - none
-     - none
-     - timed out
+     - 34,191
+     - 490.0
+     - 974
+     - ``s_data[2]`` to ``list_reg[1161]``
    * - ``brm_region_out``
-     - none
-     - none
-     - timed out
+     - 50,825
+     - 509.6
+     - 1091
+     - ``g_xp[6].u_xp.count_reg[1]`` to ``m_xp_pop[4]``
+   * - ``brm_region_out.clu``
+     - 31,810
+     - 769.7
+     - 337
+     - ``s_close`` to ``u_store.list_reg[580]``
    * - ``brm_region_out.mu``
-     - 6,978
-     - 1403.8
-     - ``s_close`` to ``u_store.arrivals_reg[2]``
+     - 6,926
+     - 1376.1
+     - 40
+     - ``s_close`` to ``u_store.list_reg[221]``
    * - ``brm_pipe_load``
      - 30,173
      - 1257.9
+     - 168
      - ``in_slot[1]`` to ``m_bank_pop[0]``
    * - ``brm_link_lane``
      - 1,763
      - 1466.1
+     - 33
      - ``a_eta[0]`` to ``deta_reg[10]``
    * - ``brm_min_tree``
      - 2,770
      - 1590.0
+     - 30
      - ``s_key[214]`` to ``g_node[12].key_reg[14]``
-   * - ``brm_sorter``
-     - 45,346
-     - 743.2
-     - ``s_wcand[827]`` to ``sort1_reg[306]``
+   * - ``brm_linker``
+     - 78,751
+     - 1013.1
+     - 447
+     - ``in_start`` to ``g_lane[8].u_lane.diff_valid_reg``
+   * - ``brm_pf_builder``
+     - 63,697
+     - 813.5
+     - 382
+     - ``in_tok[5]`` to ``min_prod_reg[2][42]``
    * - ``brm_pu_weight``
      - 194,656
      - 510.4
+     - 1319
      - ``s_cand[888]`` to ``g_lane[14].u_lane.sq_pt_reg[27]``
+   * - ``brm_pu_normalize``
+     - 222
+     - 962.4
+     - 25
+     - ``value[14]`` to ``m_norm[3]``
+   * - ``brm_pu_lane``
+     - 6,755
+     - 933.7
+     - 77
+     - ``c_pt[6]`` to ``sq_pt_reg[25]``
+   * - ``brm_pu_sum``
+     - 4,915
+     - 1616.9
+     - 55
+     - ``s_term[1010]`` to ``g_level[3].g_reg.next_reg[109]``
+   * - ``brm_pu_back``
+     - 17,967
+     - 678.4
+     - 117
+     - ``tag_reg[0][94]`` to ``m_wpt[10]``
+   * - ``brm_sort_layer``
+     - 7,639
+     - 1011.1
+     - 54
+     - ``s_key[121]`` to ``m_key[104]``
+   * - ``brm_sorter``
+     - 45,346
+     - 743.2
+     - 181
+     - ``s_wcand[827]`` to ``sort1_reg[306]``
+   * - ``brm_packer``
+     - 20,458
+     - 1548.7
+     - 69
+     - ``out_start`` to ``m_axis_tdata[11]``
+   * - ``brm_counter``
+     - 166
+     - 1686.7
+     - 22
+     - ``add`` to ``count[23]``
    * - ``brm_inst_regs``
-     - 61,485
-     - 1252.1
-     - ``ev_link_valid`` to a link counter (``count[30]``)
+     - 61,415
+     - 1259.1
+     - 236
+     - ``ev_link_valid`` to ``g_link[11].g_kind[2].u_count.count[10]``
+   * - ``brm_spy``
+     - 14,844
+     - 944.6
+     - 78
+     - ``s_evt_offset[0]`` to ``m_axis_obj_tdata[1000]``
+   * - ``brm_tm_pulses``
+     - 110
+     - 1553.8
+     - 23
+     - ``s_events[3]`` to ``pending_reg[2]``
+   * - ``brm_tm_lane``
+     - 8,241
+     - 1876.4
+     - 85
+     - ``in_data_reg[48]`` to ``m_ids[65]``
+   * - ``brm_tm_slot``
+     - 1,237
+     - 1208.4
+     - 26
+     - ``s_request[1]`` to ``m_grant[5]``
+   * - ``brm_tm_distributor``
+     - 87,646
+     - 1525.7
+     - 553
+     - ``g_slot[4].u_slot.count_reg[3]`` to ``u_tm_error_pulses.pending_reg[0]``
+   * - ``brm_tm_collector``
+     - 31,765
+     - 1654.3
+     - 87
+     - ``s_sched_offset[3]`` to ``g_lane[1].fifo_due_reg[0][6]``
+   * - ``brm_csr``
+     - 1,594
+     - 1524.7
+     - 36
+     - ``ev_order_error`` to ``u_order_errors.count[28]``
 
-No unit that finished has negative slack, and only ``brm_concentrator`` is
-under 200 ps. ``brm_region_out.clu``, ``brm_linker`` and the later units of the
-list have no figure from this run. Earlier runs of the former
-twelve-unit list, on the same RTL, measured ``brm_trunc_store`` at 33,403
-cells and 568.2 ps, ``brm_linker`` at 78,751 cells and 1013.1 ps,
-``brm_pf_builder`` at 63,697 cells and 813.5 ps, ``brm_inst_regs`` at 34,654
-cells and 1293.9 ps, ``brm_tm_slot`` at 1,237 cells and 1208.4 ps,
-``brm_tm_collector`` at 31,765 cells and 1654.3 ps and ``brm_csr`` at 1,531
-cells and 1579.5 ps. ``brm_packer`` has changed since its earlier figure.
+The worst slack of the list is 314.6 ps on ``brm_concentrator``, and no unit
+has a path under 200 ps. ``brm_trunc_store`` and ``brm_region_out``, which
+earlier ran past a 1800 s time-out on a more heavily loaded machine, took
+974 s and 1091 s here. Both spend nearly all of it in ABC, while
+``brm_pipe_load``, of about the same size, takes 168 s. The largest peak
+memory of any unit was 0.83 GB (``brm_pu_weight``).
+
+Cell roll-up
+~~~~~~~~~~~~
+
+The roll-up multiplies the cells of each unit by its copies in
+``syn/units.txt``. Units that sit inside a larger one (the crosspoints inside
+``brm_region_out``, for example) are counted only in that unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Copies per instance
+     - Copies at chip level
+     - Cells per instance
+   * - ``brm_link_rx``
+     - 1,141
+     - 18
+     - 0
+     - 20,538
+   * - ``brm_link_rx.mu``
+     - 1,175
+     - 2
+     - 0
+     - 2,350
+   * - ``brm_vtx_rx``
+     - 334
+     - 1
+     - 0
+     - 334
+   * - ``brm_event_seq``
+     - 2,929
+     - 1
+     - 0
+     - 2,929
+   * - ``brm_region_filter``
+     - 212
+     - 20
+     - 0
+     - 4,240
+   * - ``brm_ingress``
+     - 18,475
+     - 18
+     - 0
+     - 332,550
+   * - ``brm_ingress.mu``
+     - 8,164
+     - 2
+     - 0
+     - 16,328
+   * - ``brm_region_out``
+     - 50,825
+     - 18
+     - 0
+     - 914,850
+   * - ``brm_region_out.clu``
+     - 31,810
+     - 18
+     - 0
+     - 572,580
+   * - ``brm_region_out.mu``
+     - 6,926
+     - 18
+     - 0
+     - 124,668
+   * - ``brm_pipe_load``
+     - 30,173
+     - 6
+     - 0
+     - 181,038
+   * - ``brm_linker``
+     - 78,751
+     - 6
+     - 0
+     - 472,506
+   * - ``brm_pf_builder``
+     - 63,697
+     - 6
+     - 0
+     - 382,182
+   * - ``brm_pu_weight``
+     - 194,656
+     - 6
+     - 0
+     - 1,167,936
+   * - ``brm_sorter``
+     - 45,346
+     - 6
+     - 0
+     - 272,076
+   * - ``brm_packer``
+     - 20,458
+     - 6
+     - 0
+     - 122,748
+   * - ``brm_inst_regs``
+     - 61,415
+     - 1
+     - 0
+     - 61,415
+   * - ``brm_spy``
+     - 14,844
+     - 1
+     - 0
+     - 14,844
+   * - ``brm_tm_distributor``
+     - 87,646
+     - 0
+     - 1
+     - 0
+   * - ``brm_tm_collector``
+     - 31,765
+     - 0
+     - 1
+     - 0
+   * - ``brm_csr``
+     - 1,594
+     - 0
+     - 1
+     - 0
+
+One instance comes to 4,666,112 cells, and the distributor, collector and
+CSR block add 121,005 at chip level, so the chip is 6 x 4,666,112 + 121,005
+= 28,117,677 cells. The regionizer stores are the largest share, with the
+three ``brm_region_out`` variants at 1,612,098 cells (35% of an instance),
+followed by the weight engines at 1,167,936 cells (25%). The macros of
+``brm_spy`` count as six cells, and the wiring flops of the containers and
+tops are not counted.
 
 Sorter area
 -----------
@@ -254,11 +496,18 @@ Worst paths
 ``brm_concentrator`` (314.6 ps) has a path from input to output with no flop
 on it. The crosspoint head flags ``s_head_valid`` go through ``eligible``,
 the rotation by ``ptr_reg``, the running count ``taken`` of the round-robin
-pick and the rotation back to ``pick``, and leave as ``m_pop``. The
-crosspoint drives ``s_head_valid`` from its count register and takes
-``m_pop`` back as its pop. ``brm_region_out`` times that loop inside one
-netlist, but its run timed out, so the loop is still known only against the
-500 ps port budgets.
+pick and the rotation back to ``pick``, and leave as ``m_pop``. On its own
+the unit is timed against both 500 ps port budgets. Inside
+``brm_region_out`` the loop runs from a crosspoint count register through
+the pick to the crosspoint entries (``g_xp[6].u_xp.count_reg[1]`` to
+``g_xp[4].u_xp.entry_reg[225]``) and has 930.6 ps of slack. The worst path of
+``brm_region_out`` (509.6 ps) is the same pick leaving as ``m_xp_pop``, which
+carries the output budget because it returns to the ingress as a credit.
+
+``brm_trunc_store`` (490.0 ps) goes from its bundle input through the
+compares, the ranks and the place multiplexers of the one-cycle merge into
+``list_reg``. Inside ``brm_region_out`` the bundle comes from the
+concentrator, and every path into the list there has at least 551.7 ps.
 
 ``brm_pu_weight`` (510.4 ps) starts at its input port, which carries the
 500 ps budget, and goes through the 14 x 14 square of a lane's charged pT
@@ -269,14 +518,18 @@ product, has more than 800 ps of slack.
 the CRC update (``crc_base``, ``crc32_word`` over the 64-bit beat) and
 ``crc_next`` to ``crc_reg``.
 
+``brm_spy`` (944.6 ps) has a path from ``s_evt_offset`` to
+``m_axis_obj_tdata`` with no flop on it, so it is timed against both port
+budgets.
+
 Limits
 ------
 
 These are pre-placement figures. Nets have pin load only, with no wire load,
-and clocks are ideal, so the slacks are optimistic. ``brm_sorter``,
-``brm_linker`` and ``brm_pf_builder`` are above 40,000 cells, and so will be
-the track ``brm_region_out`` (a store, a concentrator and twelve crosspoints),
-so placement and routing must take them at reduced sizes. Hold
-is not checked at this stage. Units are synthesized with one parameter set
-each, so the 18 ``brm_ingress`` copies are counted with the defaults of link
-0.
+and clocks are ideal, so the slacks are optimistic. ``brm_region_out``,
+``brm_linker``, ``brm_pf_builder``, ``brm_sorter``, ``brm_inst_regs``,
+``brm_tm_distributor`` and ``brm_pu_weight`` are above 40,000 cells, so
+placement and routing must take them at reduced sizes. Hold is not checked at
+this stage. Units are synthesized with one parameter set each, so the 18
+``brm_ingress`` copies are counted with the defaults of link 0. The whole
+instance and the chip have not been synthesized in one piece.
