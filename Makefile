@@ -32,7 +32,7 @@ LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slan
 ELAB_CHECKS  := elab-instance elab-top
 FORMAL_TASKS := prove prove_queue
 
-.PHONY: all lint test elab mutants formal soak synth clean test-units test-top FORCE \
+.PHONY: all lint test elab mutants formal soak synth coverage clean test-units test-top FORCE \
         $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 all: lint test elab
@@ -117,6 +117,35 @@ $(BUILD)/mutants/proof-%: FORCE
 
 $(BUILD)/mutants/outcome-%: FORCE
 	+@bash dv/mutants/run_mutants.sh one $*
+
+# Coverage builds of the unit and instance testbenches live apart from the
+# normal ones. The instance build is heavy, so it runs through the slot script.
+COV_DIR      := $(BUILD)/coverage
+COV_VFLAGS   := --coverage-line --coverage-user
+COV_INST_BIN := $(COV_DIR)/tb/instance/Vtb_instance
+COV_TOP      := $(shell awk '$$2 == "dv/tb/run_tb.sh" {print $$1}' dv/top_tests.txt)
+
+define cov_unit_rule
+$(COV_DIR)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+	@rm -rf $(COV_DIR)/$(1); mkdir -p $(COV_DIR)/$(1)
+	+@$(VERILATOR) $(VFLAGS_TB) $(COV_VFLAGS) --Mdir $(COV_DIR)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	    -o Vtb_$(1) > $(COV_DIR)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(COV_DIR)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(COV_DIR)/$(1)/build.log 2>&1 \
+	  || { echo "FAIL coverage build $(1)"; tail -40 $(COV_DIR)/$(1)/build.log; }
+
+$(COV_DIR)/results/$(1): $(COV_DIR)/$(1)/Vtb_$(1) FORCE
+	@bash dv/coverage/run.sh unit $(1)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_rule,$(t))))
+
+$(COV_INST_BIN): $(TB_SOURCES)
+	+@TB_BUILD=$(COV_DIR)/tb TB_VFLAGS="$(COV_VFLAGS)" bash dv/tb/run_tb.sh --build || true
+
+$(addprefix $(COV_DIR)/results/,$(COV_TOP)): $(COV_DIR)/results/%: $(COV_INST_BIN) FORCE
+	@bash dv/coverage/run.sh top $*
+
+coverage: $(COV_INST_BIN) $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS) $(COV_TOP))
+	@bash dv/coverage/run.sh report $(UNIT_TESTS) $(COV_TOP)
 
 synth:
 	@bash syn/synth.sh

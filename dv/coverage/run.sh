@@ -1,0 +1,199 @@
+#!/usr/bin/env bash
+# Coverage runs and report: run.sh unit NAME | top NAME | report NAME...
+set -u
+cd "$(dirname "$0")/../.."
+cov=${BUILD:-build}/coverage
+exclusions=dv/coverage/exclusions.txt
+target=90
+mkdir -p "$cov/data" "$cov/results" "$cov/logs"
+
+record() {
+  local name=$1 rc=$2
+  if [[ $rc -eq 0 ]]; then echo pass > "$cov/results/$name"; else echo fail > "$cov/results/$name"; fi
+}
+
+run_unit() {
+  local name=$1
+  rm -f "$cov/data/$name.dat" "$cov/results/$name"
+  bash dv/run_test.sh "$name" "$cov/$name/Vtb_$name" "$cov/logs/$name.log" \
+    +verilator+coverage+file+"$cov/data/$name.dat"
+  record "$name" $?
+}
+
+# Instance tests of dv/top_tests.txt, run from the coverage build of the testbench
+run_top() {
+  local name=$1 runner args rc
+  rm -f "$cov/data/$name.dat" "$cov/results/$name"
+  read -r _ runner args < <(grep -E "^$name[[:space:]]" dv/top_tests.txt)
+  if [[ ${runner:-} != dv/tb/run_tb.sh ]]; then
+    echo "FAIL $name (not an instance test of dv/top_tests.txt)"; record "$name" 1; return
+  fi
+  TB_NOBUILD=1 TB_BUILD=$cov/tb TB_LOG=$cov/logs/$name.log bash "$runner" $args \
+    +verilator+coverage+file+"$cov/data/$name.dat" > "$cov/logs/$name.out" 2>&1
+  rc=$?
+  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$cov/logs/$name.log"; then
+    echo "PASS $name: $(grep '^TEST PASSED' "$cov/logs/$name.log" | head -1 | cut -c13-)"
+  else
+    echo "FAIL $name (exit $rc)"; tail -15 "$cov/logs/$name.out"; rc=1
+  fi
+  record "$name" $rc
+}
+
+report() {
+  local status=0 name data=()
+
+  # Every run must have passed and left its data
+  for name in "$@"; do
+    if [[ $(cat "$cov/results/$name" 2>/dev/null) != pass ]]; then
+      echo "FAIL coverage: $name did not run to a pass"; status=1
+    elif ! head -1 "$cov/data/$name.dat" 2>/dev/null | grep -q '^# SystemC::Coverage'; then
+      echo "FAIL coverage: $name left no coverage data"; status=1
+    elif tail -n +2 "$cov/data/$name.dat" | grep -qvaE "^C '.*' [0-9]+\$"; then
+      echo "FAIL coverage: unparsed line in the data of $name"; status=1
+    else
+      data+=("$cov/data/$name.dat")
+    fi
+  done
+  if [[ ${#data[@]} -eq 0 ]]; then echo "FAIL coverage: no data"; return 1; fi
+
+  # Merge by source position. The hierarchy field is dropped first, so that a
+  # module counts once however many testbenches and instances reach it.
+  rm -rf "$cov/flat"; mkdir -p "$cov/flat"
+  for file in "${data[@]}"; do
+    sed "s/\x01h\x02[^\x01']*//" "$file" > "$cov/flat/$(basename "$file")"
+  done
+  verilator_coverage --write "$cov/merged.dat" "$cov"/flat/*.dat || { echo "FAIL coverage: merge"; return 1; }
+
+  # Source files read by the coverage builds
+  find "$cov" -name '*__verFiles.dat' -exec awk '$1 == "S" {gsub(/"/, "", $NF); print $NF}' {} + \
+    | sed "s|^$PWD/||" | sort -u > "$cov/sources.txt"
+
+  # Keep the RTL points, drop the excluded ones, and count per file
+  # A file without points is taken as structural only if it has no procedural
+  # block, because Verilator puts no point on instances or plain assignments
+  ls rtl/*.v > "$cov/rtl_files.txt"
+  grep -lE '^[[:space:]]*(always|initial|function|task)\b' rtl/*.v > "$cov/procedural.txt"
+  awk -v excl="$exclusions" -v target="$target" -v kept="$cov/rtl.dat" \
+      -v rtl_list="$cov/rtl_files.txt" -v sources="$cov/sources.txt" \
+      -v procedural_list="$cov/procedural.txt" '
+    function fail(msg) { failures = failures "FAIL coverage: " msg "\n"; bad = 1 }
+    function pct(hit, all) { return all ? sprintf("%5.1f %%", 100 * hit / all) : "    -  " }
+    BEGIN {
+      SUBSEP = "\t"
+      while ((getline row < excl) > 0) {
+        lineno++
+        if (row ~ /^[ \t]*(#|$)/) continue
+        if (split(row, part, /[ \t]+/) < 3 || part[2] !~ /^[0-9]+(-[0-9]+)?$/) {
+          fail("unparsed exclusion at line " lineno ": " row); continue
+        }
+        n_excl++
+        excl_file[n_excl] = part[1]
+        split(part[2], span, "-")
+        excl_first[n_excl] = span[1]
+        excl_last[n_excl] = (2 in span) ? span[2] : span[1]
+        excl_text[n_excl] = row
+        delete span
+      }
+      while ((getline row < rtl_list) > 0) rtl[row] = 1
+      while ((getline row < sources) > 0) read_in[row] = 1
+      while ((getline row < procedural_list) > 0) procedural[row] = 1
+      print "# SystemC::Coverage-3" > kept
+    }
+    NR == 1 && /^# SystemC::Coverage/ { next }
+    {
+      if (!match($0, /^C \047.*\047 [0-9]+$/)) { fail("unparsed data line " NR); next }
+      count = $NF
+      key = substr($0, 4, length($0) - length(count) - 5)
+      file = ""; line = ""; type = ""
+      n = split(key, field, "\001")
+      for (i = 2; i <= n; i++) {
+        split(field[i], kv, "\002")
+        if (kv[1] == "f") file = kv[2]
+        else if (kv[1] == "l") line = kv[2]
+        else if (kv[1] == "t") type = kv[2]
+      }
+      if (file == "" || line !~ /^[0-9]+$/ || type == "") { fail("unparsed point at line " NR); next }
+      if (type == "user") {
+        user_all++
+        if (count > 0) user_hit++
+        else fail("cover point never hit at " file ":" line)
+      }
+      if (!(file in rtl)) next
+      for (e = 1; e <= n_excl; e++) {
+        if (file == excl_file[e] && line >= excl_first[e] && line <= excl_last[e]) {
+          used[e]++; excluded++; next
+        }
+      }
+      print > kept
+      if (type != "line" && type != "branch") next
+      all[file, type]++
+      if (count > 0) hit[file, type]++
+    }
+    END {
+      for (e = 1; e <= n_excl; e++) if (!used[e]) fail("exclusion matches no point: " excl_text[e])
+      printf "%-28s %14s %9s %14s %9s\n", "RTL file", "lines", "", "branches", ""
+      n_files = 0
+      for (file in rtl) names[++n_files] = file
+      for (i = 2; i <= n_files; i++) {
+        v = names[i]
+        for (j = i - 1; j >= 1 && names[j] > v; j--) names[j + 1] = names[j]
+        names[j + 1] = v
+      }
+      for (i = 1; i <= n_files; i++) {
+        file = names[i]
+        lh = hit[file, "line"] + 0; la = all[file, "line"] + 0
+        bh = hit[file, "branch"] + 0; ba = all[file, "branch"] + 0
+        note = ""
+        if (la + ba == 0) {
+          if (!(file in read_in)) {
+            note = "not in any coverage build"; fail(file " is not in any coverage build")
+          } else if (file in procedural) {
+            note = "not reached"; fail(file " has procedural code but no point was reached")
+          } else {
+            note = "no points (structural)"
+          }
+        } else if ((la && lh < la * target / 100) || (ba && bh < ba * target / 100)) {
+          note = "under " target " %"
+        }
+        printf "%-28s %6d/%-6d %s %6d/%-6d %s  %s\n", file, lh, la, pct(lh, la), bh, ba, pct(bh, ba), note
+        line_hit += lh; line_all += la; branch_hit += bh; branch_all += ba
+      }
+      printf "%-28s %6d/%-6d %s %6d/%-6d %s\n", "total", line_hit, line_all, pct(line_hit, line_all),
+        branch_hit, branch_all, pct(branch_hit, branch_all)
+      printf "excluded points: %d, cover points: %d of %d hit\n", excluded, user_hit, user_all
+      if (line_hit < line_all * target / 100) fail(sprintf("line coverage under %d %%", target))
+      if (branch_hit < branch_all * target / 100) fail(sprintf("branch coverage under %d %%", target))
+      if (line_all == 0 || branch_all == 0) fail("no RTL points")
+      if (user_all == 0) fail("no cover points in the coverage builds")
+      printf "%d %d %d %d\n", line_hit, line_all, branch_hit, branch_all > (kept ".sum")
+      printf "%s", failures
+      exit bad
+    }
+  ' "$cov/merged.dat" || status=1
+
+  # Cross-check the totals with the tool, and annotate the RTL for reading misses
+  rm -rf "$cov/annotated"
+  if ! verilator_coverage --annotate "$cov/annotated" --annotate-min 1 --annotate-points "$cov/rtl.dat" \
+    > "$cov/annotate.log" 2>&1; then
+    echo "FAIL coverage: annotation"; status=1
+  else
+    local lh la bh ba
+    read -r lh la bh ba < "$cov/rtl.dat.sum"
+    tr -d ' ' < "$cov/annotate.log" | grep -q "^line:.*($lh/$la)" \
+      && tr -d ' ' < "$cov/annotate.log" | grep -q "^branch:.*($bh/$ba)" \
+      || { echo "FAIL coverage: totals differ from verilator_coverage"; cat "$cov/annotate.log"; status=1; }
+    echo "Missed points are marked with % in $cov/annotated"
+  fi
+
+  if [[ $status -eq 0 ]]; then echo "PASS coverage: at least $target % of RTL lines and branches"; fi
+  return $status
+}
+
+mode=${1:?usage: run.sh unit NAME | top NAME | report NAME...}
+shift
+case $mode in
+  unit) run_unit "$1" ;;
+  top) run_top "$1" ;;
+  report) report "$@" ;;
+  *) echo "usage: run.sh unit NAME | top NAME | report NAME..."; exit 2 ;;
+esac
