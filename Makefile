@@ -118,12 +118,9 @@ $(BUILD)/mutants/proof-%: FORCE
 $(BUILD)/mutants/outcome-%: FORCE
 	+@bash dv/mutants/run_mutants.sh one $*
 
-# Coverage builds of the unit and instance testbenches live apart from the
-# normal ones. The instance build is heavy, so it runs through the slot script.
+# Coverage builds of the unit testbenches live apart from the normal ones
 COV_DIR      := $(BUILD)/coverage
 COV_VFLAGS   := --coverage-line --coverage-user
-COV_INST_BIN := $(COV_DIR)/tb/instance/Vtb_instance
-COV_TOP      := $(shell awk '$$2 == "dv/tb/run_tb.sh" {print $$1}' dv/top_tests.txt)
 
 define cov_unit_rule
 $(COV_DIR)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
@@ -138,14 +135,8 @@ $(COV_DIR)/results/$(1): $(COV_DIR)/$(1)/Vtb_$(1) FORCE
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_rule,$(t))))
 
-$(COV_INST_BIN): $(TB_SOURCES)
-	+@TB_BUILD=$(COV_DIR)/tb TB_VFLAGS="$(COV_VFLAGS)" bash dv/tb/run_tb.sh --build || true
-
-$(addprefix $(COV_DIR)/results/,$(COV_TOP)): $(COV_DIR)/results/%: $(COV_INST_BIN) FORCE
-	@bash dv/coverage/run.sh top $*
-
-coverage: $(COV_INST_BIN) $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS) $(COV_TOP))
-	@bash dv/coverage/run.sh report $(UNIT_TESTS) $(COV_TOP)
+coverage: $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS))
+	@bash dv/coverage/run.sh report $(UNIT_TESTS)
 
 synth:
 	@bash syn/synth.sh

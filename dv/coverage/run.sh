@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Coverage runs and report: run.sh unit NAME | top NAME | report NAME...
+# Coverage runs and report: run.sh unit NAME | report NAME...
 set -u
 cd "$(dirname "$0")/../.."
 cov=${BUILD:-build}/coverage
@@ -18,25 +18,6 @@ run_unit() {
   bash dv/run_test.sh "$name" "$cov/$name/Vtb_$name" "$cov/logs/$name.log" \
     +verilator+coverage+file+"$cov/data/$name.dat"
   record "$name" $?
-}
-
-# Instance tests of dv/top_tests.txt, run from the coverage build of the testbench
-run_top() {
-  local name=$1 runner args rc
-  rm -f "$cov/data/$name.dat" "$cov/results/$name"
-  read -r _ runner args < <(grep -E "^$name[[:space:]]" dv/top_tests.txt)
-  if [[ ${runner:-} != dv/tb/run_tb.sh ]]; then
-    echo "FAIL $name (not an instance test of dv/top_tests.txt)"; record "$name" 1; return
-  fi
-  TB_NOBUILD=1 TB_BUILD=$cov/tb TB_LOG=$cov/logs/$name.log bash "$runner" $args \
-    +verilator+coverage+file+"$cov/data/$name.dat" > "$cov/logs/$name.out" 2>&1
-  rc=$?
-  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$cov/logs/$name.log"; then
-    echo "PASS $name: $(grep '^TEST PASSED' "$cov/logs/$name.log" | head -1 | cut -c13-)"
-  else
-    echo "FAIL $name (exit $rc)"; tail -15 "$cov/logs/$name.out"; rc=1
-  fi
-  record "$name" $rc
 }
 
 report() {
@@ -68,14 +49,14 @@ report() {
   find "$cov" -name '*__verFiles.dat' -exec awk '$1 == "S" {gsub(/"/, "", $NF); print $NF}' {} + \
     | sed "s|^$PWD/||" | sort -u > "$cov/sources.txt"
 
-  # Keep the RTL points, drop the excluded ones, and count per file
-  # A file without points is taken as structural only if it has no procedural
-  # block, because Verilator puts no point on instances or plain assignments
+  # A file without points counts as structural only if it has no procedural
+  # block, because Verilator puts no point on instances or plain assignments.
   ls rtl/*.v > "$cov/rtl_files.txt"
   grep -lE '^[[:space:]]*(always|initial|function|task)\b' rtl/*.v > "$cov/procedural.txt"
   awk -v excl="$exclusions" -v target="$target" -v kept="$cov/rtl.dat" \
       -v rtl_list="$cov/rtl_files.txt" -v sources="$cov/sources.txt" \
       -v procedural_list="$cov/procedural.txt" '
+    # Keep the RTL points, drop the excluded ones, and count per file
     function fail(msg) { failures = failures "FAIL coverage: " msg "\n"; bad = 1 }
     function pct(hit, all) { return all ? sprintf("%5.1f %%", 100 * hit / all) : "    -  " }
     BEGIN {
@@ -185,15 +166,14 @@ report() {
     echo "Missed points are marked with % in $cov/annotated"
   fi
 
-  if [[ $status -eq 0 ]]; then echo "PASS coverage: at least $target % of RTL lines and branches"; fi
+  if [[ $status -eq 0 ]]; then echo "PASS coverage: at least $target % of RTL lines and branches, every cover point hit"; fi
   return $status
 }
 
-mode=${1:?usage: run.sh unit NAME | top NAME | report NAME...}
+mode=${1:?usage: run.sh unit NAME | report NAME...}
 shift
 case $mode in
   unit) run_unit "$1" ;;
-  top) run_top "$1" ;;
   report) report "$@" ;;
-  *) echo "usage: run.sh unit NAME | top NAME | report NAME..."; exit 2 ;;
+  *) echo "usage: run.sh unit NAME | report NAME..."; exit 2 ;;
 esac

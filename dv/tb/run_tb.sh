@@ -28,7 +28,7 @@ build_tb() {
   rm -rf "$build"
   mkdir -p "$build"
   verilator --cc --exe --main --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt ${TB_VFLAGS:-} \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt \
     --output-split 20000 --output-split-cfuncs 2000 \
     -f "$filelist" --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
     && printf 'V%s___024root__%%.o: override %s\n' "$top" "OPT_FAST = -O0" \

@@ -90,6 +90,7 @@ same jobserver. The default is two jobs. One target of a single test, such as
 | `make mutants` | Applies each fault of `dv/mutants/mutants.tsv` to a copy and runs its unit test, and proves the rows of `dv/mutants/equivalent.txt` equivalent |
 | `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of single units at 2.5 ns (outside CI) |
+| `make coverage` | Line, branch and cover-point coverage of the RTL from the unit testbenches, against 90 % (outside CI) |
 
 A unit testbench is a folder `dv/unit/NAME` with a `files.f` and a top module
 `tb_NAME`, and it is picked up without further changes. A top-level test is a
@@ -107,6 +108,35 @@ weight engine's and linker's results, taken by a bound monitor, and then the
 double-precision model `dv/models/brm_pf_model.py` on that dump. The dump is
 written into the build folder.
 
+Coverage comes from a second build of every unit testbench with Verilator's
+`--coverage-line` and `--coverage-user`, placed in `build/coverage` so that it
+never touches the normal builds. Each unit test runs once on the seeds of
+`make test`, and `verilator_coverage` merges the data. We drop the instance
+path from every point before the merge, so a module counts once however many
+testbenches and instances reach it, and a point is covered when any of them hits
+it. Verilator's line coverage has one point per block of statements, and its
+branch coverage has one point per arm of every `if`, `case` and `?:`.
+Continuous assignments and instances carry no points, so a purely structural
+file such as `brm_region_pipe.v` shows none. The report gives both figures per
+RTL file and in total, and `build/coverage/annotated` holds a copy of each RTL
+file with the count of every point listed under its line (so the line numbers
+of the copy differ from the source).
+
+Only the unit testbenches feed the figure, so `brm_instance.v` and
+`brm_top.v` are not measured. A coverage build of the instance testbench took
+about half an hour on a loaded machine, and every run of it crashed in
+Verilator's coverage writer at the end of the run (see known issues). The chip
+testbench has no coverage build. Coverage is not in CI because its fourteen
+extra testbench builds would add about an hour of CPU time to a CI run that is
+already over its aim.
+
+Exclusions are listed in `dv/coverage/exclusions.txt`, one a line with the
+file, a source line or range, and the reason. The target fails when a unit
+test fails or leaves no data, when a line of the data or of the exclusions
+cannot be parsed, when an exclusion matches no point, when an RTL file is in no
+coverage build or has procedural code but no point, when a cover point is never
+hit, or when the builds hold no cover point at all.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -121,6 +151,7 @@ written into the build folder.
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
 | Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. | `make mutants` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | over the 34 RTL files that the unit testbenches reach, lines 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. Not met: `brm_instance.v` and `brm_top.v` are not measured and there are no cover points. | `make coverage` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
 
 Every miss of the weighted-pT figure is a neutral whose alpha lies within a
@@ -139,7 +170,10 @@ weakness.
 | Item | Reason |
 |---|---|
 | Spy and playback memory is not built | Only the RAM wrapper `brm_ram_sp` and the macro model exist. The playback flag in TUSER stays zero. |
-| `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
+| `make pnr` does not exist | No unit has been placed and routed. |
+| `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). No testbench has a cover property or covergroup, so the test plan's cover points are not measured. The event counters that the instance testbench prints are not in the coverage data. |
+| Coverage of the instance testbench cannot be collected | Built with `--coverage-line --coverage-user`, every run of the instance testbench ends in a segmentation fault in `VerilatedCovImp::write` while the data is written. It is the only testbench with hierarchical blocks, which we suspect are the cause. A flat coverage build has not been tried. |
+| A late header that carries TLAST is never driven | Its arm in `brm_link_rx` (`state_next` to `ST_CLOSED`) holds the only two branch points that the unit tests miss. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
 | The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
