@@ -32,7 +32,7 @@ LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slan
 ELAB_CHECKS  := elab-instance elab-top
 FORMAL_TASKS := prove prove_queue
 
-.PHONY: all lint test elab mutants formal soak synth clean test-units test-top FORCE \
+.PHONY: all lint test elab mutants formal soak synth coverage clean test-units test-top FORCE \
         $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 all: lint test elab
@@ -117,6 +117,26 @@ $(BUILD)/mutants/proof-%: FORCE
 
 $(BUILD)/mutants/outcome-%: FORCE
 	+@bash dv/mutants/run_mutants.sh one $*
+
+# Coverage builds of the unit testbenches live apart from the normal ones
+COV_DIR      := $(BUILD)/coverage
+COV_VFLAGS   := --coverage-line --coverage-user
+
+define cov_unit_rule
+$(COV_DIR)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+	@rm -rf $(COV_DIR)/$(1); mkdir -p $(COV_DIR)/$(1)
+	+@$(VERILATOR) $(VFLAGS_TB) $(COV_VFLAGS) --Mdir $(COV_DIR)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	    -o Vtb_$(1) > $(COV_DIR)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(COV_DIR)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(COV_DIR)/$(1)/build.log 2>&1 \
+	  || { echo "FAIL coverage build $(1)"; tail -40 $(COV_DIR)/$(1)/build.log; }
+
+$(COV_DIR)/results/$(1): $(COV_DIR)/$(1)/Vtb_$(1) FORCE
+	@bash dv/coverage/run.sh unit $(1)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_rule,$(t))))
+
+coverage: $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS))
+	@bash dv/coverage/run.sh report $(UNIT_TESTS)
 
 synth:
 	@bash syn/synth.sh
