@@ -14,6 +14,16 @@ MAKEFLAGS    += -j$(JOBS)
 endif
 MAKEFLAGS    += --output-sync=target --no-print-directory
 
+# Compiler cache, shared by every build of this run. Mutant builds differ from
+# their unit's build in one generated file, so they mostly hit.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE     := $(shell command -v ccache)
+endif
+ifeq ($(origin CCACHE_DIR),undefined)
+CCACHE_DIR   := $(abspath $(BUILD))/ccache
+endif
+export OBJCACHE CCACHE_DIR
+
 RTL_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv)
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
@@ -115,8 +125,13 @@ $(BUILD)/mutants/proof-%: FORCE
 	@mkdir -p $(BUILD)/mutants
 	@if bash dv/mutants/equiv.sh $* > $@.log 2>&1; then echo "proved $*" > $@; else echo "unproved $*" > $@; fi; cat $@.log
 
-$(BUILD)/mutants/outcome-%: FORCE
-	+@bash dv/mutants/run_mutants.sh one $*
+# A mutant starts after its unit's own build, so its compiles find the cache filled
+mutant_unit = $(shell awk -F'\t' '$$1 == "$(1)" {print $$2}' dv/mutants/mutants.tsv)
+define mutant_rule
+$(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1))
+	+@bash dv/mutants/run_mutants.sh one $(1)
+endef
+$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
 
 synth:
 	@bash syn/synth.sh
