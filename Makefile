@@ -28,7 +28,8 @@ RTL_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv)
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
                 --output-split 20000 --output-split-cfuncs 2000
-VMAKE_FLAGS  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Unit testbenches run for seconds, so their C++ is compiled without optimization
+VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
