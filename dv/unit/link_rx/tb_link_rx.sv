@@ -8,6 +8,7 @@ module tb_link_rx;
   localparam int EvtLast = `BRM_EVT_WINDOW - 1;
   localparam int Deadline = `BRM_T_DEADLINE;
   localparam int FlagTime = `BRM_T_FLAGS;
+  localparam int BeatDelay = 2;
   localparam int NumDut = 2;
   localparam int NumEvents = 480;
   localparam int FirstT0 = 20;
@@ -28,6 +29,7 @@ module tb_link_rx;
     CASE_WRONG_ID,
     CASE_WRONG_SLOT,
     CASE_LATE_TRAILER,
+    CASE_LATE_HEADER_LAST,
     CASE_RESET,
     NUM_CASES
   } case_e;
@@ -76,8 +78,8 @@ module tb_link_rx;
 
     function string describe();
       string s;
-      s = $sformatf("flags crc %0b framing %0b id %0b, closes %0d, %0d objects", crc, framing, id,
-                    closes, obj_data.size());
+      s = $sformatf("flags crc %0b framing %0b id %0b, closes %0d (last at t=%0d), %0d objects",
+                    crc, framing, id, closes, close_time, obj_data.size());
       if (obj_after_close) s = {s, ", object after close"};
       if (obj_with_close) s = {s, ", object and close in one cycle"};
       foreach (obj_data[i]) s = {s, $sformatf("\n    pos %0d data %012h", obj_pos[i], obj_data[i])};
@@ -105,6 +107,7 @@ module tb_link_rx;
     rx_state_e state = RX_WAIT;
     logic [31:0] crc = `BRM_CRC32_INIT;
     int pos = 0;
+    int close_beat = Deadline;
 
     foreach (ev.beat_time[i]) begin
       logic [63:0] word = ev.beat_data[i];
@@ -120,6 +123,7 @@ module tb_link_rx;
             if (last) begin
               exp.framing = 1;
               state = RX_CLOSED;
+              close_beat = ev.beat_time[i];
             end else begin
               if (word[`BRM_HDR_ID] != ev.id || word[`BRM_HDR_SLOT] != ev.slot) exp.id = 1;
               crc = crc32_word(`BRM_CRC32_INIT, word);
@@ -128,6 +132,7 @@ module tb_link_rx;
           end else if (marker == `BRM_HDR_MARKER) begin
             exp.framing = 1;
             state = last ? RX_CLOSED : RX_DISCARD;
+            if (last) close_beat = ev.beat_time[i];
           end else begin
             exp.framing = 1;
           end
@@ -137,6 +142,7 @@ module tb_link_rx;
             if (word[`BRM_TRL_MARK] != `BRM_TRL_MARKER) exp.framing = 1;
             if (word[`BRM_TRL_CRC] != crc) exp.crc = 1;
             state = RX_CLOSED;
+            close_beat = ev.beat_time[i];
           end else if (pos < limit) begin
             exp.obj_data.push_back(word[`BRM_OBJ_PAYLOAD]);
             exp.obj_pos.push_back(pos);
@@ -147,12 +153,21 @@ module tb_link_rx;
             state = RX_DISCARD;
           end
         end
-        RX_DISCARD: if (last) state = RX_CLOSED;
+        RX_DISCARD: begin
+          if (last) begin
+            state = RX_CLOSED;
+            close_beat = ev.beat_time[i];
+          end
+        end
         default: exp.framing = 1;
       endcase
     end
     if (state != RX_CLOSED) exp.framing = 1;
     exp.closes = 1;
+
+    // A beat takes two cycles to reach the flag register, and the close
+    // marker leaves with it
+    exp.close_time = close_beat + BeatDelay;
     return exp;
   endfunction
 
@@ -320,6 +335,18 @@ module tb_link_rx;
         packet(header, count, words, lasts);
         place(ev, words, lasts, t_header, EvtLast);
       end
+      // A late header with TLAST closes the link at once. The rest of a
+      // packet may follow, and must neither be forwarded nor close again.
+      CASE_LATE_HEADER_LAST: begin
+        int t_late = $urandom_range(EvtLast - 4, HdrLast + 1);
+        ev.add(t_late, header, 1'b1);
+        if ($urandom_range(1) == 0) begin
+          packet(header, $urandom_range(3), words, lasts);
+          void'(words.pop_front());
+          void'(lasts.pop_front());
+          place(ev, words, lasts, t_late + 1, EvtLast);
+        end
+      end
       CASE_LATE_TRAILER: begin
         logic [63:0] trailer;
         packet(header, count, words, lasts);
@@ -457,6 +484,7 @@ module tb_link_rx;
     if (obs.crc != exp.crc || obs.framing != exp.framing || obs.id != exp.id)
       fail(dut, ev, exp, obs, "flags at t=36");
     if (obs.closes != 1) fail(dut, ev, exp, obs, "close count");
+    if (obs.close_time != exp.close_time) fail(dut, ev, exp, obs, "close time");
     if (obs.obj_after_close || obs.obj_with_close) fail(dut, ev, exp, obs, "close order");
     if (obs.obj_data.size() != exp.obj_data.size()) fail(dut, ev, exp, obs, "object count");
     foreach (exp.obj_data[i])
