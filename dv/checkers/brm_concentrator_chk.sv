@@ -22,6 +22,13 @@ module brm_concentrator_chk #(
   parked_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !complete |-> ((pick & done_reg) == '0));
 
+  // Cover points
+  c_concentrator_all_outputs :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(pick) == N_SEL);
+
+  c_concentrator_contention :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(s_head_valid & ~done_reg) > N_SEL);
+
 endmodule
 
 bind brm_concentrator brm_concentrator_chk #(

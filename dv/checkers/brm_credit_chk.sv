@@ -32,6 +32,9 @@ module brm_credit_chk #(
     a_crosspoint_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) held[r] <= XP_DEPTH)
     else $error("crosspoint of region %0d holds %0d entries", r, held[r]);
+
+    c_credit_exhausted :
+    cover property (@(posedge clk) disable iff (!rst_n) held[r] == CountW'(XP_DEPTH));
   end
 
 endmodule

@@ -21,6 +21,13 @@ module brm_crosspoint_chk #(
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH);
 
+  // Cover points
+  c_crosspoint_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count_reg == COUNT_W'(DEPTH));
+
+  c_crosspoint_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) s_valid && m_pop && count_reg != 0);
+
 endmodule
 
 bind brm_crosspoint brm_crosspoint_chk #(

@@ -69,6 +69,28 @@ module brm_csr_chk (
   ))
   else $error("COMMIT cleared without every acknowledge");
 
+  // Cover points
+  c_apb_wait_commit :
+  cover property (@(posedge clk) disable iff (!presetn)
+      psel && penable && !pready && pwrite && m_commit_req);
+
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!presetn) pslverr);
+
+  c_apb_partial_strobe :
+  cover property (@(posedge clk) disable iff (!presetn)
+      psel && penable && pready && pwrite && !pslverr && pstrb != 4'hF && pstrb != 4'h0);
+
+  c_config_broadcast :
+  cover property (@(posedge clk) disable iff (!presetn) m_reg_wr == 6'h3F);
+
+  c_commit_done :
+  cover property (@(posedge clk) disable iff (!presetn) m_commit_req ##1 !m_commit_req);
+
+  // The reset is the case, so no disable
+  c_commit_abandoned :
+  cover property (@(posedge clk) !presetn && m_commit_req);
+
 endmodule
 
 bind brm_csr brm_csr_chk u_brm_csr_chk (

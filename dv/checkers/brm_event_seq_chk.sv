@@ -151,6 +151,35 @@ module brm_event_seq_chk (
       ev_flagged == (out_start && out_flags[`BRM_FLAG_ERROR]))
   else $error("ev_flagged does not match out_start and the error flag");
 
+  // Cover points
+  c_event_latest_offset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_evt_valid && s_evt_offset == 3'd7 && age_reg >= Period + 7);
+
+  c_event_flag_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_CRC]);
+
+  c_event_flag_framing :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_FRAMING]);
+
+  c_event_flag_id :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_ID]);
+
+  c_event_flag_vertex :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_VERTEX]);
+
+  c_event_flag_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_OVERRUN]);
+
+  c_event_flag_truncated :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_TRUNC]);
+
+  c_event_epoch_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_EPOCH]);
+
+  c_event_reset_in_window :
+  cover property (@(posedge clk) !rst_n && age_reg < Period);
+
 endmodule
 
 bind brm_event_seq brm_event_seq_chk u_event_seq_chk (

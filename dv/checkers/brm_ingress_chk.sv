@@ -13,8 +13,12 @@ module brm_ingress_chk #(
     input logic [           COUNT_W-1:0] count_reg,
     input logic [         N_REGIONS-1:0] send,
     input logic [         N_REGIONS-1:0] return_reg,
-    input logic [N_REGIONS*CREDIT_W-1:0] credit_reg
+    input logic [N_REGIONS*CREDIT_W-1:0] credit_reg,
+    input logic [         N_REGIONS-1:0] s_obj_mask
 );
+
+  localparam int Bands = 3;
+  localparam int Backlog = 16;
 
   one_item_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_obj_valid && s_eoe));
@@ -39,6 +43,18 @@ module brm_ingress_chk #(
     else $error("credit return above depth in region %0d", r);
   end
 
+  // Cover points
+  c_ingress_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) count_reg >= COUNT_W'(Backlog));
+
+  c_object_four_regions :
+  cover property (@(posedge clk) disable iff (!rst_n) s_obj_valid && $countones(s_obj_mask) == 4);
+
+  c_object_corner_phi_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) s_obj_valid && $countones(
+      s_obj_mask
+  ) == 4 && s_obj_mask[Bands-1:0] != '0 && s_obj_mask[N_REGIONS-1-:Bands] != '0);
+
 endmodule
 
 bind brm_ingress brm_ingress_chk #(
@@ -55,5 +71,6 @@ bind brm_ingress brm_ingress_chk #(
     .count_reg  (count_reg),
     .send       (send),
     .return_reg (return_reg),
-    .credit_reg (credit_reg)
+    .credit_reg (credit_reg),
+    .s_obj_mask (s_obj_mask)
 );

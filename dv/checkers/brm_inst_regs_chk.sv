@@ -9,7 +9,10 @@ module brm_inst_regs_chk (
     input logic [`BRM_CFG_W-1:0] cfg_bank0,
     input logic [`BRM_CFG_W-1:0] cfg_bank1,
     input logic                  ack_reg,
-    input logic                  drain_reg
+    input logic                  drain_reg,
+    input logic                  cnt_clear,
+    input logic                  ev_event,
+    input logic [          31:0] events_count
 );
 
   a_ack_needs_req :
@@ -62,6 +65,22 @@ module brm_inst_regs_chk (
   )))
   else $error("commit wrote the bank still in use");
 
+  // Cover points
+  c_commit_copy :
+  cover property (@(posedge clk) disable iff (!cfg_rst_n) cfg_commit_req && !ack_reg ##1 ack_reg);
+
+  c_commit_waits_drain :
+  cover property (@(posedge clk) disable iff (!cfg_rst_n) cfg_commit_req && !ack_reg && drain_reg);
+
+  c_config_defaults :
+  cover property (@(posedge clk) !cfg_rst_n);
+
+  c_counter_saturated :
+  cover property (@(posedge clk) ev_event && !cnt_clear && events_count == '1);
+
+  c_counter_cleared :
+  cover property (@(posedge clk) cnt_clear && events_count != '0);
+
 endmodule
 
 bind brm_inst_regs brm_inst_regs_chk u_brm_inst_regs_chk (
@@ -73,5 +92,8 @@ bind brm_inst_regs brm_inst_regs_chk u_brm_inst_regs_chk (
     .cfg_bank0     (cfg_bank0),
     .cfg_bank1     (cfg_bank1),
     .ack_reg       (ack_reg),
-    .drain_reg     (drain_reg)
+    .drain_reg     (drain_reg),
+    .cnt_clear     (cnt_clear),
+    .ev_event      (ev_event),
+    .events_count  (u_events.count_reg)
 );

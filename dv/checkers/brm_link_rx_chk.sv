@@ -12,8 +12,15 @@ module brm_link_rx_chk #(
     input logic       m_eoe,
     input logic       m_err_crc,
     input logic       m_err_framing,
-    input logic       m_err_id
+    input logic       m_err_id,
+    input logic       beat_valid,
+    input logic       beat_last,
+    input logic       beat_header,
+    input logic [1:0] state,
+    input logic       rx_win_hdr
 );
+
+  localparam logic [1:0] HeaderState = 2'd1;
 
   // Open from rx_start until the close marker
   logic       open_reg;
@@ -79,6 +86,30 @@ module brm_link_rx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_err_id && !rx_start |=> m_err_id)
   else $error("id flag dropped inside an event");
 
+  // Cover points
+  c_link_full_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) m_obj_valid && m_obj_pos == 5'(MAX_OBJ - 1));
+
+  c_link_crc_error :
+  cover property (@(posedge clk) disable iff (!rst_n) !m_err_crc ##1 m_err_crc);
+
+  c_link_framing_error :
+  cover property (@(posedge clk) disable iff (!rst_n) !m_err_framing ##1 m_err_framing);
+
+  c_link_id_error :
+  cover property (@(posedge clk) disable iff (!rst_n) !m_err_id ##1 m_err_id);
+
+  c_link_deadline_close :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_deadline && open_reg && !m_eoe ##1 m_eoe);
+
+  c_link_late_header_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && rx_win_evt && !rx_win_hdr && state == HeaderState && beat_header && beat_last);
+
+  // No disable here, because the reset itself is the case
+  c_link_reset_open :
+  cover property (@(posedge clk) !rst_n && open_reg);
+
 endmodule
 
 bind brm_link_rx brm_link_rx_chk #(
@@ -94,5 +125,10 @@ bind brm_link_rx brm_link_rx_chk #(
     .m_eoe        (m_eoe),
     .m_err_crc    (m_err_crc),
     .m_err_framing(m_err_framing),
-    .m_err_id     (m_err_id)
+    .m_err_id     (m_err_id),
+    .beat_valid   (beat_valid_reg),
+    .beat_last    (beat_last_reg),
+    .beat_header  (is_header),
+    .state        (state_cur),
+    .rx_win_hdr   (rx_win_hdr)
 );

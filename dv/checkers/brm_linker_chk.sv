@@ -33,6 +33,14 @@ module brm_linker_chk (
     return 1'b1;
   endfunction
 
+  function automatic logic cluster_shared(logic [N_TRK-1:0] clu_linked,
+                                          logic [N_TRK*4-1:0] clu_index);
+    for (int t = 0; t < N_TRK; t++)
+    for (int u = t + 1; u < N_TRK; u++)
+    if (clu_linked[t] && clu_linked[u] && clu_index[4*t+:4] == clu_index[4*u+:4]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Cycles since the last start and since reset, saturating
   int unsigned since_start;
   int unsigned since_reset;
@@ -106,6 +114,21 @@ module brm_linker_chk (
       m_trk_valid, m_clu_valid, m_trk_mu_linked, m_trk_clu_linked, m_trk_clu_index
   ))
   else $error("linker result links an invalid object or a muon-linked track");
+
+  // Cover points
+  c_linker_cluster_link :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && m_trk_clu_linked != '0);
+
+  c_linker_muon_link :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && m_trk_mu_linked != '0);
+
+  c_linker_cluster_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && cluster_shared(
+      m_trk_clu_linked, m_trk_clu_index
+  ));
+
+  c_linker_full_region :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && (&m_trk_valid) && (&m_clu_valid));
 
 endmodule
 

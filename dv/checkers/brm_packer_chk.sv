@@ -117,6 +117,19 @@ module brm_packer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tdata[63:56] == '0)
   else $error("packer word %h has upper bits set", m_axis_tdata);
 
+  // Cover points
+  c_packer_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) in_start && $countones(pending) == RING - 1);
+
+  c_packer_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && sent && since_out == EVENT_PERIOD);
+
+  c_packer_flagged :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_ERROR]);
+
+  c_packer_truncated :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && out_flags[`BRM_FLAG_TRUNC]);
+
 endmodule
 
 bind brm_packer brm_packer_chk u_packer_chk (

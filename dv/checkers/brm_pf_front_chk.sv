@@ -11,7 +11,8 @@ module brm_pf_front_chk (
     input logic                               load_epoch,
     input logic                               m_start,
     input logic [                        5:0] m_tok,
-    input logic [`BRM_N_CAND*`BRM_CAND_W-1:0] m_cand
+    input logic [`BRM_N_CAND*`BRM_CAND_W-1:0] m_cand,
+    input logic                               load_zpv_valid
 );
 
   localparam int N_TRK = `BRM_CAP_TRK;
@@ -37,6 +38,25 @@ module brm_pf_front_chk (
       end
     end
     return 1'b1;
+  endfunction
+
+  function automatic logic has_type(logic [N_CAND*CAND_W-1:0] cand, logic [2:0] kind);
+    for (int i = 0; i < N_CAND; i++) begin
+      logic [CAND_W-1:0] rec = cand[CAND_W*i+:CAND_W];
+      if (rec[`BRM_CAND_VALID] && rec[`BRM_CAND_TYPE] == kind) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Charged candidates by their vertex association
+  function automatic logic has_charged(logic [N_CAND*CAND_W-1:0] cand, logic primary);
+    for (int i = 0; i < N_TRK; i++) begin
+      logic [CAND_W-1:0] rec = cand[CAND_W*i+:CAND_W];
+      if (rec[`BRM_CAND_VALID] && rec[`BRM_CAND_TYPE] == `BRM_TYPE_CHARGED &&
+          rec[`BRM_CAND_PRIMARY] == primary)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Cycles since the last load and since reset, saturating
@@ -101,17 +121,40 @@ module brm_pf_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_start |-> cands_sane(m_cand))
   else $error("front candidate record breaks the type rules");
 
+  // Cover points
+  c_pf_electron :
+  cover property (@(posedge clk) disable iff (!rst_n) m_start && has_type(m_cand, `BRM_TYPE_ELECTRON));
+
+  c_pf_muon :
+  cover property (@(posedge clk) disable iff (!rst_n) m_start && has_type(m_cand, `BRM_TYPE_MUON));
+
+  c_pf_neutral :
+  cover property (@(posedge clk) disable iff (!rst_n) m_start && has_type(m_cand, `BRM_TYPE_NEUTRAL));
+
+  c_pf_photon :
+  cover property (@(posedge clk) disable iff (!rst_n) m_start && has_type(m_cand, `BRM_TYPE_PHOTON));
+
+  c_vertex_primary :
+  cover property (@(posedge clk) disable iff (!rst_n) m_start && has_charged(m_cand, 1'b1));
+
+  c_vertex_pileup :
+  cover property (@(posedge clk) disable iff (!rst_n) m_start && has_charged(m_cand, 1'b0));
+
+  c_vertex_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) load_start && !load_zpv_valid);
+
 endmodule
 
 bind brm_pf_front brm_pf_front_chk u_pf_front_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .m_bank_pop(m_bank_pop),
-    .load_start(load_start),
-    .load_slot (load_slot),
-    .load_ctx  (load_ctx),
-    .load_epoch(load_epoch),
-    .m_start   (m_start),
-    .m_tok     (m_tok),
-    .m_cand    (m_cand)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_bank_pop    (m_bank_pop),
+    .load_start    (load_start),
+    .load_slot     (load_slot),
+    .load_ctx      (load_ctx),
+    .load_epoch    (load_epoch),
+    .m_start       (m_start),
+    .m_tok         (m_tok),
+    .m_cand        (m_cand),
+    .load_zpv_valid(load_zpv_valid)
 );

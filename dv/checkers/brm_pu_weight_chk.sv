@@ -106,6 +106,24 @@ module brm_pu_weight_chk (
     return 1'b1;
   endfunction
 
+  // Neutrals whose weight field lies in [low, high]
+  function automatic logic neutral_weight_in(logic [N_CAND*WCAND_W-1:0] wcand, int low, int high);
+    for (int i = N_TRK; i < N_CAND; i++) begin
+      logic [WCAND_W-1:0] rec = wcand[WCAND_W*i+:WCAND_W];
+      int field = int'(rec[`BRM_WCAND_WEIGHT]);
+      if (is_neutral(rec[CAND_W-1:0]) && field >= low && field <= high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic has_pileup_charged(logic [N_CAND*WCAND_W-1:0] wcand);
+    for (int i = 0; i < N_TRK; i++) begin
+      logic [WCAND_W-1:0] rec = wcand[WCAND_W*i+:WCAND_W];
+      if (is_charged(rec[CAND_W-1:0]) && !rec[`BRM_CAND_PRIMARY]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Cycles since the last start and since reset, saturating
   int unsigned since_start;
   int unsigned since_reset;
@@ -216,6 +234,38 @@ module brm_pu_weight_chk (
       m_wcand, flight_w0[read_ptr]
   ))
   else $error("neutral without neighbours not at weight table entry 0");
+
+  // Cover points
+  c_weight_lone_neutral :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && flight_lone[read_ptr] && neutral_weight_in(
+      m_wcand, 0, WEIGHT_MAX
+  ));
+
+  c_weight_neighbours :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && !flight_lone[read_ptr] && neutral_weight_in(
+      m_wcand, 0, WEIGHT_MAX
+  ));
+
+  c_weight_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && neutral_weight_in(
+      m_wcand, 0, 0
+  ));
+
+  c_weight_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && neutral_weight_in(
+      m_wcand, 1, int'(`BRM_WEIGHT_ONE) - 1
+  ));
+
+  c_weight_one :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && neutral_weight_in(
+      m_wcand, int'(`BRM_WEIGHT_ONE), WEIGHT_MAX
+  ));
+
+  c_weight_pileup_charged :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && has_pileup_charged(m_wcand));
+
+  c_weight_odd_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) in_start && in_tok[5]);
 
 endmodule
 

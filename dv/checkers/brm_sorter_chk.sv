@@ -72,6 +72,15 @@ module brm_sorter_chk (
     return 1'b1;
   endfunction
 
+  function automatic logic ranks_tied(logic [N_OUT*WCAND_W-1:0] rank, logic [N_OUT-1:0] valid);
+    for (int r = 0; r + 1 < N_OUT; r++) begin
+      logic [WCAND_W-1:0] upper = rank[WCAND_W*r+:WCAND_W];
+      logic [WCAND_W-1:0] lower = rank[WCAND_W*(r+1)+:WCAND_W];
+      if (valid[r+1] && lower[`BRM_WCAND_WPT] == upper[`BRM_WCAND_WPT]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // cycles since the last start, saturating
   int unsigned since_start;
   logic        started;
@@ -181,6 +190,21 @@ module brm_sorter_chk (
   a_fetch_window :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_load |-> since_result == FETCH_CYCLES - 1)
   else $error("sorter output loaded %0d cycles after the network result", since_result + 1);
+
+  // Cover points
+  c_sort_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && expected_count == 0);
+
+  c_sort_exactly_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && expected_count == N_OUT);
+
+  c_sort_over_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && expected_count > N_OUT);
+
+  c_sort_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) out_start && ranks_tied(
+      m_rank, m_rank_valid
+  ));
 
 endmodule
 

@@ -29,6 +29,10 @@ module brm_tm_collector_chk (
   a_order_pending :
   assert property (disable iff (!rst_n) order_pending != 4'hF);
 
+  // Cover points
+  c_collector_order_error :
+  cover property (disable iff (!rst_n) order_pending != '0);
+
   genvar s;
   genvar p;
   generate
@@ -70,6 +74,20 @@ module brm_tm_collector_chk (
           fifo_count[s*4+:4] == DEPTH |=> fifo_count[s*4+:4] <= DEPTH);
       a_due_idle :
       assert property (disable iff (!rst_n) due[s] |-> !busy[s]);
+
+      c_collector_substituted :
+      cover property (disable iff (!rst_n) valid[0] && beat == 0 && user0[32+`BRM_FLAG_SUBST]);
+
+      c_collector_cut_in_output :
+      cover property (disable iff (!rst_n)
+          valid[0] && !user0[32+`BRM_FLAG_SUBST] ##1 valid[0] && user0[32+`BRM_FLAG_SUBST]);
+
+      c_collector_queue_deep :
+      cover property (disable iff (!rst_n) fifo_count[s*4+:4] >= 4'd5);
+
+      // The reset is the case, so no disable
+      c_collector_reset_in_output :
+      cover property (!rst_n && open);
 
       // A substituted beat is a flagged null with the same id on all streams
       for (p = 0; p < N_STREAMS; p = p + 1) begin : g_stream

@@ -15,7 +15,8 @@ module brm_tm_distributor_chk (
     input wire [                           6:0] ev_discard_cnt,
     input wire [ `BRM_N_SLOTS*`BRM_N_LANES-1:0] grant,
     input wire [ `BRM_N_SLOTS*`BRM_N_LANES-1:0] owner,
-    input wire [                           3:0] tm_pending
+    input wire [                           3:0] tm_pending,
+    input wire [              `BRM_N_SLOTS-1:0] locked
 );
 
   localparam int N_LANES = `BRM_N_LANES;
@@ -42,6 +43,13 @@ module brm_tm_distributor_chk (
   assert property (disable iff (!rst_n) m_sched_valid == m_evt_valid &&
                              (m_evt_valid == '0 ||
                               (m_sched_id == m_evt_id && m_sched_offset == m_evt_offset)));
+
+  // Cover points
+  c_tm_error :
+  cover property (disable iff (!rst_n) tm_pending != '0);
+
+  c_tm_discard :
+  cover property (disable iff (!rst_n) ev_discard_cnt != '0);
 
   genvar s;
   genvar l;
@@ -79,6 +87,24 @@ module brm_tm_distributor_chk (
       a_no_regrant :
       assert property (disable iff (!rst_n)
           grant[s*N_LANES+:N_LANES] != '0 |-> owner[s*N_LANES+:N_LANES] == '0);
+
+      c_tm_start_late_header :
+      cover property (disable iff (!rst_n) m_evt_valid[s] && offset != '0);
+
+      c_tm_slot_unlock :
+      cover property (disable iff (!rst_n) locked[s] ##1 !locked[s]);
+
+      // Set once the slot has lost its lock
+      logic locked_q;
+      logic unlocked_once;
+      always @(posedge clk) begin
+        locked_q <= locked[s];
+        if (!rst_n) unlocked_once <= 1'b0;
+        else if (locked_q && !locked[s]) unlocked_once <= 1'b1;
+      end
+
+      c_tm_slot_relock :
+      cover property (disable iff (!rst_n) unlocked_once && !locked[s] ##1 locked[s]);
     end
 
     // A lane feeds at most one instance
@@ -95,18 +121,26 @@ module brm_tm_distributor_chk (
 endmodule
 
 bind brm_tm_distributor brm_tm_distributor_chk u_tm_distributor_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .s_axis_link_tready(s_axis_link_tready),
-    .m_link_tvalid     (m_link_tvalid),
-    .m_evt_valid       (m_evt_valid),
-    .m_evt_id          (m_evt_id),
-    .m_evt_offset      (m_evt_offset),
-    .m_sched_valid     (m_sched_valid),
-    .m_sched_id        (m_sched_id),
-    .m_sched_offset    (m_sched_offset),
-    .ev_discard_cnt    (ev_discard_cnt),
-    .grant             (grant),
-    .owner             (owner),
-    .tm_pending        (u_tm_error_pulses.pending_reg)
+    .m_link_tvalid(m_link_tvalid),
+    .m_evt_valid(m_evt_valid),
+    .m_evt_id(m_evt_id),
+    .m_evt_offset(m_evt_offset),
+    .m_sched_valid(m_sched_valid),
+    .m_sched_id(m_sched_id),
+    .m_sched_offset(m_sched_offset),
+    .ev_discard_cnt(ev_discard_cnt),
+    .grant(grant),
+    .owner(owner),
+    .tm_pending(u_tm_error_pulses.pending_reg),
+    .locked({
+      g_slot[5].u_slot.locked_reg,
+      g_slot[4].u_slot.locked_reg,
+      g_slot[3].u_slot.locked_reg,
+      g_slot[2].u_slot.locked_reg,
+      g_slot[1].u_slot.locked_reg,
+      g_slot[0].u_slot.locked_reg
+    })
 );

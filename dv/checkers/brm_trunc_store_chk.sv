@@ -12,7 +12,11 @@ module brm_trunc_store_chk #(
     input logic             push,
     input logic [      1:0] banks_after_pop,
     input logic [      1:0] owed_reg,
-    input logic [CNT_W-1:0] count_reg
+    input logic [CNT_W-1:0] count_reg,
+    input logic [ N_IN-1:0] s_valid,
+    input logic             force_close,
+    input logic             drop_bundle,
+    input logic             truncated
 );
 
   // events are numbered by completions, a bundle with s_complete already
@@ -46,6 +50,22 @@ module brm_trunc_store_chk #(
   list_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= CAP);
 
+  // Cover points
+  c_store_at_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) count_reg == CNT_W'(CAP) && new_ok != '0);
+
+  c_store_truncated :
+  cover property (@(posedge clk) disable iff (!rst_n) push && truncated);
+
+  c_store_two_banks :
+  cover property (@(posedge clk) disable iff (!rst_n) push && banks_after_pop == 2'd1);
+
+  c_store_force_close :
+  cover property (@(posedge clk) disable iff (!rst_n) force_close);
+
+  c_store_late_object :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_bundle && s_valid != '0);
+
 endmodule
 
 bind brm_trunc_store brm_trunc_store_chk #(
@@ -61,5 +81,9 @@ bind brm_trunc_store brm_trunc_store_chk #(
     .push           (push),
     .banks_after_pop(banks_after_pop),
     .owed_reg       (owed_reg),
-    .count_reg      (count_reg)
+    .count_reg      (count_reg),
+    .s_valid        (s_valid),
+    .force_close    (force_close),
+    .drop_bundle    (drop_bundle),
+    .truncated      (push_drops != '0)
 );
