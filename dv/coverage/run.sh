@@ -59,6 +59,11 @@ report() {
     # Keep the RTL points, drop the excluded ones, and count per file
     function fail(msg) { failures = failures "FAIL coverage: " msg "\n"; bad = 1 }
     function pct(hit, all) { return all ? sprintf("%5.1f %%", 100 * hit / all) : "    -  " }
+    function cover_before(a, b,    fa, fb, la, lb) {
+      fa = cover_place[a]; sub(/:[0-9]+$/, "", fa); la = substr(cover_place[a], length(fa) + 2) + 0
+      fb = cover_place[b]; sub(/:[0-9]+$/, "", fb); lb = substr(cover_place[b], length(fb) + 2) + 0
+      return fa < fb || (fa == fb && la < lb)
+    }
     BEGIN {
       SUBSEP = "\t"
       while ((getline row < excl) > 0) {
@@ -85,19 +90,23 @@ report() {
       if (!match($0, /^C \047.*\047 [0-9]+$/)) { fail("unparsed data line " NR); next }
       count = $NF
       key = substr($0, 4, length($0) - length(count) - 5)
-      file = ""; line = ""; type = ""
+      file = ""; line = ""; type = ""; name = ""
       n = split(key, field, "\001")
       for (i = 2; i <= n; i++) {
         split(field[i], kv, "\002")
         if (kv[1] == "f") file = kv[2]
         else if (kv[1] == "l") line = kv[2]
         else if (kv[1] == "t") type = kv[2]
+        else if (kv[1] == "o") name = kv[2]
       }
       if (file == "" || line !~ /^[0-9]+$/ || type == "") { fail("unparsed point at line " NR); next }
       if (type == "user") {
         user_all++
+        cover_name[user_all] = name
+        cover_place[user_all] = file ":" line
+        cover_count[user_all] = count
         if (count > 0) user_hit++
-        else fail("cover point never hit at " file ":" line)
+        else fail("cover point " name " never hit at " file ":" line)
       }
       if (!(file in rtl)) next
       for (e = 1; e <= n_excl; e++) {
@@ -142,6 +151,20 @@ report() {
       printf "%-28s %6d/%-6d %s %6d/%-6d %s\n", "total", line_hit, line_all, pct(line_hit, line_all),
         branch_hit, branch_all, pct(branch_hit, branch_all)
       printf "excluded points: %d, cover points: %d of %d hit\n", excluded, user_hit, user_all
+
+      # Cover points in source order
+      printf "\n%-30s %-40s %10s\n", "cover point", "source", "hits"
+      for (i = 1; i <= user_all; i++) order[i] = i
+      for (i = 2; i <= user_all; i++) {
+        v = order[i]
+        for (j = i - 1; j >= 1 && cover_before(v, order[j]); j--) order[j + 1] = order[j]
+        order[j + 1] = v
+      }
+      for (i = 1; i <= user_all; i++) {
+        k = order[i]
+        printf "%-30s %-40s %10d\n", cover_name[k], cover_place[k], cover_count[k]
+      }
+      printf "\n"
       if (line_hit < line_all * target / 100) fail(sprintf("line coverage under %d %%", target))
       if (branch_hit < branch_all * target / 100) fail(sprintf("branch coverage under %d %%", target))
       if (line_all == 0 || branch_all == 0) fail("no RTL points")
