@@ -100,13 +100,15 @@ report() {
         else if (kv[1] == "o") name = kv[2]
       }
       if (file == "" || line !~ /^[0-9]+$/ || type == "") { fail("unparsed point at line " NR); next }
+      # A cover point counts once over every parameter set of its checker
       if (type == "user") {
-        user_all++
-        cover_name[user_all] = name
-        cover_place[user_all] = file ":" line
-        cover_count[user_all] = count
-        if (count > 0) user_hit++
-        else fail("cover point " name " never hit at " file ":" line)
+        point = name " " file ":" line
+        if (!(point in cover_index)) {
+          cover_index[point] = ++user_all
+          cover_name[user_all] = name
+          cover_place[user_all] = file ":" line
+        }
+        cover_count[cover_index[point]] += count
       }
       if (!(file in rtl)) next
       for (e = 1; e <= n_excl; e++) {
@@ -121,6 +123,10 @@ report() {
     }
     END {
       for (e = 1; e <= n_excl; e++) if (!used[e]) fail("exclusion matches no point: " excl_text[e])
+      for (i = 1; i <= user_all; i++) {
+        if (cover_count[i] > 0) user_hit++
+        else fail("cover point " cover_name[i] " never hit at " cover_place[i])
+      }
       printf "%-28s %14s %9s %14s %9s\n", "RTL file", "lines", "", "branches", ""
       n_files = 0
       for (file in rtl) names[++n_files] = file
