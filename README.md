@@ -136,7 +136,9 @@ file, a source line or range, and the reason. The target fails when a unit
 test fails or leaves no data, when a line of the data or of the exclusions
 cannot be parsed, when an exclusion matches no point, when an RTL file is in no
 coverage build or has procedural code but no point, when a cover point is never
-hit, or when the builds hold no cover point at all.
+hit, or when the builds hold no cover point at all. The report ends with every
+cover point of the test plan (`doc/testplan.rst`) and its hit count, summed over
+the parameter sets of its checker.
 
 ## Measured results
 
@@ -152,7 +154,7 @@ hit, or when the builds hold no cover point at all.
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
 | Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. | `make mutants` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | over the 34 RTL files that the unit testbenches reach, lines 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. Not met: `brm_instance.v` and `brm_top.v` are not measured and there are no cover points. | `make coverage` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | The full run has not finished on this version. On the previous version, over the 34 RTL files that the unit testbenches reach, lines were 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. The coverage builds of `link_rx`, `event_seq`, `csr`, `inst_regs`, `packer`, `linker` and `pu_weight` were run on their own and hit 41 of the 42 cover points they hold. `c_packer_truncated` is left to the `sorter` test, which had not run. In those runs `brm_link_rx.v` reaches all 32 branch points, and `brm_csr.v` misses 2 of 44. Not met: `brm_instance.v` and `brm_top.v` are not measured. | `make coverage` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
 
 Every miss of the weighted-pT figure is a neutral whose alpha lies within a
@@ -173,9 +175,10 @@ weakness.
 | Spy and playback memory is not verified at chip level | `brm_spy` is built and bound to its checker. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion, and `brm_spy` has not been synthesized. |
 | A playback into an event whose start comes after its grid point loses one row | The row of the start cycle cannot be read in time and is played empty. On the chip lanes the start always falls on the grid point. |
 | `make pnr` does not exist | No unit has been placed and routed. |
-| `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). No testbench has a cover property or covergroup, so the test plan's cover points are not measured. The event counters that the instance testbench prints are not in the coverage data. |
+| `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). The event counters that the instance testbench prints are not in the coverage data. |
+| The spy has no cover point | Its cases are checked by the spy unit test and the chip spy modes, but its checker holds no `cover property` yet. |
+| `brm_csr.v` misses two branch points of the register-bus wait | The unit test never sees an access aborted in `ST_BUS_ISSUE` or an instance answer that takes more than one cycle in `ST_BUS_WAIT`, which SPY_DATA gives. |
 | Coverage of the instance testbench cannot be collected | Built with `--coverage-line --coverage-user`, every run of the instance testbench ends in a segmentation fault in `VerilatedCovImp::write` while the data is written. It is the only testbench with hierarchical blocks, which we suspect are the cause. A flat coverage build has not been tried. |
-| A late header that carries TLAST is never driven | Its arm in `brm_link_rx` (`state_next` to `ST_CLOSED`) holds the only two branch points that the unit tests miss. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
 | The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
