@@ -239,6 +239,6 @@ Cover points
 
 ``make coverage`` builds every unit testbench with ``--coverage-user`` and
 prints each cover point with its hit count after the line and branch figures.
-A cover point that no unit test hits fails the target, and every point above
-is hit by the unit tests. The instance testbench binds the same checkers, but
-it gives no coverage data (see the README), so its hits are not counted.
+A cover point that no unit test hits fails the target. The instance testbench
+binds the same checkers, but it gives no coverage data (see the README), so
+its hits are not counted.
