@@ -145,7 +145,6 @@ module brm_tm_collector (
       reg                          busy_reg;
       reg  [           BEAT_W-1:0] beat_reg;
       reg  [        N_STREAMS-1:0] stream_ok_reg;
-      reg                          subst_done_reg;
       reg  [             ID_W-1:0] id_reg;
       reg  [N_STREAMS*FLAGS_W-1:0] flags_reg;
 
@@ -159,20 +158,20 @@ module brm_tm_collector (
       wire                         drop = active & ~&stream_ok;
       wire                         rise = (|cand_valid_reg) & ~any_valid_reg;
 
-      assign lane_subst[s] = drop & (start | ~subst_done_reg);
+      // Only an event that is null from its first beat counts. One that a soft
+      // reset cuts short keeps the beats already forwarded and is not counted.
+      assign lane_subst[s] = drop & start;
       assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) : rise;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          busy_reg       <= 1'b0;
-          beat_reg       <= {BEAT_W{1'b0}};
-          stream_ok_reg  <= {N_STREAMS{1'b0}};
-          subst_done_reg <= 1'b0;
+          busy_reg      <= 1'b0;
+          beat_reg      <= {BEAT_W{1'b0}};
+          stream_ok_reg <= {N_STREAMS{1'b0}};
         end else begin
-          busy_reg       <= active & (beat != LAST_BEAT);
-          beat_reg       <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
-          stream_ok_reg  <= stream_ok;
-          subst_done_reg <= active & (drop | (subst_done_reg & ~start));
+          busy_reg      <= active & (beat != LAST_BEAT);
+          beat_reg      <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
+          stream_ok_reg <= stream_ok;
         end
       end
 

@@ -239,7 +239,8 @@ module tb_tm_collector;
     // Lane 0 event 8 never comes, lane 1 event 8 has another id
     add_event(0, grid(0, 8), 98, 0, MODE_NONE);
     add_event(1, grid(1, 8) + 3, 99, 3, MODE_WRONG_ID, 12345);
-    // Lane 2 stream 4 stops at beat 20, lane 3 stops on every stream at beat 40
+    // Lane 2 stream 4 stops at beat 20, lane 3 stops on every stream at beat 40.
+    // Both are cut short rather than substituted, so neither counts.
     add_event(2, grid(2, 8) + 1, 100, 1, MODE_DROP, 20 * 8 + 4);
     add_event(3, grid(3, 8) + 7, 101, 7, MODE_DROP, 40 * 8 + N_STREAMS);
     // Lane 4 starts one cycle late
@@ -252,7 +253,7 @@ module tb_tm_collector;
     end
     // Lane 5 sends an event nobody scheduled
     instance_event(5, grid(5, 12) + DUE, 777, 16'd0);
-    run_case(grid(5, 12) + DUE + 60, 5, 3);
+    run_case(grid(5, 12) + DUE + 60, 3, 3);
   endtask
 
   task automatic case_reset();
