@@ -35,8 +35,7 @@ First review
      - ``tm_distributor`` cases a and e (random fixed offsets, earliest header
        wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``,
        ``chip_soft_window`` (soft reset released at grid point -1 to +8, then
-       10 unflagged events; the test fails later on the SUBSTITUTED counter,
-       see the README's known issues).
+       10 unflagged events and an exact SUBSTITUTED count).
    * - R2
      - A particle in the halo of two regions was sent by both, and halo
        objects could push core particles out of a region's top 16.
@@ -54,7 +53,9 @@ First review
      - ``tm_collector`` (instance stops mid-event), ``chip_reset`` (soft
        reset with events in flight, which leave substituted),
        ``chip_soft_output`` (soft reset written at output beats -6 to 1, 23
-       and 41 to 47, 48 beats per stream with TLAST on the 48th).
+       and 41 to 47, 48 beats per stream with TLAST on the 48th, the first
+       null beat predicted to the cycle, cut events not counted as
+       substituted).
    * - R4
      - COMMIT waited for every stage of every instance. An instance held in
        soft reset never loaded, so COMMIT never cleared and the next shadow
@@ -155,7 +156,8 @@ Second review
        with its data.
      - ``inst_regs`` (drain), ``inst_config`` and ``chip_config`` (commits
        during traffic, every event checked against the configuration of its
-       epoch).
+       epoch, the copy cycle predicted exactly and placed on an event's start
+       at the instance or the cycle before it).
    * - S4
      - One corrupt event id in a header reloaded the expected id, so the next
        healthy event was flagged too, and the first event left under the

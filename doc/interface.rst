@@ -343,16 +343,56 @@ Resets
        are asserted together the active configuration loads the defaults.
    * - Soft reset of instance ``i``
      - That instance's datapath and counters. Its active configuration is
-       kept. Events in flight in it leave as substituted events (bit 38).
-       When the instance stops during an event's output, the beats already
-       sent keep their data and TUSER, and the remaining beats are null
-       words whose TUSER adds bits 32 and 38, with TLAST on beat 48.
+       kept. Its events in flight are substituted or cut short as given in
+       Events around a soft reset below.
 
 An APB access to an instance register while that instance is in soft reset,
 or while ``rst_n`` is asserted, completes with PSLVERR and has no effect. The
 same holds for the chip counters, SOFT_RESET and CNT_CLEAR while ``rst_n`` is
 asserted, because they belong to the datapath reset. Configuration registers
 stay accessible during ``rst_n``.
+
+Events around a soft reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SOFT_RESET write that sets bit ``i``, with its access phase beginning in
+cycle ``A``, holds instance ``i`` in reset from cycle ``A + 2``. The write that
+clears the bit, with its access phase beginning in cycle ``B``, lets the
+instance run again from cycle ``B + 2``. The collector keeps the lane's output
+going the whole time. Each event of the lane leaves in one of three ways,
+decided by its grid point ``G`` and by the cycles of its output beats, which
+are ``G + 253`` to ``G + 300`` at the output ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Output
+     - SUBSTITUTED
+   * - Beat 47 leaves before cycle ``A + 5``, or ``G >= B - 1``
+     - Delivered as usual
+     - Not counted
+   * - Beat 0 leaves before cycle ``A + 5`` and beat 47 at or after it
+     - Cut short. Beats before cycle ``A + 5`` carry the instance's words and
+       TUSER. The rest are null words whose TUSER adds bits 32 and 38, with
+       TLAST on beat 47.
+     - Not counted
+   * - ``G < B - 1`` and beat 0 leaves at or after cycle ``A + 5``
+     - Substituted: 48 null beats on every stream, TUSER with the event id
+       and bits 32 and 38
+     - Counted once
+
+For example, with ``A = 1000`` an event whose beat 0 leaves in cycle 1002 is
+cut short from beat 3 on, and the next event of the lane is substituted if the
+instance is still held. With ``B = 2000`` the event with grid point 1999 is
+delivered, and every earlier event whose beat 0 is due at cycle 1005 or later
+is substituted.
+
+SUBSTITUTED counts an event, and IRQ_STATUS bit 10 is set, when the collector
+sends it as null words from beat 0 on. Besides the soft reset case above, that happens
+when the instance does not show the scheduled id on all six streams in the
+cycle the first beat is due. An event that is cut short is not counted,
+because part of it was delivered.
 
 Registers
 ---------
@@ -391,7 +431,8 @@ Chip registers:
      - IRQ_STATUS
      - RW1C
      - Bit ``i``: instance ``i`` sent a flagged event. Bit 8: time-multiplex
-       error. Bit 9: order error. Bit 10: substituted event. Bit 11: commit done.
+       error. Bit 9: order error. Bit 10: substituted event, as counted by
+       SUBSTITUTED. Bit 11: commit done.
    * - 0x0014
      - IRQ_MASK
      - RW
@@ -403,7 +444,7 @@ Chip registers:
    * - 0x001C
      - SUBSTITUTED
      - RO
-     - Events substituted by the collector
+     - Events the collector sent as null words from beat 0 on
    * - 0x0020
      - ORDER_ERRORS
      - RO
@@ -496,15 +537,44 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
 Configuration epochs
 --------------------
 
-Every event sees one configuration in all stages. Setting COMMIT copies the
-shadow registers into a new configuration epoch once no event of the
-second-newest epoch is still in flight, at most 304 cycles after the previous
-commit. Events that start after the copy use the new epoch, and the epoch's
-parity appears in TUSER bit 41. The copy happens in all instances at the same
-cycle unless an instance's previous commit finished later, and COMMIT clears
-once every instance has copied. A shadow write that meets a pending COMMIT waits
-for it. Resets never change the active configuration except while ``rst_n`` and
-``s_apb_presetn`` are asserted together.
+Every event sees one configuration in all stages. Setting COMMIT makes every
+instance copy the shadow registers into a new configuration epoch, and the
+epoch's parity appears in TUSER bit 41 of the events that use it. An instance
+copies in a single cycle, its copy cycle. An event takes the epoch that is
+current when its start reaches the instance (``s_evt_valid``), three cycles
+after its grid point. An event whose start reaches the instance in the copy cycle keeps the
+old epoch, and one that arrives a cycle later takes the new one.
+
+The copy cycle of an instance is the later of two cycles:
+
+- The cycle after the first cycle of the access phase of the COMMIT write,
+  ``A + 1`` for an access phase that begins in cycle ``A``. It is also the
+  first cycle with ``cfg_commit_req`` high at the instance ports.
+- The end of the drain of the instance's previous copy, 304 cycles after that
+  copy, when no event of the older epoch is still in flight. A datapath reset
+  ends the drain early, so the copy can happen in the cycle after the first
+  cycle in which the instance is in reset. A copy made while the instance is
+  in reset starts no drain. The instance sees ``rst_n`` one cycle late, and a
+  soft reset from the second cycle after the SOFT_RESET access phase begins.
+
+At the input ports this means that a COMMIT with its access phase beginning
+in cycle ``A`` and no drain pending gives the new configuration to every event
+whose grid point is ``A - 1`` or later, and the old one to events up to
+``A - 2``. An event whose earliest header arrives in the copy cycle, or one or
+two cycles before it, already takes the new epoch. For example, a COMMIT at
+``A = 1000`` is copied in cycle 1001. An event with grid point 998 keeps the
+old configuration and one with grid point 999 uses the new one. A second
+COMMIT at ``A = 1100`` waits for the drain and is copied in cycle 1305, so it
+is used from grid point 1303 on.
+
+COMMIT clears in the cycle after the last instance copies, so a read of COMMIT
+whose access phase begins two or more cycles after the latest copy cycle of
+the six instances returns 0. At the instance ports ``m_commit_ack`` rises in
+the cycle after the copy. A shadow write that meets a pending COMMIT waits for
+it. ``s_apb_presetn`` abandons the copy of every instance whose copy cycle is
+not before the first cycle of that reset. Resets never change the active
+configuration except while ``rst_n`` and ``s_apb_presetn`` are asserted
+together.
 
 Instance ports
 --------------

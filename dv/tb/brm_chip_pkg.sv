@@ -17,10 +17,6 @@ package brm_chip_pkg;
   localparam int TuserPlayback = `BRM_ID_W + `BRM_FLAG_PLAYBACK;
   localparam int DistStages = `BRM_D_IN;
 
-  // The specification gives no delay from an APB write of COMMIT or SOFT_RESET to
-  // the instances. We allow the effect from one to five cycles after the access phase.
-  localparam int RegSkew = 4;
-
   // Chip registers
   localparam bit [15:0] RegId = 16'h0000;
   localparam bit [15:0] RegCommit = 16'h0004;
@@ -265,11 +261,10 @@ package brm_chip_pkg;
     int lane;
     longint grid;
     bit must_subst;
-    bit may_subst;
     bit optional;
-    bit may_cut;
     bit must_clean;
     bit counted;
+    longint cut_cycle;
     int cut_beat;
     bit delivered;
 
@@ -277,6 +272,7 @@ package brm_chip_pkg;
       this.ev = ev;
       this.lane = lane;
       this.grid = grid;
+      cut_cycle = -1;
       cut_beat = -1;
     endfunction
 
@@ -360,7 +356,8 @@ package brm_chip_pkg;
       if (x != null) begin
         $display("  expected event: id %08h grid point %0d, beat 0 due at %0d, last beat at %0d%s%s%s",
                  x.ev.start_id, x.grid, x.due(), x.grid + Latency,
-                 x.must_subst ? ", substituted" : "", x.may_subst ? ", may be substituted" : "",
+                 x.must_subst ? ", substituted" : "",
+                 (x.cut_cycle >= 0) ? $sformatf(", cut at cycle %0d", x.cut_cycle) : "",
                  x.optional ? ", optional" : "");
         x.ev.print();
         if (current[lane] != null)
@@ -413,12 +410,12 @@ package brm_chip_pkg;
       commit_written = 0;
     endfunction
 
-    // Access phase of the COMMIT write: every instance gets the request
+    // End of the COMMIT write, one cycle after its access phase began. The
+    // instances see the request from this cycle.
     function void on_commit_write(longint cycle);
       if (!commit_pending) on_commit_req(cycle);
       if (commit_written) return;
-      for (int s = 0; s < NLanes; s++)
-      epochs[s].request(epoch_cfg.size() - 1, cycle + 1, cycle + 1 + RegSkew);
+      for (int s = 0; s < NLanes; s++) epochs[s].request(epoch_cfg.size() - 1, cycle);
       commit_written = 1;
     endfunction
 
@@ -428,19 +425,11 @@ package brm_chip_pkg;
       commit_written = 0;
     endfunction
 
-    // Window in which the last instance copies the pending commit
-    function longint copy_done_first();
+    // Cycle in which the last instance copies the pending commit
+    function longint copy_done();
       longint c;
-      c = epochs[0].latest_first();
-      for (int s = 1; s < NLanes; s++)
-      if (epochs[s].latest_first() > c) c = epochs[s].latest_first();
-      return c;
-    endfunction
-
-    function longint copy_done_last();
-      longint c;
-      c = epochs[0].latest_last();
-      for (int s = 1; s < NLanes; s++) if (epochs[s].latest_last() > c) c = epochs[s].latest_last();
+      c = epochs[0].latest_copy();
+      for (int s = 1; s < NLanes; s++) if (epochs[s].latest_copy() > c) c = epochs[s].latest_copy();
       return c;
     endfunction
 
@@ -471,36 +460,37 @@ package brm_chip_pkg;
       end
     endfunction
 
-    // Datapath reset levels seen by the commit rule, rst_n or soft reset
+    // Datapath reset levels seen by the commit rule. The instances take rst_n
+    // through a register, so they see this cycle's level in the next one.
     function void reset_level(bit rst_low, longint cycle);
       rst_active = rst_low;
       for (int s = 0; s < NLanes; s++)
-      epochs[s].datapath_reset(rst_active || soft_active[s], cycle, RegSkew);
+      epochs[s].datapath_reset(rst_active || soft_active[s], cycle + 1);
     endfunction
 
+    // End of a SOFT_RESET write that sets the lane's bit, one cycle after its
+    // access phase began. The instance is in reset from the next cycle, and
+    // output beats from three cycles later on are null words.
     function void soft_begin(int lane, longint cycle);
+      longint null_from;
+      null_from = cycle + 4;
       soft_active[lane] = 1;
-      epochs[lane].datapath_reset(1, cycle + 1, RegSkew);
-      if (current[lane] != null) current[lane].may_cut = 1;
+      epochs[lane].datapath_reset(1, cycle + 1);
+      if (current[lane] != null && current[lane].grid + Latency >= null_from)
+        current[lane].cut_cycle = null_from;
       foreach (queue[lane][i]) begin
-        if (queue[lane][i].due() > cycle + 3) queue[lane][i].must_subst = 1;
-        else if (queue[lane][i].due() >= cycle - 3) begin
-          queue[lane][i].may_subst = 1;
-          queue[lane][i].may_cut   = 1;
-        end
+        if (queue[lane][i].due() >= null_from) queue[lane][i].must_subst = 1;
+        else if (queue[lane][i].grid + Latency >= null_from) queue[lane][i].cut_cycle = null_from;
       end
       clear_counters(lane);
     endfunction
 
+    // End of the write that clears the bit. An event whose grid point is one
+    // cycle before its access phase or later reaches the running instance.
     function void soft_end(int lane, longint cycle);
       soft_active[lane] = 0;
-      epochs[lane].datapath_reset(rst_active, cycle + 1, RegSkew);
-      foreach (queue[lane][i]) begin
-        if (queue[lane][i].grid > cycle - 4) begin
-          queue[lane][i].must_subst = 0;
-          queue[lane][i].may_subst  = 1;
-        end
-      end
+      epochs[lane].datapath_reset(rst_active, cycle + 1);
+      foreach (queue[lane][i]) if (queue[lane][i].grid >= cycle - 2) queue[lane][i].must_subst = 0;
     endfunction
 
     function bit idle();
@@ -509,17 +499,12 @@ package brm_chip_pkg;
     endfunction
 
     // Copy of the instance that the event uses, from its start at the instance
-    // ports three cycles after the header. Returns -1 when the parity fits no
-    // copy that the commit rule allows.
+    // ports three cycles after the header. Returns -1 when the parity does not fit.
     local function int choose_epoch(int lane, brm_event ev, bit parity);
-      int low;
-      int high;
-      epochs[lane].allowed(ev.start_cycle + DistStages, low, high);
-      ev.epoch_lo = low;
-      ev.epoch_hi = high;
-      for (int i = low; i <= high; i++)
-      if (i >= last_position[lane] && ((parity0 ^ i) & 1) == int'(parity)) return i;
-      return -1;
+      int e;
+      e = epochs[lane].position(ev.start_cycle + DistStages);
+      if (e < last_position[lane] || ((parity0 ^ e) & 1) != int'(parity)) return -1;
+      return e;
     endfunction
 
     local function void begin_event(int lane, longint cycle, bit [47:0] tu);
@@ -532,7 +517,7 @@ package brm_chip_pkg;
       if (cycle != x.due())
         fail(lane, $sformatf("beat 0 at cycle %0d, expected at grid %0d + %0d = %0d", cycle,
                              x.grid, FirstBeat, x.due()));
-      if (tu[TuserSubst] && !(x.must_subst || x.may_subst))
+      if (tu[TuserSubst] && !x.must_subst)
         fail(lane, $sformatf("substituted event (TUSER %012h) where the instance should deliver", tu));
       if (!tu[TuserSubst] && x.must_subst)
         fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tu));
@@ -558,14 +543,13 @@ package brm_chip_pkg;
       e = choose_epoch(lane, x.ev, tu[TuserEpoch]);
       if (e < 0) begin
         expected[lane] = model.predict(x.ev, epoch_cfg[last_epoch[lane]], tu[TuserEpoch]);
+        e = epochs[lane].position(x.ev.start_cycle + DistStages);
         fail(lane, $sformatf(
-     "epoch parity %0d not allowed: start at the instance in cycle %0d may use copies %0d..%0d (newest at %0d..%0d), lane at copy %0d",
+     "epoch parity %0d not expected: start at the instance in cycle %0d uses copy %0d made at cycle %0d, lane at copy %0d",
      tu[TuserEpoch],
      x.ev.start_cycle + DistStages,
-     x.ev.epoch_lo,
-     x.ev.epoch_hi,
-     epochs[lane].copy_first[x.ev.epoch_hi],
-     epochs[lane].copy_last[x.ev.epoch_hi],
+     e,
+     epochs[lane].copy_at(e),
      last_position[lane]
      ));
       end
@@ -642,8 +626,7 @@ package brm_chip_pkg;
 
       if (tvalid != {NStreams{1'b1}})
         fail(lane, $sformatf("streams not aligned, TVALID %b at cycle %0d beat %0d", tvalid, cycle, beat[lane]));
-      if (current[lane].may_cut && current[lane].cut_beat < 0 && expected[lane] != null &&
-          tuser[TuserSubst]) begin
+      if (cycle == current[lane].cut_cycle && expected[lane] != null) begin
         current[lane].cut_beat = beat[lane];
         $display("lane %0d event %08h cut short at beat %0d, cycle %0d", lane,
                  current[lane].ev.start_id, beat[lane], cycle);

@@ -458,8 +458,6 @@ package brm_tb_pkg;
     int unique_pts[$];
     int halo_region;
     longint start_cycle;
-    int epoch_lo;
-    int epoch_hi;
 
     function new(int seq, bit [31:0] id, bit [2:0] slot, longint t0, int start_off);
       this.seq = seq;
@@ -1627,22 +1625,21 @@ package brm_tb_pkg;
     endfunction
   endclass
 
-  // Configuration epochs of one instance, predicted from the commit rule.
-  // Every copy is kept as a window of cycles at the instance ports, because the
-  // specification gives no exact delay from the request to the copy. An event
-  // started after the window uses the copy, one started before it does not, and
-  // one started inside it may use either.
+  localparam longint CycleNever = -(longint'(1) << 40);
+  localparam longint CycleForever = longint'(1) << 40;
+
+  // Configuration epochs of one instance, predicted from the commit rule. The
+  // copy cycles are worked out again at every query from the requests and the
+  // reset intervals, because a later reset can end a drain early and the chip
+  // testbench hears of a request only when its APB write ends.
   class brm_epoch_tracker;
     int cfg_index[$];
-    longint copy_first[$];
-    longint copy_last[$];
-    longint request_first[$];
-    bit armed[$];
+    longint request_cycle[$];
+    longint copy_cycle[$];
 
-    // Drain of the latest copy that is not cleared by a datapath reset
-    bit drain_valid;
-    longint drain_first;
-    longint drain_last;
+    // Datapath reset at the instance ports, first and last cycle low
+    longint reset_first[$];
+    longint reset_last[$];
     bit in_reset;
 
     function new();
@@ -1652,112 +1649,102 @@ package brm_tb_pkg;
     // Both resets together: one epoch with the default bank
     function void reset_config(int index);
       cfg_index.delete();
-      copy_first.delete();
-      copy_last.delete();
-      request_first.delete();
-      armed.delete();
+      request_cycle.delete();
+      copy_cycle.delete();
       cfg_index.push_back(index);
-      copy_first.push_back(-(longint'(1) << 40));
-      copy_last.push_back(-(longint'(1) << 40));
-      request_first.push_back(-(longint'(1) << 40));
-      armed.push_back(0);
-      drain_valid = 0;
+      request_cycle.push_back(CycleNever);
+      copy_cycle.push_back(CycleNever);
     endfunction
 
     function int size();
       return cfg_index.size();
     endfunction
 
-    // A request reaches the instance between first and last. The copy waits for
-    // the drain of the previous copy, unless a datapath reset cleared it.
-    function void request(int index, longint first, longint last);
-      longint c_first;
-      longint c_last;
-      c_first = first;
-      c_last  = last;
-      if (drain_valid) begin
-        if (drain_first + `BRM_COMMIT_DRAIN > c_first) c_first = drain_first + `BRM_COMMIT_DRAIN;
-        if (drain_last + `BRM_COMMIT_DRAIN > c_last) c_last = drain_last + `BRM_COMMIT_DRAIN;
-      end
+    // cfg_commit_req rises at the instance in this cycle
+    function void request(int index, longint cycle);
       cfg_index.push_back(index);
-      copy_first.push_back(c_first);
-      copy_last.push_back(c_last);
-      request_first.push_back(first);
-      armed.push_back(!in_reset);
-      if (!in_reset) begin
-        drain_valid = 1;
-        drain_first = c_first;
-        drain_last  = c_last;
-      end
+      request_cycle.push_back(cycle);
+      copy_cycle.push_back(cycle);
     endfunction
 
-    // Datapath reset: the drain clears, and a copy still waiting for it happens at once
-    function void datapath_reset(bit active, longint cycle, int skew);
-      int n;
-      n = cfg_index.size() - 1;
+    // Datapath reset level at the instance from this cycle on
+    function void datapath_reset(bit active, longint cycle);
       if (active && !in_reset) begin
-        drain_valid = 0;
-        if (copy_last[n] > cycle) begin
-          copy_first[n] = (request_first[n] > cycle) ? request_first[n] : cycle;
-          if (copy_last[n] > copy_first[n] + skew) copy_last[n] = copy_first[n] + skew;
-          armed[n] = 0;
-        end
+        reset_first.push_back(cycle);
+        reset_last.push_back(CycleForever);
+      end else if (!active && in_reset) begin
+        reset_last[reset_last.size()-1] = cycle - 1;
       end
       in_reset = active;
     endfunction
 
-    // s_apb_presetn drops a pending request. Returns 1 when this instance had
-    // not copied yet, and fails when the copy window straddles the reset.
+    local function bit reset_at(longint cycle);
+      foreach (reset_first[i]) if (reset_first[i] <= cycle && cycle <= reset_last[i]) return 1;
+      return 0;
+    endfunction
+
+    local function longint first_reset_from(longint cycle);
+      longint first;
+      longint found;
+      found = CycleForever;
+      foreach (reset_first[i]) begin
+        first = (reset_first[i] > cycle) ? reset_first[i] : cycle;
+        if (first <= reset_last[i] && first < found) found = first;
+      end
+      return found;
+    endfunction
+
+    // A copy waits for the drain of the previous one. The drain ends
+    // BRM_COMMIT_DRAIN cycles after that copy, or in the cycle after the
+    // instance is first seen in reset, and a copy made in reset starts none.
+    local function void resolve();
+      longint drain_end;
+      longint reset_cut;
+      drain_end = CycleNever;
+      for (int i = 1; i < cfg_index.size(); i++) begin
+        copy_cycle[i] = (request_cycle[i] > drain_end) ? request_cycle[i] : drain_end;
+        if (reset_at(copy_cycle[i])) begin
+          drain_end = copy_cycle[i] + 1;
+        end else begin
+          drain_end = copy_cycle[i] + `BRM_COMMIT_DRAIN;
+          reset_cut = first_reset_from(copy_cycle[i] + 1);
+          if (reset_cut + 1 < drain_end) drain_end = reset_cut + 1;
+        end
+      end
+    endfunction
+
+    // s_apb_presetn from this cycle drops a copy that has not happened before
+    // it. Returns 1 when this instance had not copied yet.
     function bit abandon(longint cycle);
       int n;
       n = cfg_index.size() - 1;
-      if (n == 0 || copy_last[n] < cycle) return 0;
-      if (copy_first[n] <= cycle)
-        $fatal(
-            1,
-            "s_apb_presetn at cycle %0d inside the copy window %0d..%0d",
-            cycle,
-            copy_first[n],
-            copy_last[n]
-        );
+      resolve();
+      if (n == 0 || copy_cycle[n] < cycle) return 0;
       void'(cfg_index.pop_back());
-      void'(copy_first.pop_back());
-      void'(copy_last.pop_back());
-      void'(request_first.pop_back());
-      void'(armed.pop_back());
-      drain_valid = 0;
-      for (int i = n - 1; i > 0; i--) begin
-        if (armed[i]) begin
-          drain_valid = 1;
-          drain_first = copy_first[i];
-          drain_last  = copy_last[i];
-          break;
-        end
-      end
+      void'(request_cycle.pop_back());
+      void'(copy_cycle.pop_back());
       return 1;
     endfunction
 
-    // Positions an event started at this cycle may use: newest copy surely done, newest possibly done
-    function void allowed(longint start, output int low, output int high);
-      low  = 0;
-      high = 0;
-      for (int i = 0; i < cfg_index.size(); i++) begin
-        if (copy_last[i] < start) low = i;
-        if (copy_first[i] <= start) high = i;
-      end
+    // Position of the copy that an event started at the instance in this cycle
+    // uses. An event started in the copy cycle still has the old one.
+    function int position(longint start);
+      int found;
+      resolve();
+      found = 0;
+      for (int i = 1; i < cfg_index.size(); i++) if (copy_cycle[i] < start) found = i;
+      return found;
     endfunction
 
-    function longint latest_first();
-      return copy_first[cfg_index.size()-1];
+    function longint copy_at(int n);
+      resolve();
+      return copy_cycle[n];
     endfunction
 
-    function longint latest_last();
-      return copy_last[cfg_index.size()-1];
+    function longint latest_copy();
+      return copy_at(cfg_index.size() - 1);
     endfunction
   endclass
-
-  // Delay from cfg_commit_req to the copy that the testbench allows
-  localparam int InstCommitSkew = 3;
 
   // Scoreboard: expected events, epochs, output checks and counters
   class brm_scoreboard;
@@ -1867,21 +1854,20 @@ package brm_tb_pkg;
     // cfg_commit_req rises in this cycle
     function void on_commit_req(longint cycle);
       epoch_cfg.push_back(shadow.copy());
-      epochs.request(epoch_cfg.size() - 1, cycle, cycle + InstCommitSkew);
+      epochs.request(epoch_cfg.size() - 1, cycle);
       commit_pending = 1;
       commit_cycle   = cycle;
     endfunction
 
-    // First cycle in which m_commit_ack is seen high
+    // First cycle in which m_commit_ack is seen high, the cycle after the copy
     function void on_commit_ack(longint cycle);
-      if (cycle <= epochs.latest_first() || cycle > epochs.latest_last() + 1 + InstCommitSkew)
+      if (cycle != epochs.latest_copy() + 1)
         $fatal(
             1,
-            "m_commit_ack at cycle %0d for the request at %0d, copy predicted at %0d..%0d",
+            "m_commit_ack at cycle %0d for the request at %0d, copy predicted at %0d",
             cycle,
             commit_cycle,
-            epochs.latest_first(),
-            epochs.latest_last()
+            epochs.latest_copy()
         );
       acks++;
       commit_pending = 0;
@@ -1895,7 +1881,7 @@ package brm_tb_pkg;
 
     // Datapath reset level in this cycle
     function void on_datapath_reset(bit active, longint cycle);
-      epochs.datapath_reset(active, cycle, InstCommitSkew);
+      epochs.datapath_reset(active, cycle);
     endfunction
 
     function void on_rst();
@@ -1937,21 +1923,12 @@ package brm_tb_pkg;
       $fatal(1, "scoreboard mismatch");
     endfunction
 
-    // Position of the copy the event uses, -1 when the parity fits none it may use
+    // Position of the copy the event uses, -1 when its parity does not fit
     local function int choose_epoch(brm_event ev, bit parity);
-      int low;
-      int high;
       int e;
-      epochs.allowed(ev.start_cycle, low, high);
-      ev.epoch_lo = low;
-      ev.epoch_hi = high;
-      if (parity0 < 0) parity0 = int'(parity) ^ (low & 1);
-      e = -1;
-      for (int i = low; i <= high; i++)
-      if (i >= last_position && ((parity0 ^ i) & 1) == int'(parity)) begin
-        e = i;
-        break;
-      end
+      e = epochs.position(ev.start_cycle);
+      if (parity0 < 0) parity0 = int'(parity) ^ (e & 1);
+      if (e < last_position || ((parity0 ^ e) & 1) != int'(parity)) return -1;
       return e;
     endfunction
 
@@ -1997,15 +1974,13 @@ package brm_tb_pkg;
         e = choose_epoch(current, tu[32+`BRM_FLAG_EPOCH]);
         if (e < 0) begin
           expected = model.predict(current, epoch_cfg[last_epoch], tu[32+`BRM_FLAG_EPOCH]);
+          e = epochs.position(current.start_cycle);
           fail($sformatf(
-               "epoch parity %0d not allowed: start at cycle %0d may use copies %0d..%0d (copy %0d at %0d..%0d), last copy used %0d",
+               "epoch parity %0d not expected: start at cycle %0d uses copy %0d made at cycle %0d, last copy used %0d",
                tu[32+`BRM_FLAG_EPOCH],
                current.start_cycle,
-               current.epoch_lo,
-               current.epoch_hi,
-               current.epoch_hi,
-               epochs.copy_first[current.epoch_hi],
-               epochs.copy_last[current.epoch_hi],
+               e,
+               epochs.copy_at(e),
                last_position
                ), -1, 0, 0, 0, tu);
         end

@@ -229,8 +229,8 @@ module tb_chip;
                 "STATUS of instance %0d %s", i, when), sb.soft_active[i]);
   endtask
 
-  // Poll COMMIT until it clears. It must not clear before the last predicted
-  // copy and must clear within a few cycles of it.
+  // Poll COMMIT until it clears. A read whose access phase begins in the
+  // second cycle after the last copy or later returns 0.
   task automatic wait_commit_clear(bit expect_pending);
     bit [31:0] value;
     int polls;
@@ -239,30 +239,26 @@ module tb_chip;
       apb_read(RegCommit, value);
       if (polls == 0 && expect_pending && !value[0])
         $fatal(1, "COMMIT read 0 right after it was set within the drain of the previous commit");
-      if (value[0] && apb.end_cycle > sb.copy_done_last() + RegSkew + 1)
+      if (value[0] != (apb.end_cycle - 1 <= sb.copy_done() + 1))
         $fatal(
             1,
-            "COMMIT still 1 at cycle %0d, every copy predicted by %0d",
-            apb.end_cycle,
-            sb.copy_done_last()
+            "COMMIT read %0d with its access phase at cycle %0d, last copy predicted at %0d",
+            value[0],
+            apb.end_cycle - 1,
+            sb.copy_done()
         );
       polls++;
     end while (value[0]);
-    if (apb.end_cycle <= sb.copy_done_first())
-      $fatal(
-          1,
-          "COMMIT read 0 at cycle %0d, the last copy cannot happen before %0d",
-          apb.end_cycle,
-          sb.copy_done_first()
-      );
   endtask
 
-  // COMMIT, then poll until every instance has copied
-  task automatic commit(bit expect_pending);
+  // COMMIT, then poll until every instance has copied. The access phase of the
+  // write can be placed on a given cycle.
+  task automatic commit(bit expect_pending, longint access = -1);
     longint t0;
-    t0 = cycle;
+    t0 = (access < 0) ? cycle : access;
     sb.on_commit_req(cycle);
-    apb_write(RegCommit, 32'h1);
+    if (access < 0) apb_write(RegCommit, 32'h1);
+    else apb_write_at(access + 1, RegCommit, 32'h1);
     wait_commit_clear(expect_pending);
     sb.on_commit_ack();
     commits_done++;
@@ -314,6 +310,9 @@ module tb_chip;
   task automatic run_config();
     bit [31:0] value;
     int n;
+    int lane;
+    longint after;
+    longint grid;
     start_traffic(n_events);
     ticks(400);
     while (!lanes.idle() && lanes.events_left > 60) begin
@@ -325,7 +324,14 @@ module tb_chip;
       apb_check(RegLinkCone, sb.shadow.read(12'h100), 32'h000F_FFFF, "LINK_CONE shadow");
       apb_check(RegResThr + 16'(4 * n), sb.shadow.read(12'h140 + 12'(4 * n)), 32'h0000_3FFF,
                 "RES_THR shadow");
-      commit(0);
+
+      // Copy in the cycle in which an event starts at the instance, which keeps
+      // the old epoch, or in the cycle before, after any drain has ended
+      lane = commits_done % NLanes;
+      after = cycle + 20;
+      if (sb.copy_done() + `BRM_COMMIT_DRAIN > after) after = sb.copy_done() + `BRM_COMMIT_DRAIN;
+      grid = next_grid(lane, after);
+      commit(0, grid + DistStages - 1 - commits_done % 2);
 
       // Second COMMIT inside the drain: reads 1, and a shadow write waits for it
       if ($urandom_range(1, 0)) begin
@@ -502,7 +508,6 @@ module tb_chip;
     int first_cut;
     int middle_cut;
     int last_cut;
-    bit [31:0] value;
     offsets = '{-6, -5, -4, -3, -2, -1, 0, 1, 23, 41, 42, 43, 44, 45, 46, 47};
     start_traffic(n_events);
     ticks(400);
@@ -513,7 +518,7 @@ module tb_chip;
       target = null;
       while (target == null) begin
         foreach (sb.queue[lane][i]) begin
-          if (target == null && !sb.queue[lane][i].must_subst && !sb.queue[lane][i].may_subst &&
+          if (target == null && !sb.queue[lane][i].must_subst &&
               sb.queue[lane][i].due() + offsets[n] >= cycle + 4)
             target = sb.queue[lane][i];
         end
@@ -521,9 +526,6 @@ module tb_chip;
       end
       apb_write_at(target.due() + offsets[n], RegSoftReset, 32'(1 << lane));
       sb.soft_begin(lane, apb.end_cycle);
-      target.must_subst = 0;
-      target.may_subst = 1;
-      target.may_cut = 1;
       cases.push_back(target);
       ticks(20);
       soft_reset(lane, 0);
@@ -552,15 +554,10 @@ module tb_chip;
           last_cut
       );
     check_instance_counters(0);
-    apb_read(RegSubstituted, value);
-    if (value < sb.events_subst || value > sb.events_subst + sb.events_cut)
-      $fatal(
-          1,
-          "SUBSTITUTED %0d with %0d substituted and %0d cut events",
-          value,
-          sb.events_subst,
-          sb.events_cut
-      );
+
+    // Cut events keep their first beats, so only the substituted ones count
+    $display("%0d events substituted, %0d cut short", sb.events_subst, sb.events_cut);
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
   endtask
 
