@@ -144,8 +144,6 @@ weakness.
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
 | The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare against the port budgets, but it crosses two modules and has not seen wires. `brm_region_out`, which times it inside one netlist, has not finished synthesis. |
-| `chip_soft_window` and `chip_reset_first` fail on the SUBSTITUTED counter | The chip reads 5 and 1 more substituted events than the scoreboard counts (0x47 against 0x42, 7 against 6). Every event checked before the counter read matched, including the 10 unflagged events after each soft-reset release. The specification does not say which events around a soft reset the collector counts, and the difference has not been traced to the design or the scoreboard. Listed in `dv/known_failures.txt`. |
-| The scoreboards accept a window of cycles for a configuration copy | The specification gives no delay from the COMMIT write to the copy, and does not say which epoch an event starting in the copy cycle takes, so the epoch predicted from the commit rule allows 1 to 5 cycles at chip level and 0 to 3 at instance level. |
 | The instance generator always sends the vertex word with its valid bit set | The rule that tags every track primary when the bit is clear is tested only at unit level (`pf_front`). |
 | The truncating store keeps at most three owed force-closes | A fourth force-close before the earlier events complete would count late objects against the wrong event's counters. They are still counted. This needs input far outside the link limits, and a bound checker asserts that it never happens. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
