@@ -389,9 +389,9 @@ delivered, and every earlier event whose beat 0 is due at cycle 1005 or later
 is substituted.
 
 SUBSTITUTED counts an event, and IRQ_STATUS bit 10 is set, when the collector
-sends it as null words from beat 0 on. Besides the soft reset case above, that happens
-when the instance does not show the scheduled id on all six streams in the
-cycle the first beat is due. An event that is cut short is not counted,
+sends it as null words from beat 0 on. Besides the soft reset case above, that
+happens when the instance does not show the scheduled id on all six streams in
+the cycle the first beat is due. An event that is cut short is not counted,
 because part of it was delivered.
 
 Registers
@@ -542,8 +542,9 @@ instance copy the shadow registers into a new configuration epoch, and the
 epoch's parity appears in TUSER bit 41 of the events that use it. An instance
 copies in a single cycle, its copy cycle. An event takes the epoch that is
 current when its start reaches the instance (``s_evt_valid``), three cycles
-after its grid point. An event whose start reaches the instance in the copy cycle keeps the
-old epoch, and one that arrives a cycle later takes the new one.
+after its grid point. An event whose start reaches the instance in the copy
+cycle keeps the old epoch, and one that arrives a cycle later takes the new
+one.
 
 The copy cycle of an instance is the later of two cycles:
 
