@@ -552,6 +552,15 @@ module tb_instance;
       ticks($urandom_range(2500, 400));
       repeat ($urandom_range(4, 1)) random_cfg_write();
       ticks($urandom_range(100, 0));
+
+      // The request rises in the start cycle of an event, which keeps the old
+      // epoch, or in the cycle before it, while events are still coming
+      while (traffic_left > 0 || drv.starts.size() != 0) begin
+        if (drv.starts.size() != 0 &&
+            drv.starts[0].t0 + drv.starts[0].start_off == cycle + 1 + commits_done % 2)
+          break;
+        tick();
+      end
       commit();
       if (sb.parity0 >= 0)
         check_reg(12'h80C, 32'((sb.parity0 ^ sb.acks) & 1), 32'h3, "STATUS after commit");
