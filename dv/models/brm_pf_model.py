@@ -434,6 +434,8 @@ class Tally:
         self.track_hits = 0
         self.primary_tags = 0
         self.primary_agree = 0
+        self.clear_tags = 0
+        self.clear_agree = 0
         self.pileup_alpha = [[] for _ in range(N_BANDS)]
         self.pileup_empty = [0] * N_BANDS
         self.miss_lines = []
@@ -450,8 +452,12 @@ def compare_region(event, region, result, hw_links, hw_weights, tally):
     for t, track in enumerate(tracks):
         hw_track = hw_trk.get(t)
         if hw_track is not None and same_object(track, hw_track):
+            agree = int(bool(hw_track["primary"]) == result["charged"][t]["primary"])
             tally.primary_tags += 1
-            tally.primary_agree += int(bool(hw_track["primary"]) == result["charged"][t]["primary"])
+            tally.primary_agree += agree
+            if not event["zpv_valid"]:
+                tally.clear_tags += 1
+                tally.clear_agree += agree
         if not track["core"]:
             continue
         tally.tracks += 1
@@ -617,6 +623,11 @@ def main():
             f"vertex tags of listed tracks agreeing with the model: "
             f"{tally.primary_agree} of {tally.primary_tags}"
         )
+    cleared = sum(1 for event in events if not event["zpv_valid"])
+    print(
+        f"events with the vertex valid bit clear: {cleared}, vertex tags of their listed tracks "
+        f"agreeing with the model: {tally.clear_agree} of {tally.clear_tags}"
+    )
 
     neutral_fraction = tally.neutral_hits / tally.neutrals if tally.neutrals else 0.0
     link_fraction = tally.track_hits / tally.tracks if tally.tracks else 0.0

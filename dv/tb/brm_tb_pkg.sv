@@ -553,6 +553,8 @@ package brm_tb_pkg;
     int residuals;
     int residuals_cut;
     int clusters_free;
+    bit vertex_clear;
+    int tracks_kept_primary;
   endclass
 
   // Bit-exact reference model
@@ -853,6 +855,7 @@ package brm_tb_pkg;
       cand_t cands[$];
       cand_t c;
       int pos;
+      int z0;
       bit [46:0] p;
       sector = r / 3;
       band = r % 3;
@@ -864,8 +867,9 @@ package brm_tb_pkg;
         p = region_list[r][KindTrk][t].payload;
         teta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
         tlp.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
-        primary.push_back(is_primary(
-                          cfg, sext(p[`BRM_OBJ_Z0], `BRM_Z0_W), teta[t], vertex_z0, vertex_valid));
+        z0 = sext(p[`BRM_OBJ_Z0], `BRM_Z0_W);
+        primary.push_back(is_primary(cfg, z0, teta[t], vertex_z0, vertex_valid));
+        if (!vertex_valid && !is_primary(cfg, z0, teta[t], vertex_z0, 1)) res.tracks_kept_primary++;
         muon_linked.push_back(0);
         cluster_of.push_back(-1);
       end
@@ -1025,6 +1029,8 @@ package brm_tb_pkg;
       fwd_link.delete();
       for (int k = 0; k < NObjLinks; k++) rx_object(ev, k, res);
       rx_vertex(ev, res);
+      res.vertex_clear = !vertex_valid && !res.link_crc[VtxLink] && !res.link_framing[VtxLink] &&
+          !res.link_id[VtxLink];
       regionize(res);
 
       res.flags = '0;
@@ -1052,6 +1058,9 @@ package brm_tb_pkg;
     endfunction
   endclass
 
+  // Share of random events without a primary vertex, one in NoVertexOdds
+  localparam int NoVertexOdds = 16;
+
   // Event generator: jets, pile-up and link packing
   class brm_generator;
     int pileup;
@@ -1062,6 +1071,7 @@ package brm_tb_pkg;
     bit [31:0] next_id;
     int seq;
     int zpv;
+    bit zpv_valid;
     gobj_t objs[3][$];
     int late_last;
 
@@ -1270,7 +1280,7 @@ package brm_tb_pkg;
       beat_t b;
       ev.beats[VtxLink].delete();
       b.t = $urandom_range(EvtLast, ev.start_off);
-      b.data = vertex_word(zpv, 1, ev.id);
+      b.data = vertex_word(zpv, zpv_valid, ev.id);
       b.last = 1;
       ev.beats[VtxLink].push_back(b);
     endfunction
@@ -1319,13 +1329,21 @@ package brm_tb_pkg;
       ev = new(seq, next_id, slot, t0, min_off);
       seq++;
       next_id += `BRM_N_SLOTS;
+      zpv_valid = 1;
       return ev;
+    endfunction
+
+    // The z0 field keeps its value when the valid bit is clear, so that a design
+    // that ignores the bit would cut on it and tag some tracks pile-up
+    function void draw_vertex_valid();
+      zpv_valid = $urandom_range(NoVertexOdds - 1, 0) != 0;
     endfunction
 
     function brm_event physics(longint t0);
       brm_event ev;
       ev = new_event(t0);
       physics_event();
+      draw_vertex_valid();
       pack_event(ev);
       return ev;
     endfunction
@@ -1335,6 +1353,7 @@ package brm_tb_pkg;
       ev = new_event(t0);
       ev.kind = "accuracy";
       accuracy_event();
+      draw_vertex_valid();
       pack_event(ev);
       return ev;
     endfunction
@@ -1567,6 +1586,9 @@ package brm_tb_pkg;
     int clusters_free;
     int offsets[8];
     int parity[2];
+    int vertex_clear;
+    int vertex_clear_unflagged;
+    int tracks_kept_primary;
 
     function void sample (brm_event ev, brm_result res, bit [15:0] flags);
       int bin;
@@ -1597,6 +1619,13 @@ package brm_tb_pkg;
       clusters_free += res.clusters_free;
       offsets[ev.start_off]++;
       parity[flags[`BRM_FLAG_EPOCH]]++;
+      if (res.vertex_clear) begin
+        vertex_clear++;
+        if (!flags[`BRM_FLAG_ERROR]) begin
+          vertex_clear_unflagged++;
+          tracks_kept_primary += res.tracks_kept_primary;
+        end
+      end
     endfunction
 
     function void report();
@@ -1624,6 +1653,9 @@ package brm_tb_pkg;
       s = "";
       for (int i = 0; i < 8; i++) s = {s, $sformatf(" %0d", offsets[i])};
       $display("coverage: start offsets 0..7:%s", s);
+      $display(
+          "coverage: vertex valid clear in %0d checked events, %0d unflagged, %0d region tracks primary by the clear bit alone",
+          vertex_clear, vertex_clear_unflagged, tracks_kept_primary);
     endfunction
   endclass
 
