@@ -107,6 +107,15 @@ weight engine's and linker's results, taken by a bound monitor, and then the
 double-precision model `dv/models/brm_pf_model.py` on that dump. The dump is
 written into the build folder.
 
+The random and accuracy events of both testbenches clear the vertex valid bit
+in one event of sixteen, drawn from the seeded stream, and every track of such
+an event must be tagged primary. The coverage report of the instance testbench
+and the model's listing count these events. In the runs of this version they
+were 198 of the 3,200 `inst_random` events, 122 of the 2,000 `accuracy_low`
+events and 125 of the 2,000 `accuracy_high` events, all checked. The chip
+tests have not been run since the generator changed, so the chip figures below
+and the two known chip failures come from the generator before it.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -115,16 +124,16 @@ written into the build folder.
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat of every stream matched, weights in place | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
-| Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.95 % of 41,713 at 20 pile-up vertices, 99.88 % of 101,762 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
-| Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,018 and of 421,201 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
+| Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
+| Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
 | Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. | `make mutants` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
 
-Every miss of the weighted-pT figure is a neutral whose alpha lies within a
-few hundredths of the band's median, where its weight is below 0.02 and its
+Every miss of the weighted-pT figure is a neutral whose alpha lies less than
+0.13 above the band's median, where its weight is below 0.025 and its
 weighted pT is a few LSBs of 1/256 GeV, so the rounding of the output word
 alone exceeds 3 %. The model's listing prints each of them.
 
@@ -146,7 +155,6 @@ weakness.
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare against the port budgets, but it crosses two modules and has not seen wires. `brm_region_out`, which times it inside one netlist, has not finished synthesis. |
 | `chip_soft_window` and `chip_reset_first` fail on the SUBSTITUTED counter | The chip reads 5 and 1 more substituted events than the scoreboard counts (0x47 against 0x42, 7 against 6). Every event checked before the counter read matched, including the 10 unflagged events after each soft-reset release. The specification does not say which events around a soft reset the collector counts, and the difference has not been traced to the design or the scoreboard. Listed in `dv/known_failures.txt`. |
 | The scoreboards accept a window of cycles for a configuration copy | The specification gives no delay from the COMMIT write to the copy, and does not say which epoch an event starting in the copy cycle takes, so the epoch predicted from the commit rule allows 1 to 5 cycles at chip level and 0 to 3 at instance level. |
-| The instance generator always sends the vertex word with its valid bit set | The rule that tags every track primary when the bit is clear is tested only at unit level (`pf_front`). |
 | The truncating store keeps at most three owed force-closes | A fourth force-close before the earlier events complete would count late objects against the wrong event's counters. They are still counted. This needs input far outside the link limits, and a bound checker asserts that it never happens. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
 | The chip testbench binds only the distributor, collector and CSR checkers | The instance tests bind them all. With the instance now a hierarchical block of its own, binding them at chip level again has not been tried. |
