@@ -140,6 +140,13 @@ hit, or when the builds hold no cover point at all. The report ends with every
 cover point of the test plan (`doc/testplan.rst`) and its hit count, summed over
 the parameter sets of its checker.
 
+The random and accuracy events of both testbenches clear the vertex valid bit
+in one event of sixteen, drawn from the seeded stream, and every track of such
+an event must be tagged primary. The coverage report of the instance testbench
+and the model's listing count these events. In the runs of this version they
+were 198 of the 3,200 `inst_random` events, 122 of the 2,000 `accuracy_low`
+events and 125 of the 2,000 `accuracy_high` events, all checked.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -148,8 +155,8 @@ the parameter sets of its checker.
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat of every stream matched, weights in place | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
-| Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.95 % of 41,713 at 20 pile-up vertices, 99.88 % of 101,762 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
-| Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,018 and of 421,201 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
+| Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
+| Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
@@ -157,8 +164,8 @@ the parameter sets of its checker.
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | The full run has not finished on this version. On the previous version, over the 34 RTL files that the unit testbenches reach, lines were 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. The coverage builds of `link_rx`, `event_seq`, `csr`, `inst_regs`, `packer`, `linker` and `pu_weight` were run on their own and hit 41 of the 42 cover points they hold. `c_packer_truncated` is left to the `sorter` test, which had not run. In those runs `brm_link_rx.v` reaches all 32 branch points, and `brm_csr.v` misses 2 of 44. Not met: `brm_instance.v` and `brm_top.v` are not measured. | `make coverage` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
 
-Every miss of the weighted-pT figure is a neutral whose alpha lies within a
-few hundredths of the band's median, where its weight is below 0.02 and its
+Every miss of the weighted-pT figure is a neutral whose alpha lies less than
+0.13 above the band's median, where its weight is below 0.025 and its
 weighted pT is a few LSBs of 1/256 GeV, so the rounding of the output word
 alone exceeds 3 %. The model's listing prints each of them.
 
@@ -183,7 +190,6 @@ weakness.
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
 | The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes after synthesis with 314.6 ps to spare against the port budgets, but it crosses two modules and has not seen wires. `brm_region_out`, which times it inside one netlist, has not finished synthesis. |
-| The instance generator always sends the vertex word with its valid bit set | The rule that tags every track primary when the bit is clear is tested only at unit level (`pf_front`). |
 | The truncating store keeps at most three owed force-closes | A fourth force-close before the earlier events complete would count late objects against the wrong event's counters. They are still counted. This needs input far outside the link limits, and a bound checker asserts that it never happens. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
 | The chip testbench binds only the distributor, collector and CSR checkers | The instance tests bind them all. With the instance now a hierarchical block of its own, binding them at chip level again has not been tried. |
