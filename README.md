@@ -70,7 +70,7 @@ constant tables of the weight engine and the default weight tables are in
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-GNU make and Python 3 with NumPy. CI runs `.ci/run`, which installs what is
+GNU make, ccache and Python 3 with NumPy. CI runs `.ci/run`, which installs what is
 missing and then runs:
 
 ```
@@ -81,6 +81,16 @@ Every build and every test run is a make job, so `JOBS` (or `-j`) bounds the
 whole load, and the C++ compiles of the testbenches take their slots from the
 same jobserver. The default is two jobs. One target of a single test, such as
 `make test-inst_corner` or `make test-regionizer`, builds only what it needs.
+
+Most of the CI time goes into C++ compiles of the verilated testbenches, so
+every build of a run shares one ccache folder (`build/ccache`). A mutant
+starts only after its unit's own testbench is built, and its copy of the
+testbench differs in one or two generated files, so the rest of its compile
+comes from the cache. Unit testbenches are compiled without optimization,
+because each of them runs for seconds. The Verilator lint of `brm_top` reads
+the instance as a module of ports only, written by Yosys from the RTL, because
+Verilator would otherwise elaborate each of the six instances on its own and
+take six times the instance lint. The instance itself is linted whole.
 
 | Target | What it runs |
 |---|---|
