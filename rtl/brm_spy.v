@@ -3,9 +3,11 @@
 // Spy and playback memory of one instance. A capture writes the 21 links'
 // beats of the next event into one row per cycle from T0, and a playback
 // replaces the links of the next N events with the stored rows, counting the
-// live beats it drops. Rows are 1,536 bits over six single-port macros. The
-// register bus reaches one 32-bit word at a time while the spy is idle, with a
-// read-modify-write because the macro has no write mask.
+// live beats it drops. Rows are 1,536 bits over six single-port macros, and
+// rows 1 to 7 are also copied into flops when a playback is armed, because a
+// late start needs its own row in the start cycle. The register bus reaches
+// one 32-bit word at a time while the spy is idle, with a read-modify-write
+// because the macro has no write mask.
 module brm_spy (
     input wire clk,
     input wire rst_n,
@@ -69,6 +71,8 @@ module brm_spy (
   localparam LAST_LSB = 32 * 43;
   localparam [ROW_A-1:0] LAST_ROW = `BRM_EVENT_PERIOD - 1;
   localparam [ROW_A-1:0] LAST_CLEAR_ROW = 6'd63;
+  localparam N_START_ROWS = 1 << OFFSET_W;
+  localparam [ROW_A-1:0] LAST_START_ROW = N_START_ROWS - 1;
 
   // Start acceptance, the same T0 spacing rule as the event sequencer
   localparam AGE_W = 7;
@@ -108,6 +112,7 @@ module brm_spy (
   localparam [1:0] ACC_IDLE = 2'd0;
   localparam [1:0] ACC_READ = 2'd1;
   localparam [1:0] ACC_MERGE = 2'd2;
+  localparam [1:0] ACC_PLAY = 2'd3;
 
   // Live links as one vector, the vertex link last
   wire [N_LINKS*DATA_W-1:0] live_tdata = {s_axis_vtx_tdata, s_axis_obj_tdata};
@@ -178,7 +183,7 @@ module brm_spy (
   wire play_start = accept && (state_reg == ST_PLAY_ARMED);
   wire capture_start = accept && (state_reg == ST_CAP_ARMED);
   wire replacing = play_start || (state_reg == ST_PLAY);
-  wire play_from_ram = (state_reg == ST_PLAY) || (s_evt_offset == {OFFSET_W{1'b0}});
+  wire prep_last = (state_reg == ST_PLAY_PREP) && (fill_row_reg == {ROW_A{1'b0}});
 
   // Next state
   always @* begin
@@ -193,9 +198,10 @@ module brm_spy (
           state_next = ST_CAP_ARMED;
           done_next  = 1'b0;
         end else if (start_play) begin
-          state_next = ST_PLAY_PREP;
-          left_next  = command_count;
-          done_next  = 1'b0;
+          state_next    = ST_PLAY_PREP;
+          left_next     = command_count;
+          done_next     = 1'b0;
+          fill_row_next = {{(ROW_A - 1) {1'b0}}, 1'b1};
         end else if (start_clear) begin
           state_next    = ST_CLEAR;
           fill_row_next = {ROW_A{1'b0}};
@@ -232,11 +238,11 @@ module brm_spy (
         end
       end
 
+      // Rows 1 to 7 into the start rows, then row 0 onto the macro outputs.
+      // The PLAY write is answered only after this, so no STOP can arrive.
       ST_PLAY_PREP: begin
-        if (stop) begin
-          state_next = ST_IDLE;
-          left_next  = {COUNT_W{1'b0}};
-        end else begin
+        fill_row_next = (fill_row_reg == LAST_START_ROW) ? {ROW_A{1'b0}} : fill_row_reg + 1'b1;
+        if (prep_last) begin
           state_next = ST_PLAY_ARMED;
         end
       end
@@ -365,10 +371,8 @@ module brm_spy (
 
     if (capture_write) begin
       ram_addr = capture_addr;
-    end else if (zero_write) begin
+    end else if (zero_write || (state_reg == ST_PLAY_PREP)) begin
       ram_addr = fill_row_reg;
-    end else if (state_reg == ST_PLAY_PREP) begin
-      ram_addr = {ROW_A{1'b0}};
     end else if (play_read) begin
       ram_addr = (play_row == LAST_ROW) ? {ROW_A{1'b0}} : play_row + 1'b1;
     end else begin
@@ -402,22 +406,72 @@ module brm_spy (
     end
   endgenerate
 
-  // Links to the receivers. A start that comes after its grid point cannot
-  // have its own row read in time, so that one cycle is played empty.
+  // Row on the macro outputs
+  wire [N_LINKS*DATA_W-1:0] ram_tdata = ram_rdata[N_LINKS*DATA_W-1:0];
+  wire [N_LINKS-1:0] ram_tvalid = ram_rdata[VALID_LSB+:N_LINKS];
+  wire [N_LINKS-1:0] ram_tlast = ram_rdata[LAST_LSB+:N_LINKS];
+
+  // Start rows. Row 0 stays on the macro outputs while armed, and rows 1 to 7
+  // are loaded in the cycle after their read during the preparation.
+  reg load_valid_reg;
+  reg [ROW_A-1:0] load_row_reg;
+  wire [(N_START_ROWS-1)*N_LINKS*DATA_W-1:0] start_tdata;
+  wire [(N_START_ROWS-1)*N_LINKS-1:0] start_tvalid;
+  wire [(N_START_ROWS-1)*N_LINKS-1:0] start_tlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_reg <= 1'b0;
+      load_row_reg   <= {ROW_A{1'b0}};
+    end else begin
+      load_valid_reg <= (state_reg == ST_PLAY_PREP) && !prep_last;
+      load_row_reg   <= fill_row_reg;
+    end
+  end
+
+  genvar start_row;
+  generate
+    for (start_row = 1; start_row < N_START_ROWS; start_row = start_row + 1) begin : g_start_row
+      localparam [ROW_A-1:0] ROW = start_row;
+
+      reg [N_LINKS*DATA_W-1:0] tdata_reg;
+      reg [N_LINKS-1:0] tvalid_reg;
+      reg [N_LINKS-1:0] tlast_reg;
+
+      always @(posedge clk) begin
+        if (load_valid_reg && (load_row_reg == ROW)) begin
+          tdata_reg  <= ram_tdata;
+          tvalid_reg <= ram_tvalid;
+          tlast_reg  <= ram_tlast;
+        end
+      end
+
+      assign start_tdata[(start_row-1)*N_LINKS*DATA_W+:N_LINKS*DATA_W] = tdata_reg;
+      assign start_tvalid[(start_row-1)*N_LINKS+:N_LINKS] = tvalid_reg;
+      assign start_tlast[(start_row-1)*N_LINKS+:N_LINKS] = tlast_reg;
+    end
+  endgenerate
+
+  // Links to the receivers
   reg [N_LINKS*DATA_W-1:0] play_tdata;
-  reg [       N_LINKS-1:0] play_tvalid;
-  reg [       N_LINKS-1:0] play_tlast;
+  reg [N_LINKS-1:0] play_tvalid;
+  reg [N_LINKS-1:0] play_tlast;
   reg [N_LINKS*DATA_W-1:0] link_tdata;
-  reg [       N_LINKS-1:0] link_tvalid;
-  reg [       N_LINKS-1:0] link_tlast;
+  reg [N_LINKS-1:0] link_tvalid;
+  reg [N_LINKS-1:0] link_tlast;
 
-  always @* begin : play_unpack
-    integer link;
+  always @* begin : play_select
+    integer row;
 
-    for (link = 0; link < N_LINKS; link = link + 1) begin
-      play_tdata[DATA_W*link+:DATA_W] = ram_rdata[DATA_W*link+:DATA_W];
-      play_tvalid[link] = ram_rdata[VALID_LSB+link] & play_from_ram;
-      play_tlast[link] = ram_rdata[LAST_LSB+link];
+    play_tdata  = ram_tdata;
+    play_tvalid = ram_tvalid;
+    play_tlast  = ram_tlast;
+    for (row = 1; row < N_START_ROWS; row = row + 1) begin
+      if (play_start && (s_evt_offset == row[OFFSET_W-1:0])) begin
+        play_tdata  = start_tdata[(row-1)*N_LINKS*DATA_W+:N_LINKS*DATA_W];
+        play_tvalid = start_tvalid[(row-1)*N_LINKS+:N_LINKS];
+        play_tlast  = start_tlast[(row-1)*N_LINKS+:N_LINKS];
+      end
     end
 
     if (replacing) begin
@@ -538,6 +592,8 @@ module brm_spy (
           if (data_access && data_ok) begin
             acc_reg       <= ACC_READ;
             acc_write_reg <= s_reg_wr;
+          end else if (start_play) begin
+            acc_reg <= ACC_PLAY;
           end else if (reg_access) begin
             resp_valid_reg <= 1'b1;
             resp_error_reg <= reg_error;
@@ -545,6 +601,13 @@ module brm_spy (
           end
         end
         ACC_READ: acc_reg <= ACC_MERGE;
+        ACC_PLAY: begin
+          if (prep_last) begin
+            acc_reg        <= ACC_IDLE;
+            resp_valid_reg <= 1'b1;
+            resp_rdata_reg <= 32'd0;
+          end
+        end
         default: begin
           acc_reg        <= ACC_IDLE;
           resp_valid_reg <= 1'b1;

@@ -34,6 +34,7 @@ module brm_spy_chk (
   localparam logic [2:0] Clear = 3'd7;
   localparam int LastRow = 59;
   localparam int MaxInFlight = 5;
+  localparam int PrepCycles = 8;
 
   logic [2:0] in_flight;
   assign in_flight = push_ptr_reg - pop_ptr_reg;
@@ -55,12 +56,16 @@ module brm_spy_chk (
 
   // Memory window only while idle, one access at a time
   a_window_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_reg != 2'd0 |-> state_reg == Idle)
+  assert property (@(posedge clk) disable iff (!rst_n) acc_reg inside {2'd1, 2'd2} |-> state_reg == Idle)
   else $error("memory window access while the spy is not idle");
+
+  a_play_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc_reg == 2'd3) == (state_reg == PlayPrep))
+  else $error("PLAY answer not held through the preparation");
 
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (s_reg_wr || s_reg_rd) |-> acc_reg == 2'd0)
-  else $error("register access while a memory access is in flight");
+  else $error("register access while an earlier one is unanswered");
 
   // State transitions
   a_from_idle :
@@ -92,8 +97,13 @@ module brm_spy_chk (
 
   a_from_prep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == PlayPrep |=> state_reg inside {PlayArmed, Idle})
+      state_reg == PlayPrep |=> state_reg inside {PlayPrep, PlayArmed})
   else $error("illegal transition out of playback preparation");
+
+  a_prep_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg != PlayPrep ##1 state_reg == PlayPrep |-> ##7 state_reg == PlayPrep ##1 state_reg == PlayArmed)
+  else $error("playback preparation does not take %0d cycles", PrepCycles);
 
   a_from_play_armed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Unit test of brm_spy: capture one window, play it back, register window
+// Unit test of brm_spy: captures, playbacks at every start offset, register window
 `include "brm_defs.vh"
 
 module tb_spy;
@@ -84,6 +84,8 @@ module tb_spy;
   int play_next;
   int discarded;
   int late_next;
+  int late_queue[$];
+  int played_events;
   int start_offset;
   bit stage_wr;
   bit stage_rd;
@@ -109,7 +111,7 @@ module tb_spy;
       t0 = cycle - late_next;
       start_offset = late_next;
       s_evt_offset = 3'(late_next);
-      late_next = 0;
+      late_next = (late_queue.size() != 0) ? late_queue.pop_front() : 0;
       recording = (record_next > 0);
       playing = (play_next > 0);
       if (record_next > 0) record_next--;
@@ -120,6 +122,7 @@ module tb_spy;
       end
       starts.push_back(cycle);
       played.push_back(playing);
+      played_events += playing;
     end else if (cycle - t0 >= Period) begin
       recording = 0;
       playing   = 0;
@@ -149,7 +152,7 @@ module tb_spy;
       int r;
       logic [NLinks-1:0] want_valid;
       r = int'(cycle - t0);
-      want_valid = (r == start_offset && r != 0) ? '0 : rec_tvalid[r];
+      want_valid = rec_tvalid[r];
       discarded += $countones(live_tvalid);
       for (int k = 0; k < NLinks; k++) begin
         logic v;
@@ -309,8 +312,36 @@ module tb_spy;
     expect_reg(0, 3, 0, 32'd0, 0);
     expect_reg(0, 4, 0, 32'(discarded), 0);
 
+    // Capture on the grid point, then play it into starts at every offset
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next = 1;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
+    while (cycle - t0 != 20) tick();
+    begin
+      longint issued;
+      issued = cycle;
+      expect_reg(1, 0, 32'h0008_0002, 0, 0);
+      if (cycle - issued != 10)
+        $fatal(1, "PLAY answered %0d cycles after its strobe", cycle - issued - 1);
+    end
+    expect_reg(0, 1, 0, 32'h5, 0);
+    play_next  = 8;
+    late_next  = 3;
+    late_queue = '{0, 7, 1, 2, 4, 5, 6};
+    repeat (8) begin
+      do tick(); while (!s_evt_valid);
+    end
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
     repeat (5 * Period) tick();
-    if (flagged != 3) $fatal(1, "%0d events left with the playback flag", flagged);
+    if (flagged != played_events || played_events != 11)
+      $fatal(1, "%0d events left with the playback flag, %0d played", flagged, played_events);
     $display("TEST PASSED %0d checks, %0d cycles", checks, cycle);
     $finish;
   end
