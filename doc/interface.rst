@@ -558,7 +558,8 @@ command bits below, or none, in which case the write has no effect.
      - PLAY
      - Arm a playback of the count in bits 23:16 (1 to 255). Each of the
        next that many events that start after the write completes has its
-       input replaced by rows 0 to 59.
+       input replaced by rows 0 to 59. The write takes eight wait states
+       more than the other instance registers, while rows 0 to 7 are read.
    * - 2
      - CLEAR
      - Write zero to all 64 rows, which takes 64 cycles.
@@ -573,8 +574,9 @@ command bits below, or none, in which case the write has no effect.
    * - Bits
      - Field
    * - 2:0
-     - State: 0 idle, 1 capture armed, 2 capturing, 3 capture finishing, 4 and
-       5 playback armed, 6 playing, 7 clearing
+     - State: 0 idle, 1 capture armed, 2 capturing, 3 capture finishing, 4
+       playback being armed (never read, because the PLAY write is still in
+       progress), 5 playback armed, 6 playing, 7 clearing
    * - 8
      - Done: the last CAPTURE, PLAY or CLEAR finished. Cleared when the next
        one is accepted. STOP of an armed capture leaves it clear.
@@ -591,8 +593,10 @@ and counted in SPY_DISCARDED.
 The event start of a chip lane falls on the grid point. Where an instance
 sees its start ``n`` cycles after T0 (its earliest header missing), a capture
 records from row ``n`` and writes rows 0 to ``n - 1`` as zero after the
-window, and a playback replaces the input from the start on with row ``n``
-played empty.
+window, and a playback replaces the input from the start on, beginning with
+row ``n`` in the start cycle. For example, a window captured on its grid point
+and played into a start 3 cycles late sends rows 3 to 59, and rows 0 to 2 are
+not sent.
 
 Software reaches the memory through SPY_ADDR and SPY_DATA. A SPY_DATA read
 takes two wait states more than the other instance registers. A SPY_DATA write
@@ -632,11 +636,14 @@ Requests that meet on the spy have these outcomes:
 
 The spy belongs to the instance's datapath reset. ``rst_n`` or the instance
 soft reset ends a capture, playback or clear at once and returns every spy
-register to zero. The memory itself is not reset. After a capture is cut short,
-the rows written before the reset hold the new event and the later rows their
-old contents. A playback never writes the memory, so it keeps the stored event.
-A SPY_DATA write that is in flight when ``rst_n`` is asserted completes with
-PSLVERR and may or may not have reached the memory.
+register to zero, SPY_RECORDED_ID included. The memory itself is not reset.
+After a capture is cut short, the rows written before the reset hold the new
+event and the later rows their old contents. A playback never writes the
+memory, so it keeps the stored event, and software that plays it again after
+the reset must first write its id to SPY_RECORDED_ID. A SPY_DATA write that is
+in flight when ``rst_n`` is asserted completes with PSLVERR and may or may not
+have reached the memory. A PLAY write in flight completes with PSLVERR and
+leaves the spy idle.
 
 Configuration epochs
 --------------------
@@ -726,8 +733,9 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``m_reg_ready``
      - out
      - 1
-     - One-cycle answer to each strobe, in the next cycle, or in the third
-       cycle after it for SPY_DATA
+     - One-cycle answer to each strobe, in the next cycle, in the third cycle
+       after it for SPY_DATA, or in the ninth cycle after it for a SPY_CTRL
+       write that starts a playback
    * - ``m_reg_error``
      - out
      - 1

@@ -524,13 +524,22 @@ A capture writes the live row in every cycle from the accepted start to row
 rows before it are zeroed in the ``n`` cycles after the window, so the memory
 never mixes two events. The event id of the start goes to SPY_RECORDED_ID.
 
-A playback reads one row ahead. Arming reads row 0, so the row of a start on
-its grid point is already on the macro outputs in the start cycle, and every
-later cycle reads the next row. Row 59 reads row 0 again for the next armed
-event. A late start (``n`` > 0) cannot have row ``n`` in time, so that cycle is
-played with TVALID low. While a played event runs, the receivers take the
-memory rows instead of the ports, and the live beats are counted a cycle late
-into SPY_DISCARDED.
+A playback reads one row ahead. The macro read takes a cycle, and the start
+offset ``n`` is only known in the start cycle, so the row of the start cycle
+must be at hand before the start. Arming reads rows 1 to 7 into seven flop
+copies (1,386 bits each) and then row 0 onto the macro outputs, eight cycles in
+all, and the PLAY write is answered after them. In the start cycle the
+receivers take row 0 from the macro or row ``n`` from its copy, selected by
+``s_evt_offset``, and the macro reads row ``n + 1``. Every later cycle reads
+the next row, and row 59 reads row 0 again for the next armed event. The copies
+are not written again until the next PLAY, because a playback never writes the
+memory. While a played event runs, the receivers take the memory rows instead
+of the ports, and the live beats are counted a cycle late into SPY_DISCARDED.
+
+We spend the 9,702 flops because a start comes late whenever the earliest
+header of the lane is missing, and without them that event would lose the row
+of its start cycle. Predicting the grid from the previous start is cheaper, but
+it fails for the first event after a reset.
 
 We check a played event against the id it was recorded with rather than
 rewriting the headers, because the CRC-32 of every packet and the CRC-8 of the
