@@ -14,11 +14,22 @@ MAKEFLAGS    += -j$(JOBS)
 endif
 MAKEFLAGS    += --output-sync=target --no-print-directory
 
+# Compiler cache, shared by every build of this run. Mutant builds differ from
+# their unit's build in one generated file, so they mostly hit.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE     := $(shell command -v ccache)
+endif
+ifeq ($(origin CCACHE_DIR),undefined)
+CCACHE_DIR   := $(abspath $(BUILD))/ccache
+endif
+export OBJCACHE CCACHE_DIR
+
 RTL_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv)
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
                 --output-split 20000 --output-split-cfuncs 2000
-VMAKE_FLAGS  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Unit testbenches run for seconds, so their C++ is compiled without optimization
+VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
@@ -32,7 +43,7 @@ LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slan
 ELAB_CHECKS  := elab-instance elab-top
 FORMAL_TASKS := prove prove_queue
 
-.PHONY: all lint test elab mutants formal soak synth clean test-units test-top FORCE \
+.PHONY: all lint test elab mutants formal soak synth coverage clean test-units test-top FORCE \
         $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 all: lint test elab
@@ -115,8 +126,33 @@ $(BUILD)/mutants/proof-%: FORCE
 	@mkdir -p $(BUILD)/mutants
 	@if bash dv/mutants/equiv.sh $* > $@.log 2>&1; then echo "proved $*" > $@; else echo "unproved $*" > $@; fi; cat $@.log
 
-$(BUILD)/mutants/outcome-%: FORCE
-	+@bash dv/mutants/run_mutants.sh one $*
+# A mutant starts after its unit's own build, so its compiles find the cache filled
+mutant_unit = $(shell awk -F'\t' '$$1 == "$(1)" {print $$2}' dv/mutants/mutants.tsv)
+define mutant_rule
+$(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1))
+	+@bash dv/mutants/run_mutants.sh one $(1)
+endef
+$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
+
+# Coverage builds of the unit testbenches live apart from the normal ones
+COV_DIR      := $(BUILD)/coverage
+COV_VFLAGS   := --coverage-line --coverage-user
+
+define cov_unit_rule
+$(COV_DIR)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+	@rm -rf $(COV_DIR)/$(1); mkdir -p $(COV_DIR)/$(1)
+	+@$(VERILATOR) $(VFLAGS_TB) $(COV_VFLAGS) --Mdir $(COV_DIR)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	    -o Vtb_$(1) > $(COV_DIR)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(COV_DIR)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(COV_DIR)/$(1)/build.log 2>&1 \
+	  || { echo "FAIL coverage build $(1)"; tail -40 $(COV_DIR)/$(1)/build.log; }
+
+$(COV_DIR)/results/$(1): $(COV_DIR)/$(1)/Vtb_$(1) FORCE
+	@bash dv/coverage/run.sh unit $(1)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_rule,$(t))))
+
+coverage: $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS))
+	@bash dv/coverage/run.sh report $(UNIT_TESTS)
 
 synth:
 	@bash syn/synth.sh
