@@ -229,10 +229,9 @@ Configuration, counters and resets
    * - Spy capture, playback, clear and STOP, and reset during them
      - ``spy``, ``ram_sp``
      - ``chip_spy``, ``chip_spy_reset``
-     -
-
-The spy has no cover point yet. Its cases are checked by the spy unit test
-and the two chip modes.
+     - ``c_spy_capture_late``, ``c_spy_play_late_start``,
+       ``c_spy_play_rearmed``, ``c_spy_stop_armed``, ``c_spy_clear_done``,
+       ``c_spy_window_write``, ``c_spy_reset_in_window``
 
 Cover points
 ------------

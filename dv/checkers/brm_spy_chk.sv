@@ -3,6 +3,7 @@ module brm_spy_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       accept,
+    input logic [2:0] s_evt_offset,
     input logic [2:0] state_reg,
     input logic [6:0] age_reg,
     input logic [7:0] left_reg,
@@ -184,12 +185,36 @@ module brm_spy_chk (
   assert property (@(posedge clk) disable iff (!checking) out_start |-> in_flight != 3'd0)
   else $error("output start with no event in flight");
 
+  // Cover points
+  c_spy_capture_late :
+  cover property (@(posedge clk) disable iff (!checking) state_reg == CapFill ##1 state_reg == Idle);
+
+  c_spy_play_late_start :
+  cover property (@(posedge clk) disable iff (!checking) play_start && s_evt_offset == 3'd7);
+
+  c_spy_play_rearmed :
+  cover property (@(posedge clk) disable iff (!checking) state_reg == Play ##1 state_reg == PlayArmed);
+
+  c_spy_stop_armed :
+  cover property (@(posedge clk) disable iff (!checking)
+      stop && !accept && state_reg inside {CapArmed, PlayArmed});
+
+  c_spy_clear_done :
+  cover property (@(posedge clk) disable iff (!checking) state_reg == Clear ##1 state_reg == Idle);
+
+  c_spy_window_write :
+  cover property (@(posedge clk) disable iff (!checking) acc_write);
+
+  c_spy_reset_in_window :
+  cover property (@(posedge clk) reset_seen && !rst_n && state_reg inside {Capture, Play});
+
 endmodule
 
 bind brm_spy brm_spy_chk u_spy_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .accept       (accept),
+    .s_evt_offset (s_evt_offset),
     .state_reg    (state_reg),
     .age_reg      (age_reg),
     .left_reg     (left_reg),

@@ -175,7 +175,6 @@ weakness.
 | Spy and playback memory is not verified at chip level | `brm_spy` passes its unit test (captures, playbacks into starts at every offset, resets in a capture and a playback) with its checker bound, and lint inside the instance. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion. |
 | `make pnr` does not exist | No unit has been placed and routed. |
 | `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). The event counters that the instance testbench prints are not in the coverage data. |
-| The spy has no cover point | Its cases are checked by the spy unit test and the chip spy modes, but its checker holds no `cover property` yet. |
 | `brm_csr.v` misses two branch points of the register-bus wait | The unit test never sees an access aborted in `ST_BUS_ISSUE` or an instance answer that takes more than one cycle in `ST_BUS_WAIT`, which SPY_DATA gives. |
 | Coverage of the instance testbench cannot be collected | Built with `--coverage-line --coverage-user`, every run of the instance testbench ends in a segmentation fault in `VerilatedCovImp::write` while the data is written. It is the only testbench with hierarchical blocks, which we suspect are the cause. A flat coverage build has not been tried. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
