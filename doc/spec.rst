@@ -538,8 +538,9 @@ of the ports, and the live beats are counted a cycle late into SPY_DISCARDED.
 
 We spend the 9,702 flops because a start comes late whenever the earliest
 header of the lane is missing, and without them that event would lose the row
-of its start cycle. Predicting the grid from the previous start is cheaper, but
-it fails for the first event after a reset.
+of its start cycle. They are costly, because ``brm_spy`` synthesizes to 64,068
+cells with them and to 14,844 without. Predicting the grid from the previous
+start is cheaper, but it fails for the first event after a reset.
 
 We check a played event against the id it was recorded with rather than
 rewriting the headers, because the CRC-32 of every packet and the CRC-8 of the
