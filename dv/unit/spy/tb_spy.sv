@@ -1,4 +1,4 @@
-// Unit test of brm_spy: capture one window, play it back, register window
+// Unit test of brm_spy: captures, playbacks at every start offset, register window
 `include "brm_defs.vh"
 
 module tb_spy;
@@ -10,6 +10,7 @@ module tb_spy;
   always #5 clk = ~clk;
 
   logic                 rst_n;
+  logic                 rst_n_reg;
   logic                 s_evt_valid;
   logic [         31:0] s_evt_id;
   logic [          2:0] s_evt_offset;
@@ -36,7 +37,7 @@ module tb_spy;
 
   brm_spy u_dut (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .s_evt_valid      (s_evt_valid),
       .s_evt_id         (s_evt_id),
       .s_evt_offset     (s_evt_offset),
@@ -84,6 +85,9 @@ module tb_spy;
   int play_next;
   int discarded;
   int late_next;
+  int late_queue[$];
+  int played_events;
+  longint reset_clear_at;
   int start_offset;
   bit stage_wr;
   bit stage_rd;
@@ -91,10 +95,22 @@ module tb_spy;
   bit [31:0] stage_wdata;
   bit [3:0] stage_strb;
 
+  // Registered like the chip's instance reset, so it is random at the first edge
+  always @(posedge clk) rst_n_reg <= rst_n;
+
   task automatic tick();
     @(negedge clk);
     cycle++;
     if (cycle > 20000) $fatal(1, "watchdog at cycle %0d", cycle);
+    if (cycle == reset_clear_at) begin
+      recording = 0;
+      playing = 0;
+      discarded = 0;
+      recorded_t0 = 0;
+      foreach (played[i]) played_events -= played[i];
+      starts.delete();
+      played.delete();
+    end
     s_reg_wr = stage_wr;
     s_reg_rd = stage_rd;
     s_reg_addr = stage_addr;
@@ -109,7 +125,7 @@ module tb_spy;
       t0 = cycle - late_next;
       start_offset = late_next;
       s_evt_offset = 3'(late_next);
-      late_next = 0;
+      late_next = (late_queue.size() != 0) ? late_queue.pop_front() : 0;
       recording = (record_next > 0);
       playing = (play_next > 0);
       if (record_next > 0) record_next--;
@@ -120,6 +136,7 @@ module tb_spy;
       end
       starts.push_back(cycle);
       played.push_back(playing);
+      played_events += playing;
     end else if (cycle - t0 >= Period) begin
       recording = 0;
       playing   = 0;
@@ -149,7 +166,7 @@ module tb_spy;
       int r;
       logic [NLinks-1:0] want_valid;
       r = int'(cycle - t0);
-      want_valid = (r == start_offset && r != 0) ? '0 : rec_tvalid[r];
+      want_valid = rec_tvalid[r];
       discarded += $countones(live_tvalid);
       for (int k = 0; k < NLinks; k++) begin
         logic v;
@@ -203,6 +220,26 @@ module tb_spy;
           expect_err
       );
     checks++;
+  endtask
+
+  // Three cycles of reset from the current cycle. The spy leaves its window
+  // in the second cycle, when the registered reset reaches it.
+  task automatic pulse_reset();
+    rst_n = 0;
+    reset_clear_at = cycle + 2;
+    repeat (3) tick();
+    rst_n = 1;
+    repeat (2) tick();
+  endtask
+
+  // TVALID, TLAST and the first data word of a row against the record
+  task automatic check_row(int row);
+    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd42}, 0, 0);
+    expect_reg(0, 6, 0, 32'(rec_tvalid[row]), 0);
+    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd43}, 0, 0);
+    expect_reg(0, 6, 0, 32'(rec_tvalid[row] & rec_tlast[row]), 0);
+    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd0}, 0, 0);
+    expect_reg(0, 6, 0, rec_tdata[row][31:0] & {32{rec_tvalid[row][0]}}, 0);
   endtask
 
   initial begin
@@ -309,9 +346,74 @@ module tb_spy;
     expect_reg(0, 3, 0, 32'd0, 0);
     expect_reg(0, 4, 0, 32'(discarded), 0);
 
+    // Capture on the grid point, then play it into starts at every offset
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next = 1;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
+    while (cycle - t0 != 20) tick();
+    begin
+      longint issued;
+      issued = cycle;
+      expect_reg(1, 0, 32'h0008_0002, 0, 0);
+      if (cycle - issued != 10)
+        $fatal(1, "PLAY answered %0d cycles after its strobe", cycle - issued - 1);
+    end
+    expect_reg(0, 1, 0, 32'h5, 0);
+    play_next  = 8;
+    late_next  = 3;
+    late_queue = '{0, 7, 1, 2, 4, 5, 6};
+    repeat (8) begin
+      do tick(); while (!s_evt_valid);
+    end
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
+    // Datapath reset in the middle of a capture. The rows written before it
+    // hold the new event and the later ones the old window.
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next = 1;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != 30) tick();
+    pulse_reset();
+    expect_reg(0, 1, 0, 32'h0, 0);
+    expect_reg(0, 2, 0, 32'h0, 0);
+    expect_reg(0, 3, 0, 32'h0, 0);
+    expect_reg(0, 4, 0, 32'h0, 0);
+    expect_reg(0, 5, 0, 32'h0, 0);
+    for (int row = 28; row < 36; row++) check_row(row);
+
+    // Datapath reset in the middle of a playback, which leaves the memory as
+    // it was, then an id written and a playback armed at once
+    while (cycle - t0 != 20) tick();
+    play_next = 1;
+    expect_reg(1, 0, 32'h0001_0002, 0, 0);
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != 20) tick();
+    pulse_reset();
+    expect_reg(0, 1, 0, 32'h0, 0);
+    expect_reg(0, 4, 0, 32'h0, 0);
+    for (int row = 0; row < Period; row += 11) check_row(row);
+    recorded_t0 = 32'h00C0_FFEE;
+    expect_reg(1, 2, 32'(recorded_t0), 0, 0);
+    play_next = 1;
+    late_next = 5;
+    expect_reg(1, 0, 32'h0001_0002, 0, 0);
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
     repeat (5 * Period) tick();
-    if (flagged != 3) $fatal(1, "%0d events left with the playback flag", flagged);
-    $display("TEST PASSED %0d checks, %0d cycles", checks, cycle);
+    if (flagged != played_events || played_events == 0)
+      $fatal(1, "%0d events left with the playback flag, %0d played", flagged, played_events);
+    $display("TEST PASSED %0d checks, %0d played events, %0d cycles", checks, played_events, cycle);
     $finish;
   end
 endmodule

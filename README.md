@@ -169,8 +169,8 @@ events and 125 of the 2,000 `accuracy_high` events, all checked.
 | Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
-| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
-| Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. | `make mutants` |
+| Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps, `brm_spy` 871.3 ps with its six macros as black boxes. The full unit list has not finished (see known issues). | `make synth` |
+| Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. Rows 42 to 44 (`spy`) were run on their own and killed. | `make mutants` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | The full run has not finished on this version. On the previous version, over the 34 RTL files that the unit testbenches reach, lines were 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. The coverage builds of `link_rx`, `event_seq`, `csr`, `inst_regs`, `packer`, `linker` and `pu_weight` were run on their own and hit 41 of the 42 cover points they hold. `c_packer_truncated` is left to the `sorter` test, which had not run. In those runs `brm_link_rx.v` reaches all 32 branch points, and `brm_csr.v` misses 2 of 44. Not met: `brm_instance.v` and `brm_top.v` are not measured. | `make coverage` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
 
@@ -189,11 +189,9 @@ weakness.
 
 | Item | Reason |
 |---|---|
-| Spy and playback memory is not verified at chip level | `brm_spy` is built and bound to its checker. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion, and `brm_spy` has not been synthesized. |
-| A playback into an event whose start comes after its grid point loses one row | The row of the start cycle cannot be read in time and is played empty. On the chip lanes the start always falls on the grid point. |
+| Spy and playback memory is not verified at chip level | `brm_spy` passes its unit test (captures, playbacks into starts at every offset, resets in a capture and a playback) with its checker bound, and lint inside the instance. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion. |
 | `make pnr` does not exist | No unit has been placed and routed. |
 | `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). The event counters that the instance testbench prints are not in the coverage data. |
-| The spy has no cover point | Its cases are checked by the spy unit test and the chip spy modes, but its checker holds no `cover property` yet. |
 | `brm_csr.v` misses two branch points of the register-bus wait | The unit test never sees an access aborted in `ST_BUS_ISSUE` or an instance answer that takes more than one cycle in `ST_BUS_WAIT`, which SPY_DATA gives. |
 | Coverage of the instance testbench cannot be collected | Built with `--coverage-line --coverage-user`, every run of the instance testbench ends in a segmentation fault in `VerilatedCovImp::write` while the data is written. It is the only testbench with hierarchical blocks, which we suspect are the cause. A flat coverage build has not been tried. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
