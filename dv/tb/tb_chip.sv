@@ -717,6 +717,8 @@ module tb_chip;
     apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
+  endtask
+
   // Spy and playback memory
   function automatic bit [15:0] spy_reg(int inst, bit [11:0] offset);
     return inst_reg(inst, offset);
