@@ -63,13 +63,17 @@ package brm_chip_pkg;
   localparam int SpyIdle = 0;
   localparam int SpyCapArmed = 1;
   localparam int SpyCapturing = 2;
+  localparam int SpyCapFinishing = 3;
+  localparam int SpyPlayArming = 4;
   localparam int SpyPlayArmed = 5;
   localparam int SpyPlaying = 6;
+  localparam int SpyClearing = 7;
   localparam int SpyWindow = EventPeriod;
   localparam int SpyRows = 64;
   localparam int SpyRowWords = 48;
   localparam int SpyValidWord = 42;
   localparam int SpyLastWord = 43;
+  localparam int SpySpareWord = 44;
 
   localparam int ErrCrc = 0;
   localparam int ErrFraming = 1;
@@ -83,6 +87,7 @@ package brm_chip_pkg;
   function automatic bit [31:0] spy_word(brm_event ev, int row, int word);
     bit [31:0] w;
     w = '0;
+    if (row < ev.start_off) return w;
     for (int k = 0; k < NLinks; k++) begin
       foreach (ev.beats[k][i]) begin
         if (ev.beats[k][i].t != row || row >= SpyWindow) continue;
@@ -96,13 +101,18 @@ package brm_chip_pkg;
   endfunction
 
   // What the receivers see when a stored event replaces a live one: the stored
-  // beats, checked against the recorded id, at the live event's start offset
+  // beats, checked against the recorded id, at the live event's start offset.
+  // A late start cannot have its own row in time, so that row plays empty.
   function automatic brm_event spy_played(brm_event stored, bit [31:0] recorded_id, brm_event live);
     brm_event ev;
     ev = new(live.seq, recorded_id, live.slot, live.t0, live.start_off);
     ev.kind = $sformatf("played (recorded id %08h) in place of %s", recorded_id, live.kind);
     for (int k = 0; k < NLinks; k++)
-    foreach (stored.beats[k][i]) if (stored.beats[k][i].t < SpyWindow) ev.beats[k].push_back(stored.beats[k][i]);
+    foreach (stored.beats[k][i]) begin
+      if (stored.beats[k][i].t >= SpyWindow) continue;
+      if (live.start_off > 0 && stored.beats[k][i].t == live.start_off) continue;
+      ev.beats[k].push_back(stored.beats[k][i]);
+    end
     return ev;
   endfunction
 
@@ -374,6 +384,7 @@ package brm_chip_pkg;
     brm_event play_source[NLanes];
     bit [31:0] play_id[NLanes];
     int play_left[NLanes];
+    bit play_ending[NLanes];
     longint spy_discarded[NLanes];
     int events_played;
 
@@ -477,10 +488,26 @@ package brm_chip_pkg;
       if (play_left[lane] > 0) begin
         x.played = spy_played(play_source[lane], play_id[lane], x.ev);
         play_left[lane]--;
+        play_ending[lane] = (play_left[lane] == 0);
         for (int k = 0; k < NLinks; k++)
         foreach (x.ev.beats[k][i])
         if (x.ev.beats[k][i].t >= x.ev.start_off && x.ev.beats[k][i].t < SpyWindow) spy_discarded[lane]++;
+        return;
       end
+
+      // The live event after the last played one leaves unflagged
+      if (play_ending[lane]) begin
+        x.must_clean = 1;
+        play_ending[lane] = 0;
+      end
+    endfunction
+
+    // A reset of the instance returns the spy to idle with its counter at zero
+    function void spy_reset(int lane);
+      capture_armed[lane] = 0;
+      play_left[lane] = 0;
+      play_ending[lane] = 0;
+      spy_discarded[lane] = 0;
     endfunction
 
     function void arm_capture(int lane, longint cycle);

@@ -729,8 +729,15 @@ module tb_chip;
     bit slverr;
     apb_access(1, spy_reg(inst, InstSpyCtrl), command, 4'hF, unused, slverr);
     if (slverr != expect_slverr)
-      $fatal(1, "SPY_CTRL %08h (%s) at cycle %0d: PSLVERR %0d, expected %0d", command, what, cycle,
-             slverr, expect_slverr);
+      $fatal(
+          1,
+          "SPY_CTRL %08h (%s) at cycle %0d: PSLVERR %0d, expected %0d",
+          command,
+          what,
+          cycle,
+          slverr,
+          expect_slverr
+      );
     reg_checks++;
   endtask
 
@@ -740,10 +747,20 @@ module tb_chip;
     apb_write(spy_reg(inst, InstSpyAddr), {18'h0, 6'(row), 2'h0, 6'(word)});
     apb_access(write, spy_reg(inst, InstSpyData), wdata, strb, rdata, slverr);
     if (slverr != expect_slverr)
-      $fatal(1, "SPY_DATA %s of row %0d word %0d at cycle %0d: PSLVERR %0d, expected %0d",
-             write ? "write" : "read", row, word, cycle, slverr, expect_slverr);
+      $fatal(
+          1,
+          "SPY_DATA %s of row %0d word %0d at cycle %0d: PSLVERR %0d, expected %0d",
+          write ? "write" : "read",
+          row,
+          word,
+          cycle,
+          slverr,
+          expect_slverr
+      );
     if (!write && !slverr && apb.waits < 2)
       $fatal(1, "SPY_DATA read completed after %0d wait states", apb.waits);
+    if (!write && slverr && rdata != 0)
+      $fatal(1, "refused SPY_DATA read of row %0d word %0d returned %08h", row, word, rdata);
     reg_checks++;
   endtask
 
@@ -751,8 +768,15 @@ module tb_chip;
     bit [31:0] value;
     spy_window(inst, row, word, 0, 0, 0, 0, value);
     if (value != expected)
-      $fatal(1, "spy memory row %0d word %0d (%s): expected %08h, read %08h", row, word, what,
-             expected, value);
+      $fatal(
+          1,
+          "spy memory row %0d word %0d (%s): expected %08h, read %08h",
+          row,
+          word,
+          what,
+          expected,
+          value
+      );
   endtask
 
   // Poll SPY_STATUS until the spy is idle again
@@ -762,7 +786,8 @@ module tb_chip;
     t0 = cycle;
     do begin
       apb_read(spy_reg(inst, InstSpyStatus), value);
-      if (cycle - t0 > 20 * EventPeriod) $fatal(1, "spy of instance %0d still busy (%s)", inst, what);
+      if (cycle - t0 > 20 * EventPeriod)
+        $fatal(1, "spy of instance %0d still busy (%s)", inst, what);
     end while (value[2:0] != SpyIdle);
     if (value[SpyDone] != expect_done)
       $fatal(1, "SPY_STATUS %08h after %s: done bit expected %0d", value, what, expect_done);
@@ -774,11 +799,12 @@ module tb_chip;
     t0 = cycle;
     do begin
       apb_read(spy_reg(inst, InstSpyStatus), value);
-      if (cycle - t0 > 4 * EventPeriod) $fatal(1, "spy of instance %0d never reached state %0d (%s)", inst, state, what);
+      if (cycle - t0 > 4 * EventPeriod)
+        $fatal(1, "spy of instance %0d never reached state %0d (%s)", inst, state, what);
     end while (value[2:0] != state);
   endtask
 
-  // Refused accesses while the spy is armed or busy, with their lack of effect
+  // Refused accesses while the spy is armed, with their lack of effect
   task automatic spy_refusals(int inst, string when);
     bit [31:0] value;
     bit slverr;
@@ -787,44 +813,62 @@ module tb_chip;
     spy_command(inst, SpyCapture, 1, {"CAPTURE ", when});
     spy_command(inst, SpyPlay | (32'd2 << SpyCountLsb), 1, {"PLAY ", when});
     spy_command(inst, SpyClear, 1, {"CLEAR ", when});
-    apb_check(spy_reg(inst, InstSpyRecordedId), 0, 0, {"RECORDED_ID write ", when}, 0);
+    apb_check(spy_reg(inst, InstSpyRecordedId), 0, 0, {"RECORDED_ID read ", when}, 0);
     apb_access(1, spy_reg(inst, InstSpyRecordedId), 32'h1234_5678, 4'hF, value, slverr);
     if (!slverr) $fatal(1, "RECORDED_ID write %s completed without PSLVERR", when);
   endtask
 
+  // Refused commands and memory access once the spy is busy. The state read
+  // at the end shows that every refusal met that state.
+  task automatic spy_busy_refusals(int inst, int state, string when);
+    bit [31:0] value;
+    spy_wait_state(inst, state, when);
+    spy_command(inst, SpyCapture, 1, {"CAPTURE ", when});
+    spy_command(inst, SpyPlay | (32'd1 << SpyCountLsb), 1, {"PLAY ", when});
+    spy_window(inst, 3, 7, 0, 0, 0, 1, value);
+    spy_window(inst, 3, 7, 1, 32'hFEED_0000, 4'hF, 1, value);
+    apb_check(spy_reg(inst, InstSpyStatus), state, 32'h7, {"SPY_STATUS after the refusals ", when});
+  endtask
+
   // Capture the next event of an instance and read its rows back
   task automatic spy_capture(int inst, output brm_event ev);
-    bit [31:0] value;
     wait_phase(inst, 30);
     sb.arm_capture(inst, cycle);
     spy_command(inst, SpyCapture, 0, "capture");
     apb_check(spy_reg(inst, InstSpyStatus), SpyCapArmed, 32'h1FF, "SPY_STATUS with capture armed");
     spy_refusals(inst, "with capture armed");
+    spy_busy_refusals(inst, SpyCapturing, "while capturing");
     spy_wait_idle(inst, 1, "capture");
     ev = sb.captured[inst];
     if (ev == null) $fatal(1, "capture finished but no event was seen on lane %0d", inst);
     apb_check(spy_reg(inst, InstSpyRecordedId), ev.start_id, '1, "RECORDED_ID after capture");
+
     for (int row = 0; row < SpyWindow; row++) begin
       if (row > EvtLast + 2 && row < SpyWindow - 2) continue;
       spy_expect_word(inst, row, SpyValidWord, spy_word(ev, row, SpyValidWord), "TVALID");
       spy_expect_word(inst, row, SpyLastWord, spy_word(ev, row, SpyLastWord), "TLAST");
     end
     for (int row = 0; row <= EvtLast; row += 3)
-    for (int w = 0; w < 2 * NLinks; w += 13)
-    spy_expect_word(inst, row, w, spy_word(ev, row, w), "TDATA");
+      for (int w = 0; w < 2 * NLinks; w++)
+        spy_expect_word(inst, row, w, spy_word(ev, row, w), "TDATA");
+    for (int w = SpySpareWord; w < SpyRowWords; w++)
+      spy_expect_word(inst, 1, w, 0, "spare word after a capture");
   endtask
 
   // Replace the next count events of an instance with the stored window
   task automatic spy_play(int inst, brm_event source, bit [31:0] recorded_id, int count);
     bit [31:0] value;
     bit [31:0] last_left;
-    int played_before;
     wait_phase(inst, 30);
     sb.arm_play(inst, cycle, source, recorded_id, count);
     spy_command(inst, SpyPlay | (32'(count) << SpyCountLsb), 0, "playback");
     apb_check(spy_reg(inst, InstSpyPlayLeft), count, '1, "PLAY_LEFT after arming");
-    apb_check(spy_reg(inst, InstSpyStatus), SpyPlayArmed, 32'h1FF, "SPY_STATUS with playback armed");
+    apb_read(spy_reg(inst, InstSpyStatus), value);
+    if ((value[2:0] != SpyPlayArming && value[2:0] != SpyPlayArmed) || value[31:3] != 0)
+      $fatal(1, "SPY_STATUS %08h with playback armed", value);
     spy_refusals(inst, "with playback armed");
+    spy_busy_refusals(inst, SpyPlaying, "while playing");
+
     last_left = count;
     do begin
       apb_read(spy_reg(inst, InstSpyPlayLeft), value);
@@ -836,7 +880,9 @@ module tb_chip;
     apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after playback");
     apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1,
               "SPY_DISCARDED after playback");
-    if (sb.play_left[inst] != 0) $fatal(1, "playback done with %0d events not seen", sb.play_left[inst]);
+    apb_check(spy_reg(inst, InstSpyRecordedId), recorded_id, '1, "RECORDED_ID after playback");
+    if (sb.play_left[inst] != 0)
+      $fatal(1, "playback done with %0d events not seen", sb.play_left[inst]);
   endtask
 
   // A small event with three linked objects, written word by word
@@ -853,9 +899,9 @@ module tb_chip;
     o = '{kind: KindTrk, pt: 90, eta: -300, phi: 100, z0: -7, charge: 0, em: 0};
     words[0].push_back(object_word(o));
     o = '{kind: KindClu, pt: 250, eta: 24, phi: -646, z0: 0, charge: 0, em: 0};
-    words[NTrk + 2].push_back(object_word(o));
+    words[NTrk+2].push_back(object_word(o));
     o = '{kind: KindMu, pt: 40, eta: 400, phi: 500, z0: 0, charge: 1, em: 0};
-    words[NTrk + NClu + 1].push_back(object_word(o));
+    words[NTrk+NClu+1].push_back(object_word(o));
     for (int k = 0; k < NObjLinks; k++) begin
       crc = crc32_word(`BRM_CRC32_INIT, header_word(id, 3'(inst)));
       b.t = k % 3;
@@ -884,29 +930,41 @@ module tb_chip;
     bit [31:0] value;
     bit [31:0] w;
     spy_command(inst, SpyClear, 0, "clear");
+    apb_check(spy_reg(inst, InstSpyStatus), SpyClearing, 32'h1FF, "SPY_STATUS while clearing");
+    spy_busy_refusals(inst, SpyClearing, "while clearing");
     spy_wait_idle(inst, 1, "clear");
+    spy_expect_word(inst, SpyRows - 1, 5, 0, "software row after CLEAR");
+
     for (int row = 0; row < 12; row++)
-    for (int word = 0; word < SpyRowWords; word++) begin
-      w = spy_word(ev, row, word);
-      if (w == 0) continue;
-      // Half-word strobes exercise the read-modify-write
-      if (word % 5 == 0) begin
-        spy_window(inst, row, word, 1, w, 4'h3, 0, value);
-        spy_window(inst, row, word, 1, w, 4'hC, 0, value);
-      end else begin
-        spy_window(inst, row, word, 1, w, 4'hF, 0, value);
+      for (int word = 0; word < SpyRowWords; word++) begin
+        w = spy_word(ev, row, word);
+        if (w == 0) continue;
+        // Half-word strobes exercise the read-modify-write
+        if (word % 5 == 0) begin
+          spy_window(inst, row, word, 1, w, 4'h3, 0, value);
+          spy_window(inst, row, word, 1, w, 4'hC, 0, value);
+        end else begin
+          spy_window(inst, row, word, 1, w, 4'hF, 0, value);
+        end
       end
-    end
     for (int row = 0; row < 12; row++)
-    for (int word = 0; word < SpyRowWords; word++)
-    if (spy_word(ev, row, word) != 0 || (word + row) % 7 == 0)
-      spy_expect_word(inst, row, word, spy_word(ev, row, word), "written event");
-    spy_expect_word(inst, SpyRows - 1, SpyRowWords - 1, 0, "cleared row");
+      for (int word = 0; word < SpyRowWords; word++)
+        if (spy_word(ev, row, word) != 0 || (word + row) % 7 == 0)
+          spy_expect_word(inst, row, word, spy_word(ev, row, word), "written event");
     apb_write(spy_reg(inst, InstSpyRecordedId), ev.start_id);
     apb_check(spy_reg(inst, InstSpyRecordedId), ev.start_id, '1, "RECORDED_ID written");
   endtask
 
-  // Mode 5: capture, playback of one and three events, a written event, STOP
+  // Every spy register reads zero after a reset of the instance
+  task automatic spy_check_reset_values(int inst, string when);
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, {"SPY_STATUS ", when});
+    apb_check(spy_reg(inst, InstSpyRecordedId), 0, '1, {"RECORDED_ID ", when});
+    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, {"PLAY_LEFT ", when});
+    apb_check(spy_reg(inst, InstSpyDiscarded), 0, '1, {"SPY_DISCARDED ", when});
+    apb_check(spy_reg(inst, InstSpyAddr), 0, '1, {"SPY_ADDR ", when});
+  endtask
+
+  // Mode 9: capture, playback of one and three events, a written event, STOP
   task automatic run_spy();
     bit [31:0] value;
     brm_event captured;
@@ -916,16 +974,27 @@ module tb_chip;
     start_traffic(n_events);
     ticks(400);
 
-    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS after reset");
-    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after reset");
+    // Idle accesses
+    spy_check_reset_values(inst, "after reset");
+    apb_write(spy_reg(inst, InstSpyAddr), 32'hFFFF_FFFF);
+    apb_check(spy_reg(inst, InstSpyAddr), 32'h0000_3F3F, '1, "SPY_ADDR fields");
     apb_check(spy_reg(inst, InstSpyData + 12'h4), 0, 0, "unmapped spy word", 1);
     spy_window(inst, 0, SpyRowWords, 0, 0, 0, 1, value);
+    spy_window(inst, 5, 63, 1, 32'h1111_2222, 4'hF, 1, value);
     spy_window(inst, SpyRows - 1, 5, 1, 32'h0BAD_F00D, 4'hF, 0, value);
+    spy_expect_word(inst, SpyRows - 1, 5, 32'h0BAD_F00D, "software row");
     spy_command(inst, SpyPlay, 1, "PLAY with a count of zero");
     spy_command(inst, SpyCapture | SpyClear, 1, "two commands at once");
+    spy_command(inst, SpyStop, 0, "STOP while idle");
+    spy_command(inst, 32'd3 << SpyCountLsb, 0, "no command bit");
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1,
+              "SPY_STATUS after the refused and empty commands");
+    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1,
+              "PLAY_LEFT after the refused and empty commands");
 
+    // Capture, then play it once and three times
     spy_capture(inst, captured);
-    spy_expect_word(inst, SpyRows - 1, 5, 32'h0BAD_F00D, "word written before the capture");
+    spy_expect_word(inst, SpyRows - 1, 5, 32'h0BAD_F00D, "software row after the capture");
     spy_play(inst, captured, captured.start_id, 1);
     ticks(200);
     spy_play(inst, captured, captured.start_id, 3);
@@ -943,9 +1012,12 @@ module tb_chip;
     do apb_read(spy_reg(inst, InstSpyPlayLeft), value); while (value == 9);
     spy_command(inst, SpyStop, 0, "STOP during playback");
     spy_wait_idle(inst, 1, "STOP during playback");
-    apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1, "SPY_DISCARDED after STOP");
+    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after STOP");
+    apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1,
+              "SPY_DISCARDED after STOP");
     ticks(200);
 
+    // An event written over APB and played
     crafted = spy_crafted(inst, 32'h00C0_FFE0 | 32'(inst));
     spy_write_event(inst, crafted);
     spy_play(inst, crafted, crafted.start_id, 1);
@@ -957,19 +1029,33 @@ module tb_chip;
     if (sb.events_played != 6) $fatal(1, "%0d played events checked, expected 6", sb.events_played);
     apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    apb_check(RegTmErrors, 0, '1, "TM_ERRORS");
+    apb_check(RegDiscarded, 0, '1, "DISCARDED");
     check_instance_counters(0);
     $display("spy: %0d played events checked, %0d live words discarded", sb.events_played,
              sb.spy_discarded[inst]);
   endtask
 
-  // Mode 6: rst_n during a capture, soft reset during a playback
+  // Mode 10: rst_n during a capture and a memory write, soft reset during a playback
   task automatic run_spy_reset();
     bit [31:0] value;
+    bit [31:0] mark;
+    bit slverr;
     brm_event captured;
+    brm_event cut;
+    longint reset_cycle;
+    longint soft_end_cycle;
+    int reset_row;
     int inst;
     inst = 4;
+    mark = 32'hA5A5_0000;
     start_traffic(n_events);
     ticks(400);
+
+    // A capture never writes the spare word with anything but zero, so a
+    // mark in it shows which rows the cut capture reached
+    for (int row = 0; row < SpyWindow; row++)
+      spy_window(inst, row, SpySpareWord, 1, mark | 32'(row), 4'hF, 0, value);
 
     // rst_n in the middle of a capture window
     wait_phase(inst, 30);
@@ -979,7 +1065,10 @@ module tb_chip;
     ticks(10);
     stage_rst_n = 0;
     tick();
-    sb.capture_armed[inst] = 0;
+    reset_cycle = cycle;
+    cut = sb.captured[inst];
+    sb.spy_reset(inst);
+    if (cut == null) $fatal(1, "no event was captured before rst_n");
     apb_check(spy_reg(inst, InstSpyStatus), 0, 0, "SPY_STATUS while rst_n is low", 1);
     apb_check(spy_reg(inst, InstSpyData), 0, 0, "SPY_DATA while rst_n is low", 1);
     ticks(12);
@@ -987,8 +1076,49 @@ module tb_chip;
     apb.start(0, spy_reg(inst, InstSpyStatus), 0, 0);
     apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS in the first cycle after rst_n");
     if (apb.setup_cycle != release_cycle)
-      $fatal(1, "access after rst_n set up at cycle %0d, release at %0d", apb.setup_cycle, release_cycle);
-    apb_check(spy_reg(inst, InstSpyRecordedId), 0, '1, "RECORDED_ID after rst_n");
+      $fatal(
+          1,
+          "access after rst_n set up at cycle %0d, release at %0d",
+          apb.setup_cycle,
+          release_cycle
+      );
+    spy_check_reset_values(inst, "after rst_n");
+
+    // The rows written before rst_n hold the new event, the later rows their
+    // old contents. We leave out three rows either side for the pipeline.
+    reset_row = int'(reset_cycle - (cut.start_cycle + DistStages));
+    if (reset_row < 8 || reset_row > SpyWindow - 8)
+      $fatal(1, "rst_n met the capture at row %0d", reset_row);
+    for (int row = 0; row < SpyWindow; row++) begin
+      if (row < reset_row - 3) begin
+        spy_expect_word(inst, row, SpySpareWord, 0, "spare word before the cut");
+        spy_expect_word(inst, row, SpyValidWord, spy_word(cut, row, SpyValidWord),
+                        "TVALID before the cut");
+      end else if (row > reset_row + 3) begin
+        spy_expect_word(inst, row, SpySpareWord, mark | 32'(row), "spare word after the cut");
+      end
+    end
+    $display("spy reset: rst_n met the capture at row %0d", reset_row);
+    ticks(300);
+
+    // rst_n during the wait states of a SPY_DATA write
+    spy_window(inst, SpyRows - 2, 3, 1, 32'h0, 4'hF, 0, value);
+    apb.start(1, spy_reg(inst, InstSpyData), 32'h5EED_0001, 4'hF);
+    ticks(2);
+    if (apb.done) $fatal(1, "SPY_DATA write finished before rst_n");
+    stage_rst_n = 0;
+    do tick(); while (!apb.done);
+    sb.spy_reset(inst);
+    if (!apb.slverr) $fatal(1, "SPY_DATA write cut by rst_n completed without PSLVERR");
+    reg_checks++;
+    ticks(12);
+    stage_rst_n = 1;
+    ticks(2);
+    spy_window(inst, SpyRows - 2, 3, 0, 0, 0, 0, value);
+    if (value != 0 && value != 32'h5EED_0001)
+      $fatal(1, "SPY_DATA write cut by rst_n left %08h in the memory", value);
+    $display("spy reset: the SPY_DATA write cut by rst_n %s the memory",
+             (value == 0) ? "did not reach" : "reached");
     ticks(300);
 
     // The spy works again: capture and play one event
@@ -1003,17 +1133,26 @@ module tb_chip;
     spy_wait_state(inst, SpyPlaying, "playback before soft reset");
     apb_write(RegSoftReset, 32'(1 << inst));
     sb.soft_begin(inst, apb.end_cycle);
-    sb.play_left[inst] = 0;
-    sb.spy_discarded[inst] = 0;
+    sb.spy_reset(inst);
     apb_check(spy_reg(inst, InstSpyStatus), 0, 0, "SPY_STATUS in soft reset", 1);
-    apb_check(spy_reg(inst, InstSpyCtrl), 0, 0, "SPY_CTRL in soft reset", 1);
+    spy_command(inst, SpyStop, 1, "STOP in soft reset");
+    apb_check(spy_reg(inst, InstSpyData), 0, 0, "SPY_DATA in soft reset", 1);
     ticks(250);
     wait_phase(inst, 4);
     apb_write(RegSoftReset, 32'h0);
-    sb.soft_end(inst, apb.end_cycle);
-    apb_check(spy_reg(inst, InstSpyStatus), 0, '1, "SPY_STATUS right after the soft reset");
-    apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT right after the soft reset");
-    apb_check(spy_reg(inst, InstSpyDiscarded), 0, '1, "SPY_DISCARDED right after the soft reset");
+    soft_end_cycle = apb.end_cycle;
+    sb.soft_end(inst, soft_end_cycle);
+    apb.start(0, spy_reg(inst, InstSpyStatus), 0, 0);
+    apb_check(spy_reg(inst, InstSpyStatus), 0, '1,
+              "SPY_STATUS in the first cycle after the soft reset");
+    if (apb.setup_cycle != soft_end_cycle + 1)
+      $fatal(
+          1,
+          "access after the soft reset set up at cycle %0d, write ended at %0d",
+          apb.setup_cycle,
+          soft_end_cycle
+      );
+    spy_check_reset_values(inst, "after the soft reset");
     ticks(400);
 
     // Playback leaves the memory as it was, so the captured event plays again
@@ -1023,9 +1162,13 @@ module tb_chip;
     ticks(200);
     lanes.events_left = 0;
     drain();
-    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
-    $display("spy reset: %0d played events checked, %0d substituted", sb.events_played, sb.events_subst);
+    if (sb.events_played != 2) $fatal(1, "%0d played events checked, expected 2", sb.events_played);
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    check_instance_counters(0);
+    $display("spy reset: %0d played events checked, %0d substituted", sb.events_played,
+             sb.events_subst);
   endtask
 
   initial begin
