@@ -720,6 +720,11 @@ module tb_chip;
   endtask
 
   // Spy and playback memory
+
+  // Arm just after a start, so the refusals with the spy armed end before the
+  // next start and those while it is busy end inside its window
+  localparam int SpyArmPhase = 8;
+
   function automatic bit [15:0] spy_reg(int inst, bit [11:0] offset);
     return inst_reg(inst, offset);
   endfunction
@@ -832,7 +837,7 @@ module tb_chip;
 
   // Capture the next event of an instance and read its rows back
   task automatic spy_capture(int inst, output brm_event ev);
-    wait_phase(inst, 30);
+    wait_phase(inst, SpyArmPhase);
     sb.arm_capture(inst, cycle);
     spy_command(inst, SpyCapture, 0, "capture");
     apb_check(spy_reg(inst, InstSpyStatus), SpyCapArmed, 32'h1FF, "SPY_STATUS with capture armed");
@@ -859,7 +864,7 @@ module tb_chip;
   task automatic spy_play(int inst, brm_event source, bit [31:0] recorded_id, int count);
     bit [31:0] value;
     bit [31:0] last_left;
-    wait_phase(inst, 30);
+    wait_phase(inst, SpyArmPhase);
     sb.arm_play(inst, cycle, source, recorded_id, count);
     spy_command(inst, SpyPlay | (32'(count) << SpyCountLsb), 0, "playback");
     apb_check(spy_reg(inst, InstSpyPlayLeft), count, '1, "PLAY_LEFT after arming");
