@@ -59,12 +59,12 @@ package brm_chip_pkg;
   localparam bit [31:0] SpyClear = 32'h4;
   localparam bit [31:0] SpyStop = 32'h8;
   localparam int SpyCountLsb = 16;
+  localparam int SpyPlayWaits = 8;
   localparam int SpyDone = 8;
   localparam int SpyIdle = 0;
   localparam int SpyCapArmed = 1;
   localparam int SpyCapturing = 2;
   localparam int SpyCapFinishing = 3;
-  localparam int SpyPlayArming = 4;
   localparam int SpyPlayArmed = 5;
   localparam int SpyPlaying = 6;
   localparam int SpyClearing = 7;
@@ -101,18 +101,13 @@ package brm_chip_pkg;
   endfunction
 
   // What the receivers see when a stored event replaces a live one: the stored
-  // beats, checked against the recorded id, at the live event's start offset.
-  // A late start cannot have its own row in time, so that row plays empty.
+  // beats, checked against the recorded id, at the live event's start offset
   function automatic brm_event spy_played(brm_event stored, bit [31:0] recorded_id, brm_event live);
     brm_event ev;
     ev = new(live.seq, recorded_id, live.slot, live.t0, live.start_off);
     ev.kind = $sformatf("played (recorded id %08h) in place of %s", recorded_id, live.kind);
     for (int k = 0; k < NLinks; k++)
-    foreach (stored.beats[k][i]) begin
-      if (stored.beats[k][i].t >= SpyWindow) continue;
-      if (live.start_off > 0 && stored.beats[k][i].t == live.start_off) continue;
-      ev.beats[k].push_back(stored.beats[k][i]);
-    end
+    foreach (stored.beats[k][i]) if (stored.beats[k][i].t < SpyWindow) ev.beats[k].push_back(stored.beats[k][i]);
     return ev;
   endfunction
 

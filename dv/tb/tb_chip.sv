@@ -864,13 +864,17 @@ module tb_chip;
   task automatic spy_play(int inst, brm_event source, bit [31:0] recorded_id, int count);
     bit [31:0] value;
     bit [31:0] last_left;
+    int register_waits;
     wait_phase(inst, SpyArmPhase);
+    apb_write(spy_reg(inst, InstSpyAddr), 32'h0);
+    register_waits = apb.waits;
     sb.arm_play(inst, cycle, source, recorded_id, count);
     spy_command(inst, SpyPlay | (32'(count) << SpyCountLsb), 0, "playback");
+    if (apb.waits != register_waits + SpyPlayWaits)
+      $fatal(1, "PLAY write took %0d wait states, a register write %0d", apb.waits, register_waits);
     apb_check(spy_reg(inst, InstSpyPlayLeft), count, '1, "PLAY_LEFT after arming");
-    apb_read(spy_reg(inst, InstSpyStatus), value);
-    if ((value[2:0] != SpyPlayArming && value[2:0] != SpyPlayArmed) || value[31:3] != 0)
-      $fatal(1, "SPY_STATUS %08h with playback armed", value);
+    apb_check(spy_reg(inst, InstSpyStatus), SpyPlayArmed, 32'h1FF,
+              "SPY_STATUS with playback armed");
     spy_refusals(inst, "with playback armed");
     spy_busy_refusals(inst, SpyPlaying, "while playing");
 
@@ -1124,6 +1128,21 @@ module tb_chip;
       $fatal(1, "SPY_DATA write cut by rst_n left %08h in the memory", value);
     $display("spy reset: the SPY_DATA write cut by rst_n %s the memory",
              (value == 0) ? "did not reach" : "reached");
+    ticks(300);
+
+    // rst_n while a PLAY write waits for its rows
+    wait_phase(inst, SpyArmPhase);
+    apb.start(1, spy_reg(inst, InstSpyCtrl), SpyPlay | (32'd2 << SpyCountLsb), 4'hF);
+    ticks(4);
+    if (apb.done) $fatal(1, "PLAY write finished before rst_n");
+    stage_rst_n = 0;
+    do tick(); while (!apb.done);
+    if (!apb.slverr) $fatal(1, "PLAY write cut by rst_n completed without PSLVERR");
+    reg_checks++;
+    ticks(12);
+    stage_rst_n = 1;
+    ticks(2);
+    spy_check_reset_values(inst, "after a PLAY write cut by rst_n");
     ticks(300);
 
     // The spy works again: capture and play one event
