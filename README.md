@@ -139,7 +139,7 @@ weakness.
 
 | Item | Reason |
 |---|---|
-| Spy and playback memory is not verified at chip level | `brm_spy` is built and bound to its checker. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion, and `brm_spy` has not been synthesized. |
+| `brm_spy` has not been synthesized, and a playback into a late start is not tested at chip level | The chip modes `chip_spy` and `chip_spy_reset` pass on seeds 1 to 3. Chip lanes always start on the grid point, so only the spy unit test plays into a late start. `chip_spy_reset` accepts either count in SUBSTITUTED for an event cut by the soft reset, because the specification does not say whether the collector counts it. |
 | `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
