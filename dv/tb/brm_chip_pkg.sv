@@ -55,17 +55,21 @@ package brm_chip_pkg;
   localparam bit [31:0] SpyClear = 32'h4;
   localparam bit [31:0] SpyStop = 32'h8;
   localparam int SpyCountLsb = 16;
+  localparam int SpyPlayWaits = 8;
   localparam int SpyDone = 8;
   localparam int SpyIdle = 0;
   localparam int SpyCapArmed = 1;
   localparam int SpyCapturing = 2;
+  localparam int SpyCapFinishing = 3;
   localparam int SpyPlayArmed = 5;
   localparam int SpyPlaying = 6;
+  localparam int SpyClearing = 7;
   localparam int SpyWindow = EventPeriod;
   localparam int SpyRows = 64;
   localparam int SpyRowWords = 48;
   localparam int SpyValidWord = 42;
   localparam int SpyLastWord = 43;
+  localparam int SpySpareWord = 44;
 
   localparam int ErrCrc = 0;
   localparam int ErrFraming = 1;
@@ -79,6 +83,7 @@ package brm_chip_pkg;
   function automatic bit [31:0] spy_word(brm_event ev, int row, int word);
     bit [31:0] w;
     w = '0;
+    if (row < ev.start_off) return w;
     for (int k = 0; k < NLinks; k++) begin
       foreach (ev.beats[k][i]) begin
         if (ev.beats[k][i].t != row || row >= SpyWindow) continue;
@@ -370,6 +375,7 @@ package brm_chip_pkg;
     brm_event play_source[NLanes];
     bit [31:0] play_id[NLanes];
     int play_left[NLanes];
+    bit play_ending[NLanes];
     longint spy_discarded[NLanes];
     int events_played;
 
@@ -474,10 +480,26 @@ package brm_chip_pkg;
       if (play_left[lane] > 0) begin
         x.played = spy_played(play_source[lane], play_id[lane], x.ev);
         play_left[lane]--;
+        play_ending[lane] = (play_left[lane] == 0);
         for (int k = 0; k < NLinks; k++)
         foreach (x.ev.beats[k][i])
         if (x.ev.beats[k][i].t >= x.ev.start_off && x.ev.beats[k][i].t < SpyWindow) spy_discarded[lane]++;
+        return;
       end
+
+      // The live event after the last played one leaves unflagged
+      if (play_ending[lane]) begin
+        x.must_clean = 1;
+        play_ending[lane] = 0;
+      end
+    endfunction
+
+    // A reset of the instance returns the spy to idle with its counter at zero
+    function void spy_reset(int lane);
+      capture_armed[lane] = 0;
+      play_left[lane] = 0;
+      play_ending[lane] = 0;
+      spy_discarded[lane] = 0;
     endfunction
 
     function void arm_capture(int lane, longint cycle);

@@ -189,7 +189,6 @@ weakness.
 
 | Item | Reason |
 |---|---|
-| Spy and playback memory is not verified at chip level | `brm_spy` passes its unit test (captures, playbacks into starts at every offset, resets in a capture and a playback) with its checker bound, and lint inside the instance. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion. |
 | `make pnr` does not exist | No unit has been placed and routed. |
 | `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). The event counters that the instance testbench prints are not in the coverage data. |
 | `brm_csr.v` misses two branch points of the register-bus wait | The unit test never sees an access aborted in `ST_BUS_ISSUE` or an instance answer that takes more than one cycle in `ST_BUS_WAIT`, which SPY_DATA gives. |
