@@ -1186,17 +1186,8 @@ module tb_chip;
     if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
     if (sb.events_played != 2) $fatal(1, "%0d played events checked, expected 2", sb.events_played);
 
-    // The soft reset nearly always meets another event in its output window,
-    // and that cut event may or may not count as substituted
-    apb_read(RegSubstituted, value);
-    if (value < sb.events_subst || value > sb.events_subst + sb.events_cut)
-      $fatal(
-          1,
-          "SUBSTITUTED %0d with %0d substituted and %0d cut events",
-          value,
-          sb.events_subst,
-          sb.events_cut
-      );
+    // An event that the soft reset cuts short in its output window is not counted
+    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     check_instance_counters(0);
     $display("spy reset: %0d played events checked, %0d substituted", sb.events_played,
