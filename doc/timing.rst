@@ -157,7 +157,11 @@ list with ``SYNTH_JOBS=2``, on a machine shared with other builds at a load
 of about 15 on eight cores. Every unit finished, none has negative slack, and
 the roll-up is complete. Slack is the worst setup slack at the slow corner.
 The run time covers synthesis and timing of the unit, and the whole list
-took about 62 minutes.
+took about 62 minutes. Two units changed after that run. ``brm_spy`` gained
+flop copies of its first rows and was run again on its own
+(``syn/synth.sh brm_spy``), and its row and the roll-up below carry that
+figure. ``brm_tm_collector`` lost one flop per lane and has not been run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -308,10 +312,10 @@ took about 62 minutes.
      - 236
      - ``ev_link_valid`` to ``g_link[11].g_kind[2].u_count.count[10]``
    * - ``brm_spy``
-     - 14,844
-     - 944.6
-     - 78
-     - ``s_evt_offset[0]`` to ``m_axis_obj_tdata[1000]``
+     - 64,068
+     - 871.3
+     - not recorded
+     - ``s_evt_offset`` to ``m_axis_obj_tdata``
    * - ``brm_tm_pulses``
      - 110
      - 1553.8
@@ -451,10 +455,10 @@ The roll-up multiplies the cells of each unit by its copies in
      - 0
      - 61,415
    * - ``brm_spy``
-     - 14,844
+     - 64,068
      - 1
      - 0
-     - 14,844
+     - 64,068
    * - ``brm_tm_distributor``
      - 87,646
      - 0
@@ -471,10 +475,10 @@ The roll-up multiplies the cells of each unit by its copies in
      - 1
      - 0
 
-One instance comes to 4,666,112 cells, and the distributor, collector and
-CSR block add 121,005 at chip level, so the chip is 6 x 4,666,112 + 121,005
-= 28,117,677 cells. The regionizer stores are the largest share, with the
-three ``brm_region_out`` variants at 1,612,098 cells (35% of an instance),
+One instance comes to 4,715,336 cells, and the distributor, collector and
+CSR block add 121,005 at chip level, so the chip is 6 x 4,715,336 + 121,005
+= 28,413,021 cells. The regionizer stores are the largest share, with the
+three ``brm_region_out`` variants at 1,612,098 cells (34% of an instance),
 followed by the weight engines at 1,167,936 cells (25%). The macros of
 ``brm_spy`` count as six cells, and the wiring flops of the containers and
 tops are not counted.
@@ -518,7 +522,7 @@ product, has more than 800 ps of slack.
 the CRC update (``crc_base``, ``crc32_word`` over the 64-bit beat) and
 ``crc_next`` to ``crc_reg``.
 
-``brm_spy`` (944.6 ps) has a path from ``s_evt_offset`` to
+``brm_spy`` (871.3 ps) has a path from ``s_evt_offset`` to
 ``m_axis_obj_tdata`` with no flop on it, so it is timed against both port
 budgets.
 
