@@ -339,7 +339,8 @@ Resets
        it is asserted. Shadow and active configuration keep their values.
    * - ``s_apb_presetn``
      - APB slave, shadow configuration, IRQ mask and status. A pending COMMIT
-       is abandoned. Active configuration keeps its values. While both resets
+       is abandoned. SOFT_RESET clears, which releases every instance held in
+       soft reset. Active configuration keeps its values. While both resets
        are asserted together the active configuration loads the defaults.
    * - Soft reset of instance ``i``
      - That instance's datapath and counters. Its active configuration is
