@@ -121,5 +121,10 @@ $(BUILD)/mutants/outcome-%: FORCE
 synth:
 	@bash syn/synth.sh
 
+# Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
+.PHONY: pnr
+pnr:
+	@bash syn/pnr.sh
+
 clean:
 	rm -rf $(BUILD)
