@@ -134,10 +134,10 @@ set utilization [expr { 100.0 * \$cell_area / (double([\$core dx]) * [\$core dy]
 set slacks {}
 foreach corner {WC BC} {
   foreach delay {max min} {
-    report_checks -corner \$corner -path_delay \$delay -group_path_count 10 \\
+    report_checks -scenes \$corner -path_delay \$delay -group_path_count 10 \\
       -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \\
       > $dir/\${delay}_[string tolower \$corner].rpt
-    set worst [find_timing_paths -corner \$corner -path_delay \$delay -group_path_count 1]
+    set worst [find_timing_paths -scenes \$corner -path_delay \$delay -group_path_count 1]
     if { [llength \$worst] == 0 } {
       lappend slacks none
     } else {
