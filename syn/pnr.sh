@@ -44,7 +44,7 @@ unit_files() {
 }
 
 flow_variable() {
-  make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr.mk" \
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr.mk" \
     "${vars[@]}" "print-$1" | sed -n "s/^$1: *//p"
 }
 
@@ -68,8 +68,9 @@ run_unit() {
   vars=(UNIT="$module" UNIT_FILES="$(echo $files)" WORK_HOME="$dir"
         VERILOG_TOP_PARAMS="$top_params")
 
-  # Synthesis through detailed routing
-  timeout "$time_limit" make --no-print-directory -C "$FLOW_HOME" \
+  # Synthesis through detailed routing. The flow's rules are not safe under
+  # parallel make, so the job server of a calling make is not passed on.
+  timeout "$time_limit" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLOW_HOME" \
     DESIGN_CONFIG="$root/syn/pnr.mk" "${vars[@]}" route > "$dir/flow.log" 2>&1
   local status=$?
   local base=asap7/$module/base
@@ -81,7 +82,7 @@ run_unit() {
     local stage
     stage=$(ls -t "$dir/logs/$base" 2>/dev/null | head -1)
     local first_error
-    first_error=$(grep -h -m1 -E "^\[?ERROR|Error:" "$dir/logs/$base"/*.log "$dir/flow.log" \
+    first_error=$(grep -h -m1 -E "^\[?ERROR|Error:|\*\*\* " "$dir/logs/$base"/*.log "$dir/flow.log" \
       2>/dev/null | head -1 | cut -c1-150)
     echo "FAIL $unit: $reason${stage:+ in $stage}${first_error:+ ($first_error)}," \
       "$((SECONDS - started)) s" > "$result"
