@@ -116,13 +116,13 @@ read_spef $dir/route.spef
 
 set unrouted [expr { [design_is_routed -verbose] ? 0 : 1 }]
 
-# Cells and utilization, tap cells left out
+# Cells and utilization, tap and filler cells left out
 set block [ord::get_db_block]
 set cells 0
 set cell_area 0.0
 foreach inst [\$block getInsts] {
   set master [\$inst getMaster]
-  if { [\$master getType] == "CORE_WELLTAP" } {
+  if { [\$master getType] in {CORE_WELLTAP CORE_SPACER} } {
     continue
   }
   incr cells
