@@ -533,3 +533,107 @@ placement and routing must take them at reduced sizes. Hold is not checked at
 this stage. Units are synthesized with one parameter set each, so the 18
 ``brm_ingress`` copies are counted with the defaults of link 0. The whole
 instance and the chip have not been synthesized in one piece.
+
+Place and route
+---------------
+
+``make pnr`` takes single units through the stock OpenROAD flow on ASAP7
+and signs each of them off at both corners. It runs outside CI and takes
+several minutes even for the smallest unit, so units can be named on the
+command line (``syn/pnr.sh brm_link_rx brm_vtx_rx``).
+
+How it is run
+~~~~~~~~~~~~~
+
+``syn/pnr.sh`` runs the flow from ``$FLOW_HOME`` up to its ``route`` step for
+every unit of ``syn/pnr_units.txt``, smallest first. That covers synthesis,
+floorplan, placement, clock tree synthesis with its setup and hold repair,
+global routing and detailed routing. A unit variant such as
+``brm_link_rx.mu`` takes its parameters from ``syn/units.txt``, so the two
+lists cannot disagree. Each unit is built in ``build/pnr/<unit>/``.
+
+The flow config ``syn/pnr.mk`` includes ``syn/config.mk`` and adds only the
+fast corner (``CORNERS = WC BC``), so the repair steps see both corners.
+Synthesis, the core utilization of 40% and the placement density of 0.60 are
+those of ``make synth``. The constraints are ``syn/constraint.sdc`` as it
+stands, with the separate minimum and maximum input and output delays on
+every port (see Constraints above). Unlike the post-synthesis timing step we
+set no false path on the reset ports, because placement buffers them.
+
+Units run one at a time, and the flow gets ``PNR_JOBS`` threads (two by
+default). Each unit has a time-out in the list, which ``PNR_TIMEOUT``
+overrides. The flow is run with the job server of a calling make removed,
+because its rules for the floorplan files break under parallel make.
+
+Sign-off
+~~~~~~~~
+
+After routing, the script reads the routed database into OpenROAD, extracts
+parasitics with OpenRCX and the platform's rules, and times the layout with
+propagated clocks at the slow corner (SS, 0.63 V, 100 C) and the fast corner
+(FF, 0.77 V, 0 C). A unit passes when every check below holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Pass
+     - Source
+   * - Routing
+     - every net routed
+     - ``design_is_routed`` on the routed database
+   * - Router DRC
+     - no violation
+     - ``5_route_drc.rpt`` of the detailed router
+   * - Setup
+     - no negative slack at either corner
+     - OpenSTA on extracted parasitics
+   * - Hold
+     - no negative slack at either corner
+     - OpenSTA on extracted parasitics
+
+A unit also fails when the flow fails or runs past its time-out, when the
+routed database, the DRC report or the timing report is missing, and when a
+corner has no constrained path. ``make pnr`` exits non-zero when any unit of
+the run fails or has no result, and results of an earlier run are cleared
+first. The folder of each unit holds the ten worst setup and hold paths per
+corner (``max_wc.rpt``, ``min_bc.rpt`` and so on) and the slew, capacitance
+and fanout violators (``drv.rpt``), which are reported but are not a pass
+criterion.
+
+The cell count is taken after routing. It includes the clock tree and the
+buffers that the flow adds for repair and hold, and leaves out tap and filler
+cells. Utilization is that cell area over the core area.
+
+Units above 40,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units above 40,000 cells after synthesis are not placed whole. They are
+covered unit by unit through the modules they are built from, or at a reduced
+size through a parameter set of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Covered by
+   * - ``brm_region_out``
+     - ``brm_region_out.clu`` and ``brm_region_out.mu`` (fewer crosspoints
+       and a smaller store), ``brm_crosspoint``, ``brm_concentrator``,
+       ``brm_trunc_store``
+   * - ``brm_linker``
+     - ``brm_link_lane``, ``brm_min_tree``
+   * - ``brm_pu_weight``
+     - ``brm_pu_lane``, ``brm_pu_sum``, ``brm_pu_back``,
+       ``brm_pu_normalize``
+   * - ``brm_sorter``
+     - ``brm_sort_layer``
+   * - ``brm_inst_regs``
+     - ``brm_counter``
+   * - ``brm_tm_distributor``
+     - ``brm_tm_lane``, ``brm_tm_slot``, ``brm_tm_pulses``
+   * - ``brm_pf_builder``
+     - nothing yet, because it has neither parameters nor sub-units
+
+Paths that cross from one of these modules into its neighbour inside the
+larger unit are timed only against the port budgets of the SDC.
