@@ -637,3 +637,167 @@ size through a parameter set of their own:
 
 Paths that cross from one of these modules into its neighbour inside the
 larger unit are timed only against the port budgets of the SDC.
+
+Results
+~~~~~~~
+
+The figures below come from one ``make pnr`` run with ``PNR_JOBS=2`` through
+the slot script, on a machine shared with other builds at a load of about 15
+on eight cores. The run was stopped after ``brm_link_lane`` for lack of time,
+so the list from ``brm_min_tree`` on has not been run. Setup and hold are the
+worst slack at the slow (WC) and fast (BC) corner, DRC is the count of the
+detailed router, and the run time covers the flow and sign-off. Every unit
+that reached routing had every net routed and no slew, capacitance or fanout
+violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Utilization
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - DRC
+     - Run time (s)
+     - Result
+   * - ``brm_tm_pulses``
+     - 114
+     - 42%
+     - 1587.4 / 1810.7
+     - 12.2 / 5.3
+     - 0
+     - 173
+     - pass
+   * - ``brm_counter``
+     - 194
+     - 44%
+     - 1648.1 / 1845.2
+     - 25.3 / 10.5
+     - 0
+     - 209
+     - pass
+   * - ``brm_region_filter``
+     - 248
+     - 46%
+     - 944.1 / 1249.6
+     - 120.7 / 42.6
+     - 0
+     - 207
+     - pass
+   * - ``brm_pu_normalize``
+     - 233
+     - 43%
+     - 796.9 / 1188.7
+     - 73.3 / 20.2
+     - 0
+     - 219
+     - pass
+   * - ``brm_vtx_rx``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 219
+     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
+   * - ``brm_link_rx``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 223
+     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
+   * - ``brm_crosspoint``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 205
+     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
+   * - ``brm_link_rx.mu``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 196
+     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
+   * - ``brm_tm_slot``
+     - 1,574
+     - 47%
+     - 1171.9 / 1352.1
+     - 10.8 / 7.0
+     - 0
+     - 565
+     - pass
+   * - ``brm_csr``
+     - 2,279
+     - 50%
+     - 1482.0 / 1769.3
+     - 21.6 / 3.2
+     - 0
+     - 639
+     - pass
+   * - ``brm_link_lane``
+     - 1,827
+     - 42%
+     - 1347.3 / 1756.9
+     - 20.9 / 7.1
+     - 0
+     - 554
+     - pass
+
+The cell and utilization figures were recomputed from the same routed
+databases after the run, because the first version of the sign-off step
+counted the filler cells. The slacks and DRC counts are those of the run.
+
+Hold at registered inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``brm_vtx_rx``, ``brm_link_rx``, ``brm_link_rx.mu`` and ``brm_crosspoint``
+stop in clock tree synthesis, so they have no layout. Their inputs reach
+flops through little or no logic (``s_axis_tdata`` to ``beat_data_reg`` in
+the receivers, for example). After clock tree synthesis the flops are
+clocked well after the ideal edge at the slow corner (74 ps to 127 ps in the
+units that pass), while the SDC launches every input at the ideal edge with
+a minimum delay of 0. Hold at such an input is then short by the insertion
+delay plus the hold time of the flop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst hold before repair (ps)
+     - Endpoint
+     - Endpoints violating
+   * - ``brm_vtx_rx``
+     - −99.5
+     - ``beat_data_reg[39]``
+     - 82
+   * - ``brm_link_rx``
+     - −121.4
+     - ``beat_data_reg[34]``
+     - 100
+   * - ``brm_link_rx.mu``
+     - −121.7
+     - ``beat_data_reg[43]``
+     - 86
+   * - ``brm_crosspoint``
+     - −124.4
+     - ``count_reg[1]``
+     - 239
+
+The hold repair of the flow inserts delay buffers until it reaches its cap
+on added buffers and then stops the flow (RSZ-0060). The units that pass
+have logic between their inputs and their flops, and their hold slack at
+the fast corner is small (3.2 ps on ``brm_csr``). The flop that drives such
+an input in the chip sits on the same clock tree and is clocked about as
+late, so the minimum input delay of 0 is pessimistic by the whole insertion
+delay. We have not changed the SDC or the buffer cap for this run.
+
+Note that OpenSTA warns (STA-1111) that the XOR, XNOR and half-adder cells
+of the fast-corner liberty files have an arc that the slow-corner files lack.
+We have not checked how this affects the fast-corner figures.

@@ -91,6 +91,7 @@ same jobserver. The default is two jobs. One target of a single test, such as
 | `make mutants` | Applies each fault of `dv/mutants/mutants.tsv` to a copy and runs its unit test, and proves the rows of `dv/mutants/equivalent.txt` equivalent |
 | `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of single units at 2.5 ns (outside CI) |
+| `make pnr` | ASAP7 place and route of single units at 2.5 ns, signed off at the slow and fast corners (outside CI) |
 
 A unit testbench is a folder `dv/unit/NAME` with a `files.f` and a top module
 `tb_NAME`, and it is picked up without further changes. A top-level test is a
@@ -121,6 +122,7 @@ written into the build folder.
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on the units measured, worst 314.6 ps (`brm_concentrator`), `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps. The full unit list has not finished (see known issues). | `make synth` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit | 7 of the 11 smallest units pass, worst hold 3.2 ps (`brm_csr`). `brm_vtx_rx`, `brm_link_rx`, `brm_link_rx.mu` and `brm_crosspoint` fail on hold at their registered inputs in clock tree synthesis. The other 17 units of the list have not been run. | `make pnr` |
 | Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. | `make mutants` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
 
@@ -130,7 +132,12 @@ weighted pT is a few LSBs of 1/256 GeV, so the rounding of the output word
 alone exceeds 3 %. The model's listing prints each of them.
 
 The synthesis figures are post-synthesis only, with an ideal clock and no wire
-load (see `doc/timing.rst`). Layout has not been run.
+load (see `doc/timing.rst`). `make pnr` places and routes units up to 40,000
+cells whole. The larger ones are covered unit by unit through their
+sub-units (`brm_linker`, `brm_pu_weight`, `brm_sorter`, `brm_inst_regs`,
+`brm_tm_distributor`) or at reduced size (`brm_region_out` as its `.clu` and
+`.mu` variants and its sub-units). `brm_pf_builder` has neither and is not
+covered.
 
 ## Known issues
 
@@ -141,7 +148,8 @@ weakness.
 |---|---|
 | Spy and playback memory is not verified at chip level | `brm_spy` is built and bound to its checker. The chip modes `chip_spy` and `chip_spy_reset` have not yet run to completion, and `brm_spy` has not been synthesized. |
 | A playback into an event whose start comes after its grid point loses one row | The row of the start cycle cannot be read in time and is played empty. On the chip lanes the start always falls on the grid point. |
-| `make coverage` and `make pnr` do not exist | Line and branch coverage has not been measured, and no unit has been placed and routed. |
+| `make coverage` does not exist | Line and branch coverage has not been measured. |
+| `make pnr` fails on hold at registered inputs, and most of its list has not been run | `brm_vtx_rx`, `brm_link_rx`, `brm_link_rx.mu` and `brm_crosspoint` stop in clock tree synthesis when hold repair reaches its buffer cap. The SDC launches inputs at the ideal clock edge with a minimum delay of 0, so it credits none of the clock insertion delay of the driving flop. Units from `brm_min_tree` on have not been run, and `brm_pf_builder` has no reduced size. |
 | Full-size synthesis of the whole design has not been run, and `make synth` has not finished its unit list | `brm_trunc_store` and `brm_region_out` ran past the 1800 s limit inside ABC on a loaded machine, and several units were not reached, so the cell roll-up per instance and chip has not been produced. `make synth` also reports `brm_spy` as missing and exits non-zero. |
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
 | The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
