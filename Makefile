@@ -157,5 +157,10 @@ coverage: $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS))
 synth:
 	@bash syn/synth.sh
 
+# Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
+.PHONY: pnr
+pnr:
+	@bash syn/pnr.sh
+
 clean:
 	rm -rf $(BUILD)

@@ -102,6 +102,7 @@ take six times the instance lint. The instance itself is linted whole.
 | `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of single units at 2.5 ns (outside CI) |
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the unit testbenches, against 90 % (outside CI) |
+| `make pnr` | ASAP7 place and route of single units at 2.5 ns, signed off at the slow and fast corners (outside CI) |
 
 A unit testbench is a folder `dv/unit/NAME` with a `files.f` and a top module
 `tb_NAME`, and it is picked up without further changes. A top-level test is a
@@ -171,6 +172,7 @@ events and 125 of the 2,000 `accuracy_high` events, all checked.
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on any of the 35 units. Worst 314.6 ps (`brm_concentrator`, port to port). Inside `brm_region_out` the crosspoint-to-pop loop has 930.6 ps register to register. `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps, `brm_spy` 871.3 ps with its six macros as black boxes. | `make synth` |
 | Cells, from the unit counts | none given | 4,715,336 per instance and 28,413,021 for the chip (each macro counts as one cell) | `make synth` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit | 7 of the 11 smallest units pass, worst hold 3.2 ps (`brm_csr`). `brm_vtx_rx`, `brm_link_rx`, `brm_link_rx.mu` and `brm_crosspoint` fail on hold at their registered inputs in clock tree synthesis. The other 17 units of the list have not been run. | `make pnr` |
 | Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. Rows 42 to 44 (`spy`) were run on their own and killed. | `make mutants` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | The full run has not finished on this version. On the previous version, over the 34 RTL files that the unit testbenches reach, lines were 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. The coverage builds of `link_rx`, `event_seq`, `csr`, `inst_regs`, `packer`, `linker` and `pu_weight` were run on their own and hit 41 of the 42 cover points they hold. `c_packer_truncated` is left to the `sorter` test, which had not run. In those runs `brm_link_rx.v` reaches all 32 branch points, and `brm_csr.v` misses 2 of 44. Not met: `brm_instance.v` and `brm_top.v` are not measured. | `make coverage` |
 | CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
@@ -181,7 +183,12 @@ weighted pT is a few LSBs of 1/256 GeV, so the rounding of the output word
 alone exceeds 3 %. The model's listing prints each of them.
 
 The synthesis figures are post-synthesis only, with an ideal clock and no wire
-load (see `doc/timing.rst`). Layout has not been run.
+load (see `doc/timing.rst`). `make pnr` places and routes units up to 40,000
+cells whole. The larger ones are covered unit by unit through their
+sub-units (`brm_linker`, `brm_pu_weight`, `brm_sorter`, `brm_inst_regs`,
+`brm_tm_distributor`) or at reduced size (`brm_region_out` as its `.clu` and
+`.mu` variants and its sub-units). `brm_pf_builder` has neither and is not
+covered.
 
 ## Known issues
 
@@ -190,7 +197,7 @@ weakness.
 
 | Item | Reason |
 |---|---|
-| `make pnr` does not exist | No unit has been placed and routed. |
+| `make pnr` fails on hold at registered inputs, and most of its list has not been run | `brm_vtx_rx`, `brm_link_rx`, `brm_link_rx.mu` and `brm_crosspoint` stop in clock tree synthesis when hold repair reaches its buffer cap. The SDC launches inputs at the ideal clock edge with a minimum delay of 0, so it credits none of the clock insertion delay of the driving flop. Units from `brm_min_tree` on have not been run, and `brm_pf_builder` has no reduced size. |
 | `make coverage` fails its target | `brm_instance.v` and `brm_top.v` are reached only by the instance and chip testbenches, which give no coverage data (one register in `brm_top` and a parameter choice in `brm_instance`). The event counters that the instance testbench prints are not in the coverage data. |
 | `brm_csr.v` misses two branch points of the register-bus wait | The unit test never sees an access aborted in `ST_BUS_ISSUE` or an instance answer that takes more than one cycle in `ST_BUS_WAIT`, which SPY_DATA gives. |
 | Coverage of the instance testbench cannot be collected | Built with `--coverage-line --coverage-user`, every run of the instance testbench ends in a segmentation fault in `VerilatedCovImp::write` while the data is written. It is the only testbench with hierarchical blocks, which we suspect are the cause. A flat coverage build has not been tried. |
