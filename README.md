@@ -60,10 +60,15 @@ links are never stalled.
   collector that substitutes flagged null events at fixed latency.
 - APB4 control with shadow configuration and configuration epochs, so every
   event sees one configuration, and saturating counters.
+- Spy and playback memory per instance on six `fakeram7_64x256` macros: it
+  captures the 21 links of one event window, plays it back in place of the
+  next N live events with the live id and the playback flag in TUSER, counts
+  the live words it discards, and gives software a read-modify-write window
+  into the memory while idle.
 
 Word formats, timing and registers are in `doc/interface.rst`, the design in
-`doc/spec.rst`, the review findings in `doc/design_review.rst` and the
-synthesis flow in `doc/timing.rst`. Software uses `sw/brm_regs.h`. The
+`doc/spec.rst`, the review findings in `doc/design_review.rst`, the test plan
+in `doc/testplan.rst` and the synthesis and layout flows in `doc/timing.rst`. Software uses `sw/brm_regs.h`. The
 constant tables of the weight engine and the default weight tables are in
 `rtl/brm_pu_tables.vh`, written by `rtl/brm_pu_tables.py`.
 
@@ -153,8 +158,8 @@ the parameter sets of its checker.
 
 The random and accuracy events of both testbenches clear the vertex valid bit
 in one event of sixteen, drawn from the seeded stream, and every track of such
-an event must be tagged primary. The coverage report of the instance testbench
-and the model's listing count these events. In the runs of this version they
+an event must be tagged primary. The summary of the instance testbench and
+the model's listing count these events. In the runs of this version they
 were 198 of the 3,200 `inst_random` events, 122 of the 2,000 `accuracy_low`
 events and 125 of the 2,000 `accuracy_high` events, all checked.
 
@@ -169,6 +174,7 @@ events and 125 of the 2,000 `accuracy_high` events, all checked.
 | Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
 | Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
+| Spy playback | played events leave as the model predicts from the captured input, with the live id and the playback flag | every beat of 6 played events per run matched (counts 1 and 3, a playback stopped early, and an event written over APB), the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Crosspoint credits never negative or above depth | proof at small size | proved unbounded (abc pdr) at 2 links x 2 regions | `make formal` |
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on any of the 35 units. Worst 314.6 ps (`brm_concentrator`, port to port). Inside `brm_region_out` the crosspoint-to-pop loop has 930.6 ps register to register. `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps, `brm_spy` 871.3 ps with its six macros as black boxes. | `make synth` |
 | Cells, from the unit counts | none given | 4,715,336 per instance and 28,413,021 for the chip (each macro counts as one cell) | `make synth` |
