@@ -77,8 +77,7 @@ First review
      - Played events keep the live grid point and id, carry the playback flag
        and have their headers checked against the recorded id.
      - ``chip_spy`` (capture, playback of one and three events, the next live
-       event unflagged), ``chip_spy_reset``, ``spy``. The chip modes have not
-       yet run to completion.
+       event unflagged), ``chip_spy_reset``, ``spy``.
    * - R6
      - The rule "id equals previous plus 6" flagged the first good event after
        every reset, discard or missing event.
@@ -97,8 +96,9 @@ First review
      - ``vtx_rx`` and ``inst_errors`` (missing, repeated, late, corrupt,
        wrong id), ``pf_front`` (vertex tags at every eta bin and cut edge,
        valid bit clear), ``inst_random``, ``accuracy_low`` and
-       ``accuracy_high`` (every event with its own vertex, every track's tag
-       compared with the double-precision model).
+       ``accuracy_high`` (every event with its own vertex, one in sixteen with
+       the valid bit clear, every track's tag compared with the
+       double-precision model).
    * - R8
      - Stages of 20 cycles with one input copy could not hold the linker's
        fill, and the pile-up engine's lane count was open.
