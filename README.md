@@ -217,5 +217,5 @@ weakness.
 | Release of a soft reset by `s_apb_presetn` is not tested | The interface gives it (SOFT_RESET clears with the APB reset), and no test asserts `s_apb_presetn` while an instance is held in soft reset. |
 | The truncating store keeps at most three owed force-closes | A fourth force-close before the earlier events complete would count late objects against the wrong event's counters. They are still counted. This needs input far outside the link limits, and a bound checker asserts that it never happens. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged anyway. |
-| The chip testbench binds only the distributor, collector and CSR checkers | The instance tests bind them all. With the instance now a hierarchical block of its own, binding them at chip level again has not been tried. |
+| The chip testbench binds only the distributor, collector, CSR and spy checkers | The instance tests bind them all. With the instance now a hierarchical block of its own, binding them at chip level again has not been tried. |
 | Ingress queues hold about 64,000 flops per instance, over the 48,000 of the storage budget | Each entry also carries the region mask and core region computed at the filter. |
