@@ -179,9 +179,9 @@ events and 125 of the 2,000 `accuracy_high` events, all checked.
 | Post-synthesis setup slack at 2.5 ns, slow corner | non-negative | no negative slack on any of the 35 units. Worst 314.6 ps (`brm_concentrator`, port to port). Inside `brm_region_out` the crosspoint-to-pop loop has 930.6 ps register to register. `brm_pu_weight` 510.4 ps, `brm_sorter` 743.2 ps, `brm_spy` 871.3 ps with its six macros as black boxes. | `make synth` |
 | Cells, from the unit counts | none given | 4,715,336 per instance and 28,413,021 for the chip (each macro counts as one cell) | `make synth` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit | 7 of the 11 smallest units pass, worst hold 3.2 ps (`brm_csr`). `brm_vtx_rx`, `brm_link_rx`, `brm_link_rx.mu` and `brm_crosspoint` fail on hold at their registered inputs in clock tree synthesis. The other 17 units of the list have not been run. | `make pnr` |
-| Mutants killed | 30 drawn | 37 rows in the table. Rows 13, 32 and 40 are proved equivalent by `dv/mutants/equiv.sh`. A full `make mutants` on this version was stopped after 20 rows: rows 1 to 23 (6, 15 and 17 are retired) were all killed except 13, which survived and is one of the proved rows. Rows 42 to 44 (`spy`) were run on their own and killed. | `make mutants` |
+| Mutants killed | 30 drawn | 40 rows in the table (ids 1 to 44, four retired). A clean-clone `.ci/run` killed 37, and the three survivors, rows 13, 32 and 40, are proved equivalent by `dv/mutants/equiv.sh`. | `make mutants` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | The full run has not finished on this version. On the previous version, over the 34 RTL files that the unit testbenches reach, lines were 100.0 % (555 of 555 points) and branches 99.8 % (1,054 of 1,056), with 65 points excluded. The coverage builds of `link_rx`, `event_seq`, `csr`, `inst_regs`, `packer`, `linker` and `pu_weight` were run on their own and hit 41 of the 42 cover points they hold. `c_packer_truncated` is left to the `sorter` test, which had not run. In those runs `brm_link_rx.v` reaches all 32 branch points, and `brm_csr.v` misses 2 of 44. Not met: `brm_instance.v` and `brm_top.v` are not measured. | `make coverage` |
-| CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | not measured end to end (see known issues) | `.ci/run` |
+| CI time | ten minutes for `make lint test elab`, half an hour for the whole `.ci/run` | whole `.ci/run` of a clean clone: 25.6 minutes on six cores (148 CPU-minutes), 77.1 minutes on two cores (149 CPU-minutes), both passing. `make lint test elab` alone has not been timed. | `.ci/run` under `taskset` |
 
 Every miss of the weighted-pT figure is a neutral whose alpha lies less than
 0.13 above the band's median, where its weight is below 0.025 and its
@@ -209,7 +209,7 @@ weakness.
 | Coverage of the instance testbench cannot be collected | Built with `--coverage-line --coverage-user`, every run of the instance testbench ends in a segmentation fault in `VerilatedCovImp::write` while the data is written. It is the only testbench with hierarchical blocks, which we suspect are the cause. A flat coverage build has not been tried. |
 | Full-size synthesis of the whole design has not been run | `make synth` times every unit on its own and adds up the cells. The tops and containers are not synthesized, so their wiring flops are not counted. `brm_tm_collector` changed after the full run and has not been run again. |
 | `brm_pu_weight` is large, 194,656 cells per pipeline and 36 pipelines on the chip | Most of it is the 24 lanes, each with a 16 x 17 multiply, two squares and two normalizers. Sharing the once-per-region pT squaring would save a few percent. |
-| The time of `.ci/run` has not been measured end to end on this version, and it is over the half-hour aim | One run limited to six cores of an eight-core machine, with a second run on the other two, finished lint, elab and formal and both testbench builds in 47 minutes, then spent its job slots on the mutant rebuilds before the tests. The two-core run had finished only lint after 40 minutes and was stopped. Verilator lint of `brm_top` alone takes about 10 CPU-minutes and 5 GB, every mutant rebuilds its unit testbench, and the nested compiles of the testbench builds oversubscribe the job slots. On two cores the whole run will take several times as long. |
+| `make lint test elab` has not been timed on its own and is over the ten-minute aim | The whole `.ci/run` takes 148 CPU-minutes, most of it the C++ compiles of the testbenches (the instance and chip testbenches about 16 CPU-minutes each) and the mutant rebuilds. The runs were made on an eight-core machine, one limited to six cores and one to the other two at the same time, so neither is an eight-core figure. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare register to register after synthesis, but it crosses two modules and has not seen wires. |
 | A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
 | `brm_spy` keeps rows 1 to 7 in 9,702 flops per instance | A playback into a late start must send row `n` in the start cycle, before the macro could be read. `brm_spy` is 64,068 cells with them and was 14,844 without. Predicting the start from the previous grid point would cost almost nothing but loses the row of the first event after a reset. |
