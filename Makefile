@@ -41,10 +41,10 @@ CHIP_BIN     := $(BUILD)/tb/chip/obj/Vtb_chip
 TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tb/*.vlt) $(RTL_SOURCES)
 LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slang,lint-$(tool)-$(top)))
 ELAB_CHECKS  := elab-instance elab-top
-FORMAL_TASKS := prove prove_queue
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 .PHONY: all lint test elab mutants formal soak synth coverage clean test-units test-top FORCE \
-        $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
+        $(LINT_CHECKS) $(ELAB_CHECKS) $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 all: lint test elab
 
@@ -108,15 +108,11 @@ elab: $(ELAB_CHECKS)
 $(ELAB_CHECKS): elab-%:
 	@bash syn/elab.sh $*
 
-formal: $(addprefix formal-,$(FORMAL_TASKS))
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
-	@mkdir -p $(BUILD)/formal
-	@rm -rf $(BUILD)/formal/$*
-	@(cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* brm_credit.sby $* > /dev/null 2>&1); \
-	if grep -q "^PASS" $(BUILD)/formal/$*/status 2>/dev/null; \
-	then echo "PASS formal credit $* (abc pdr, unbounded)"; \
-	else echo "FAIL formal credit $*"; tail -20 $(BUILD)/formal/$*/logfile.txt 2>/dev/null; exit 1; fi
+# One job per proof harness, dv/formal/NAME.sby, with every task of it
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@bash dv/formal/run.sh $*
 
 # Each mutant is a job of its own that rebuilds only the unit testbench of its row
 mutants: $(addprefix $(BUILD)/mutants/outcome-,$(MUTANT_IDS)) $(addprefix $(BUILD)/mutants/proof-,$(EQUIV_IDS))
