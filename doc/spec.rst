@@ -415,9 +415,14 @@ returned when the concentrator pops the entry.
 
 Per region and type, the concentrator takes up to four heads of the current
 event a cycle (two for muons), one per crosspoint, round-robin from a pointer
-that moves past the last crosspoint served. A marker at a head is popped at once
-and uses no selection slot. The region's event completes when every crosspoint
-has popped its marker and the last selected object is in the store. In the cycle
+that moves past the last crosspoint served. A marker at a head is popped at
+once and uses no selection slot. A cycle that passes over a waiting object
+spends all its selections ahead of it and moves the pointer past them, so an
+object at the head of a crosspoint that has not yet popped its marker is taken
+within ``ceil(crosspoints / selections)`` cycles, counting the cycle it reaches
+the head, which is 3 cycles for tracks (12 / 4), 2 for clusters (6 / 4) and 1
+for muons (2 / 2). The region's event completes when every crosspoint has
+popped its marker and the last selected object is in the store. In the cycle
 the last marker pops, crosspoints that finished earlier already offer the next
 event's objects.
 

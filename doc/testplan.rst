@@ -241,3 +241,116 @@ prints each cover point with its hit count after the line and branch figures.
 A cover point that no unit test hits fails the target. The instance testbench
 binds the same checkers, but it gives no coverage data (see the README), so
 its hits are not counted.
+
+Formal proofs
+-------------
+
+``make formal`` runs every harness in ``dv/formal`` through SymbiYosys, and
+each property is written a second time as concurrent SVA in the unit's bound
+checker, so the ``regionizer`` unit test checks it at full size. The harness
+states a property as one expression over registered history, because Yosys
+reads no ``|->`` or ``##``.
+
+The concentrator is proved at its three real sizes. Its harness tracks which
+crosspoints have popped their marker of the current event and counts the
+cycles that a current head waits. It assumes only what the crosspoint FIFOs
+guarantee, namely that a head stays valid and unchanged until it is popped.
+
+The truncating store is proved at a cap of two with two inputs a cycle. The
+``.sby`` file predefines ``BRM_DEFS_VH`` and gives pT and the key two bits
+each, because PDR did not finish in five minutes with full-width fields at a
+cap of three and four inputs, nor in 150 s with 3-bit fields. Two bits of pT still give ties, and two key bits allow four
+objects an event, twice the cap. Events are numbered by completions, a close
+belongs to the oldest event not yet closed, and a watched event is picked by
+a free input at the completion that starts it. A second free input fixes a
+watched key and its pT. The harness assumes what the concentrator and the
+schedule guarantee:
+
+* keys are unique within an event,
+* ``s_complete`` is low in a cycle after one with ``m_full`` high,
+* closes run at most two events ahead of completions, which is what the
+  2-bit owed counter holds.
+
+The checker applies the same rules at full size to every object instead of a
+watched one. It keeps each event's entered objects, checks every one of them
+against the reported bank, and checks the sums once the event has completed
+and its late drops have shown on ``m_late_drops``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 12 18 30
+
+   * - Property
+     - Proof
+     - Engine, depth
+     - SVA
+     - Test bug and reported failure
+   * - No crosspoint is popped while its head is empty
+     - ``brm_concentrator.sby``, ``track``, ``cluster``, ``muon``
+     - abc pdr, unbounded
+     - ``brm_concentrator_chk``, ``pop_only_valid_heads``
+     - ``brm_concentrator.v``, ``s_head_valid & head_marker & ~done_reg``
+       made ``head_marker & ~done_reg``. ``track`` fails ``no_empty_pop`` at
+       step 1.
+   * - At most ``N_SEL`` objects are popped a cycle
+     - ``brm_concentrator.sby``, all tasks
+     - abc pdr, unbounded
+     - ``brm_concentrator_chk``, ``select_width``
+     - ``brm_concentrator.v``, ``(taken < SEL_MAX)`` made
+       ``(taken <= SEL_MAX)``. ``track`` fails ``select_width`` at step 1.
+   * - ``m_complete`` follows the cycle in which the last marker pops with
+       ``s_full`` low, and a parked crosspoint is popped only in that cycle
+     - ``brm_concentrator.sby``, all tasks
+     - abc pdr, unbounded
+     - ``brm_concentrator_chk``, ``completion``
+     - ``brm_concentrator.v``, ``all_done && !s_full`` made ``all_done``.
+       ``track`` fails ``completion`` at step 4.
+   * - A current marker pops at once and a current object within
+       ``ceil(N_XP / N_SEL)`` cycles
+     - ``brm_concentrator.sby``, all tasks
+     - abc pdr, unbounded
+     - ``brm_concentrator_chk``, ``g_progress[x].progress_bound``
+     - ``brm_concentrator.v``, ``{1'b0, ptr_reg} + last_rotated + 1'b1``
+       made ``{1'b0, ptr_reg} + 1'b1``. ``track`` fails
+       ``g_progress[10].progress_bound`` at step 3.
+   * - An object with fewer than cap objects of its event ranked above it is
+       kept at the place of its rank
+     - ``brm_trunc_store.sby``, ``ranks``
+     - abc pdr, unbounded
+     - ``brm_trunc_store_chk``, ``keep_ranked``
+     - ``brm_trunc_store.v``, ``rank_key = {pt, ~key}`` made
+       ``{pt, key}``. ``ranks`` fails ``keep_ranked`` at step 4.
+   * - An object that is not kept leaves cap entries that all rank above it
+     - ``brm_trunc_store.sby``, ``ranks``
+     - abc pdr, unbounded
+     - ``brm_trunc_store_chk``, ``drop_lowest``
+     - The same tie-break bug, with ``keep_ranked`` taken out of a copy of
+       the harness. ``ranks`` fails ``drop_lowest`` at step 4.
+   * - A report holds the lesser of the entered count and the cap, and its
+       overrun flag is set exactly for a force-close
+     - ``brm_trunc_store.sby``, ``counts``
+     - abc pdr, unbounded
+     - ``brm_trunc_store_chk``, ``kept_count``
+     - ``brm_trunc_store.v``, ``? CAP_CNT :`` made ``? CAP_CNT - 1'b1 :`` in
+       ``count_next``. ``counts`` fails ``kept_count`` at step 5.
+   * - A close that reaches an event before its first object reports it
+       empty with the overrun flag
+     - ``brm_trunc_store.sby``, ``counts``
+     - abc pdr, unbounded
+     - ``brm_trunc_store_chk``, ``empty_force_close``
+     - ``brm_trunc_store.v``, ``restart = s_complete || force_close`` made
+       ``restart = s_complete``. ``counts`` fails ``empty_force_close`` at
+       step 6.
+   * - Kept plus ``m_drops`` plus the late drops of the event equal the
+       objects that entered, also after a force-close
+     - ``brm_trunc_store.sby``, ``counts``
+     - abc pdr, unbounded
+     - ``brm_trunc_store_chk``, ``conserved``
+     - ``brm_trunc_store.v``, ``s_valid[n] && drop_bundle`` made
+       ``s_valid[n] && force_close`` in ``late_next``. ``counts`` fails
+       ``conserved`` at step 6.
+
+Each test bug was applied to a copy of the unit outside the repository and run
+against a copy of the ``.sby`` file. The store proof does not cover bundles of
+four objects, caps above two or events of more than four objects, which the
+checker sees only in simulation.
