@@ -259,17 +259,19 @@ guarantee, namely that a head stays valid and unchanged until it is popped.
 The truncating store is proved at a cap of two with two inputs a cycle. The
 ``.sby`` file predefines ``BRM_DEFS_VH`` and gives pT and the key two bits
 each, because PDR did not finish in five minutes with full-width fields at a
-cap of three and four inputs, nor in 150 s with 3-bit fields. Two bits of pT still give ties, and two key bits allow four
-objects an event, twice the cap. Events are numbered by completions, a close
-belongs to the oldest event not yet closed, and a watched event is picked by
-a free input at the completion that starts it. A second free input fixes a
-watched key and its pT. The harness assumes what the concentrator and the
-schedule guarantee:
+cap of three and four inputs, nor in 150 s with 3-bit fields. Two bits of pT
+still give ties, and two key bits allow four objects an event, twice the cap.
+Events are numbered by completions, a close belongs to the oldest event not
+yet closed, and a watched event is picked by a free input at the completion
+that starts it. Two more free inputs, held constant, give a watched key and
+its pT. The harness assumes the following of its environment:
 
-* keys are unique within an event,
-* ``s_complete`` is low in a cycle after one with ``m_full`` high,
-* closes run at most two events ahead of completions, which is what the
-  2-bit owed counter holds.
+* keys are unique within an event, as link and position make them,
+* ``s_complete`` is low in a cycle after one with ``m_full`` high, as the
+  concentrator holds its completion,
+* closes run at most two events ahead of completions, which is as many
+  force-closed events as the 2-bit owed counter holds. The checker's
+  ``owed_no_saturation`` watches this in simulation.
 
 The checker applies the same rules at full size to every object instead of a
 watched one. It keeps each event's entered objects, checks every one of them
@@ -304,7 +306,8 @@ and its late drops have shown on ``m_late_drops``.
      - abc pdr, unbounded
      - ``brm_concentrator_chk``, ``completion``
      - ``brm_concentrator.v``, ``all_done && !s_full`` made ``all_done``.
-       ``track`` fails ``completion`` at step 4.
+       ``track`` fails ``completion`` and ``g_progress[2].progress_bound`` at
+       step 3.
    * - A current marker pops at once and a current object within
        ``ceil(N_XP / N_SEL)`` cycles
      - ``brm_concentrator.sby``, all tasks
@@ -353,4 +356,6 @@ and its late drops have shown on ``m_late_drops``.
 Each test bug was applied to a copy of the unit outside the repository and run
 against a copy of the ``.sby`` file. The store proof does not cover bundles of
 four objects, caps above two or events of more than four objects, which the
-checker sees only in simulation.
+checker sees only in simulation. The ``regionizer`` unit test was run with the
+new checker properties. The instance testbench binds the same checkers but was
+not rerun for them.

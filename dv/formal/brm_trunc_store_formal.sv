@@ -183,9 +183,10 @@ module brm_trunc_store_formal #(
   end
 
   // Environment
-  // Keys are unique within an event, the watched key has the watched pT, a
-  // completion needs a free bank (m_full low in the cycle before), and closes
-  // run at most two events ahead of completions as the concentrator can lag.
+  // Keys are unique within an event and the watched key has the watched pT.
+  // A completion needs m_full low in the cycle before, as the concentrator
+  // holds it. Closes run at most two events ahead of completions, because the
+  // owed counter holds no more force-closed events.
   logic [ PtW-1:0] watch_pt_q;
   logic [KeyW-1:0] watch_key_q;
 
