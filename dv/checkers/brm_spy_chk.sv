@@ -17,6 +17,13 @@ module brm_spy_chk (
     input logic [1:0] acc_reg,
     input logic       ram_we,
     input logic [5:0] ram_ce,
+    input logic [5:0] ram_addr,
+    input logic       s_evt_valid,
+    input logic [11:0] s_reg_addr,
+    input logic [31:0] s_reg_wdata,
+    input logic [3:0] s_reg_strb,
+    input logic       m_reg_ready,
+    input logic       m_reg_error,
     input logic       stop,
     input logic       s_reg_wr,
     input logic       s_reg_rd,
@@ -79,6 +86,103 @@ module brm_spy_chk (
   a_one_access :
   assert property (@(posedge clk) disable iff (!checking) (s_reg_wr || s_reg_rd) |-> acc_reg == 2'd0)
   else $error("register access while an earlier one is unanswered");
+
+  // Memory window as the register bus shows it
+  localparam logic [5:0] WordAddr = 6'd5;
+  localparam logic [5:0] WordData = 6'd6;
+  localparam logic [5:0] RowWords = 6'd48;
+
+  logic       ram_read;
+  logic       ram_write;
+  logic       data_access;
+  logic       open_reg;
+  logic       refused_reg;
+  logic [5:0] addr_row_reg;
+  logic [5:0] addr_word_reg;
+  logic [1:0] window_reg;
+  logic       window_write_reg;
+  logic [5:0] window_row_reg;
+  logic [2:0] window_macro_reg;
+  logic [5:0] window_ce;
+
+  assign ram_read = (ram_ce != '0) && !ram_we;
+  assign ram_write = (ram_ce != '0) && ram_we;
+  assign data_access = (s_reg_wr || s_reg_rd) && (s_reg_addr[7:2] == WordData);
+  assign window_ce = 6'd1 << window_macro_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg      <= 1'b0;
+      refused_reg   <= 1'b0;
+      addr_row_reg  <= '0;
+      addr_word_reg <= '0;
+      window_reg    <= '0;
+    end else begin
+      if (s_reg_wr || s_reg_rd) begin
+        open_reg    <= 1'b1;
+        refused_reg <= data_access && (state_reg != Idle);
+      end else if (m_reg_ready) begin
+        open_reg <= 1'b0;
+      end
+      if (s_reg_wr && s_reg_addr[7:2] == WordAddr) begin
+        if (s_reg_strb[0]) addr_word_reg <= s_reg_wdata[5:0];
+        if (s_reg_strb[1]) addr_row_reg <= s_reg_wdata[13:8];
+      end
+      if (data_access && state_reg == Idle && addr_word_reg < RowWords) begin
+        window_reg       <= 2'd1;
+        window_write_reg <= s_reg_wr;
+        window_row_reg   <= addr_row_reg;
+        window_macro_reg <= addr_word_reg[5:3];
+      end else begin
+        window_reg <= (window_reg == 2'd1) ? 2'd2 : 2'd0;
+      end
+    end
+  end
+
+  // Each owner uses the port one way only
+  a_port_idle_read :
+  assert property (@(posedge clk) disable iff (!checking) state_reg == Idle && ram_read |-> window_reg == 2'd1)
+  else $error("memory read in idle outside a window access");
+
+  a_port_idle_write :
+  assert property (@(posedge clk) disable iff (!checking)
+      state_reg == Idle && ram_write |-> window_reg == 2'd2 && window_write_reg)
+  else $error("memory write in idle outside a window write-back");
+
+  a_port_capture_armed :
+  assert property (@(posedge clk) disable iff (!checking)
+      state_reg == CapArmed |-> !ram_read && (!ram_write || s_evt_valid))
+  else $error("memory used while a capture is armed");
+
+  a_port_capture :
+  assert property (@(posedge clk) disable iff (!checking)
+      state_reg inside {Capture, CapFill, Clear} |-> !ram_read)
+  else $error("memory read during a capture or clear");
+
+  a_port_play :
+  assert property (@(posedge clk) disable iff (!checking)
+      state_reg inside {PlayPrep, Play} |-> !ram_write)
+  else $error("memory write during a playback");
+
+  a_port_play_armed :
+  assert property (@(posedge clk) disable iff (!checking)
+      state_reg == PlayArmed |-> !ram_write && (!ram_read || s_evt_valid))
+  else $error("memory used while a playback is armed");
+
+  // The window reads in the cycle after the strobe and writes back in the next
+  a_window_read :
+  assert property (@(posedge clk) disable iff (!checking) window_reg == 2'd1 |->
+      state_reg == Idle && ram_read && ram_ce == window_ce && ram_addr == window_row_reg)
+  else $error("window read missing or outside idle");
+
+  a_window_write :
+  assert property (@(posedge clk) disable iff (!checking) window_reg == 2'd2 && window_write_reg |->
+      state_reg == Idle && ram_write && ram_ce == window_ce && ram_addr == window_row_reg)
+  else $error("window write-back missing or outside idle");
+
+  a_window_refused :
+  assert property (@(posedge clk) disable iff (!checking) open_reg && refused_reg && m_reg_ready |-> m_reg_error)
+  else $error("SPY_DATA access outside idle was not refused");
 
   // State transitions
   a_from_idle :
@@ -228,6 +332,13 @@ bind brm_spy brm_spy_chk u_spy_chk (
     .acc_reg      (acc_reg),
     .ram_we       (ram_we),
     .ram_ce       (ram_ce),
+    .ram_addr     (ram_addr),
+    .s_evt_valid  (s_evt_valid),
+    .s_reg_addr   (s_reg_addr),
+    .s_reg_wdata  (s_reg_wdata),
+    .s_reg_strb   (s_reg_strb),
+    .m_reg_ready  (m_reg_ready),
+    .m_reg_error  (m_reg_error),
     .stop         (stop),
     .s_reg_wr     (s_reg_wr),
     .s_reg_rd     (s_reg_rd),

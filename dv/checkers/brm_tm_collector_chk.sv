@@ -4,6 +4,9 @@
 module brm_tm_collector_chk (
     input wire                                               clk,
     input wire                                               rst_n,
+    input wire [                           `BRM_N_SLOTS-1:0] s_sched_valid,
+    input wire [                 `BRM_N_SLOTS*`BRM_ID_W-1:0] s_sched_id,
+    input wire [             `BRM_N_SLOTS*`BRM_OFFSET_W-1:0] s_sched_offset,
     input wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tvalid,
     input wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tlast,
     input wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] m_axis_cand_tuser,
@@ -18,6 +21,12 @@ module brm_tm_collector_chk (
   localparam int N_STREAMS = `BRM_N_STREAMS;
   localparam int USER_W = `BRM_TUSER_W;
   localparam int DEPTH = 8;
+
+  // Beat 0 leaves 250 cycles after the grid point at our inputs, the chip's
+  // 253 less the distributor's three stages
+  localparam int FIRST_BEAT = `BRM_LATENCY - `BRM_D_IN - `BRM_OUT_BEATS + 1;
+  localparam int LAST_BEAT = FIRST_BEAT + `BRM_OUT_BEATS - 1;
+  localparam int SLOTS = 6;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -51,6 +60,43 @@ module brm_tm_collector_chk (
           open <= valid[0] & ~last[0];
         end
       end
+
+      // Events of the lane in grid order with their age and id. At most five
+      // are in flight because grid points are 60 cycles apart.
+      wire push = s_sched_valid[s];
+      wire [2:0] push_offset = s_sched_offset[s*3+:3];
+      logic [2:0] events;
+      logic [SLOTS-1:0][8:0] age;
+      logic [SLOTS-1:0][31:0] event_id;
+      wire pop = (events != '0) && (age[0] == 9'(LAST_BEAT));
+      wire head_beat = (events != '0) && (age[0] >= 9'(FIRST_BEAT));
+      wire head_last = (events != '0) && (age[0] == 9'(LAST_BEAT));
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          events <= '0;
+        end else begin
+          for (int i = 0; i < SLOTS; i++) begin
+            if (pop) begin
+              age[i] <= (i + 1 < SLOTS) ? age[i+1] + 1'b1 : '0;
+              event_id[i] <= (i + 1 < SLOTS) ? event_id[i+1] : '0;
+            end else begin
+              age[i] <= age[i] + 1'b1;
+            end
+            if (push && 3'(i) == events - 3'(pop)) begin
+              age[i] <= 9'(push_offset) + 1'b1;
+              event_id[i] <= s_sched_id[s*32+:32];
+            end
+          end
+          events <= events + 3'(push) - 3'(pop);
+        end
+      end
+
+      // Exactly 48 beats per event at the fixed latency, TLAST on beat 47
+      a_event_beats :
+      assert property (disable iff (!rst_n) valid == {N_STREAMS{head_beat}});
+      a_event_last :
+      assert property (disable iff (!rst_n) last == {N_STREAMS{head_last}});
 
       // Streams of a lane are beat-aligned
       a_aligned :
@@ -94,6 +140,8 @@ module brm_tm_collector_chk (
         wire [USER_W-1:0] user = m_axis_cand_tuser[(s*N_STREAMS+p)*USER_W+:USER_W];
         a_subst_error :
         assert property (disable iff (!rst_n) valid[p] && user[32+`BRM_FLAG_SUBST] |-> user[32+`BRM_FLAG_ERROR]);
+        a_event_id :
+        assert property (disable iff (!rst_n) head_beat |-> user[`BRM_TUSER_ID] == event_id[0]);
         a_same_id :
         assert property (disable iff (!rst_n) valid[p] |-> user[`BRM_TUSER_ID] == user0[`BRM_TUSER_ID]);
       end
@@ -105,6 +153,9 @@ endmodule
 bind brm_tm_collector brm_tm_collector_chk u_tm_collector_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .s_sched_valid(s_sched_valid),
+    .s_sched_id(s_sched_id),
+    .s_sched_offset(s_sched_offset),
     .m_axis_cand_tvalid(m_axis_cand_tvalid),
     .m_axis_cand_tlast(m_axis_cand_tlast),
     .m_axis_cand_tuser(m_axis_cand_tuser),
