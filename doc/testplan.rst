@@ -241,3 +241,110 @@ prints each cover point with its hit count after the line and branch figures.
 A cover point that no unit test hits fails the target. The instance testbench
 binds the same checkers, but it gives no coverage data (see the README), so
 its hits are not counted.
+
+Formal proofs
+-------------
+
+``make formal`` runs every harness of ``dv/formal`` with SymbiYosys, one job
+per harness and every task of it. The harness instantiates the unit, keeps the
+registered history that the properties need, and states as ``assume`` only
+what the interface promises at the unit's ports. A proof by k-induction also
+carries lemmas that tie the harness counters to the unit's own registers, so
+the induction closes in a few steps although the properties span hundreds of
+cycles. Every property is written a second time as concurrent SVA in the
+unit's bound checker, which the unit tests run.
+
+The configuration proof starts both resets low and leaves the instance reset,
+the register bus and the event reports free. ``cfg_rst_n`` is low only while
+``presetn`` is, the instance reset follows a low ``cfg_rst_n`` in the next
+cycle, and COMMIT falls only after the acknowledge or with ``presetn``. We
+check any one bank bit, chosen freely and held, which stands for all of them.
+
+The spy proof replaces ``brm_ram_sp`` by an empty stand-in with free read
+data, because it judges only the port activity of the six macros. The
+register bus carries one access at a time of the spy group and none in reset.
+Event starts and links are free. The owner of the memory is the SPY_STATUS
+state.
+
+The collector proof runs once per lane at the full size, since the unit has
+no parameters. Grid points of a slot are at least 60 cycles apart, the first
+at least 8 cycles after a reset, and an instance stream keeps its TUSER id
+while its beats are back to back. Instance beats are otherwise free, so an
+instance may stop at any beat, start late or show a wrong id. The harness
+keeps the events in flight with their age and id and no counter of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 14 20 26
+
+   * - Property
+     - Proof
+     - Engine and depth
+     - SVA
+     - Deliberate test bug
+   * - A bank is written only when no event of its epoch parity started in
+       the last 304 cycles without a datapath reset since
+     - ``brm_inst_regs.sby``, ``prove``
+     - smtbmc yices, unbounded (k-induction, 2 steps)
+     - ``brm_inst_regs_chk``: ``a_bank0_free``, ``a_bank1_free``
+     - ``brm_inst_regs.v``: the copy picks the bank with ``!epoch_reg``, so it
+       writes the bank in use. Induction fails at the bank assertion.
+   * - No copy before the COMMIT request and the end of the drain
+     - ``brm_inst_regs.sby``, ``prove``
+     - smtbmc yices, unbounded (k-induction, 2 steps)
+     - ``brm_inst_regs_chk``: ``a_copy_allowed``
+     - ``brm_inst_regs.v``: ``DRAIN_LOAD`` one less. Induction fails at the
+       lemma on the drain counter.
+   * - The copy is made in the later of the first request cycle and the end
+       of the drain
+     - ``brm_inst_regs.sby``, ``prove``
+     - smtbmc yices, unbounded (k-induction, 2 steps)
+     - ``brm_inst_regs_chk``: ``a_copy_on_time``
+     - ``brm_inst_regs.v``: ``DRAIN_LOAD`` one more. Induction fails at the
+       lemma on the drain counter.
+   * - ``m_commit_ack`` rises exactly in the cycle after a copy
+     - ``brm_inst_regs.sby``, ``prove``
+     - smtbmc yices, unbounded (k-induction, 2 steps)
+     - ``brm_inst_regs_chk``: ``a_ack_after_copy``
+     - Not run
+   * - Each owner uses the macro port one way only: writes for capture and
+       clear, reads for playback, nothing while armed except at the event
+       start, and in idle only the window
+     - ``brm_spy.sby``, ``prove``
+     - abc pdr, unbounded
+     - ``brm_spy_chk``: ``a_port_idle_read``, ``a_port_idle_write``,
+       ``a_port_capture_armed``, ``a_port_capture``, ``a_port_play``,
+       ``a_port_play_armed``
+     - ``brm_spy.v``: ``data_ok`` without ``spy_idle``. A SPY_DATA read
+       while a capture is armed reads the macro, and pdr reports the
+       ``!ram_read`` assertion of the armed capture at step 4.
+   * - A SPY_DATA access reads the word's macro in the cycle after the strobe
+       and writes it back in the next, both in idle
+     - ``brm_spy.sby``, ``prove``
+     - abc pdr, unbounded
+     - ``brm_spy_chk``: ``a_window_read``, ``a_window_write``
+     - Not run
+   * - A SPY_DATA access outside idle completes with an error
+     - ``brm_spy.sby``, ``prove``
+     - abc pdr, unbounded
+     - ``brm_spy_chk``: ``a_window_refused``
+     - Not run
+   * - Every event of a lane is 48 beats on all six streams, beat 0 at 250
+       cycles after its grid point at the collector inputs, TLAST on beat 47,
+       and TVALID on no other cycle, also for an instance that stops
+     - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
+     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - ``brm_tm_collector_chk``: ``a_event_beats``, ``a_event_last``
+     - ``brm_tm_collector.v``: output TVALID also needs the instance beat.
+       Induction fails at the lane TVALID assertion (``lane2``).
+   * - Every beat carries the id of its event, in grid order
+     - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
+     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - ``brm_tm_collector_chk``: ``a_event_id``
+     - ``brm_tm_collector.v``: the event id at the start is taken from the
+       queue head after the pop. Induction fails at the id assertion
+       (``lane4``).
+
+A failed induction leaves sby with the status UNKNOWN, which ``make formal``
+reports as a failure. The bugs were applied to copies of the units outside the
+repository.
