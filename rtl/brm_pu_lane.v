@@ -36,7 +36,7 @@ module brm_pu_lane (
   localparam SQ_ETA_W = 2 * DETA_W - 2;
   localparam SQ_LPHI_W = 2 * DLPHI_W - 2;
 
-  // d2 in_cone the cone is below R0_2, so it fits the cone width
+  // d2 inside the cone is below R0_2, so it fits the cone width
   localparam D2_W = CONE_W;
   localparam INDEX_W = 6;
   localparam STEP_FRAC_W = 12;
@@ -195,7 +195,7 @@ module brm_pu_lane (
   end
 
   // Alignment. The shift right by 33 + e - k stands for q << h with
-  // h = k - e - 7, and lies in 6 to 52 for a pair in_cone the cone.
+  // h = k - e - 7, and lies in 6 to 52 for a pair inside the cone.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WIDE_W-1:0] wide = {prod_reg, {ALIGN{1'b0}}} >> prod_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
