@@ -29,9 +29,10 @@ next_id=$(( $( (grep -v '^id' "$table" 2>/dev/null || true) | cut -f1 | sort -n 
 [[ -s $table ]] || printf 'id\ttest\tfile\tline\tclass\told\tnew\n' > "$table"
 
 have_control=0; have_data=0
+# A declaration is a candidate only when it assigns an expression
 candidates=$(for f in "$@"; do
-  grep -n '' "$f" | grep -vE '^[0-9]+:\s*(//|`|input|output|module|localparam|parameter|wire|reg |genvar|for )' \
-    | sed "s|^|$f:|"
+  grep -n '' "$f" | grep -vE '^[0-9]+:\s*(//|`|input|output|module|localparam|parameter|genvar|for )' \
+    | grep -vE '^[0-9]+:\s*(wire|reg )[^=]*$' | sed "s|^|$f:|"
 done | shuf)
 
 while IFS= read -r entry; do
