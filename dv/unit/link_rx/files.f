@@ -5,5 +5,5 @@ rtl/brm_link_rx.v
 rtl/brm_vtx_rx.v
 dv/checkers/brm_event_seq_chk.sv
 dv/checkers/brm_link_rx_chk.sv
-dv/unit/link_rx/tb_link_rx_smoke.sv
+dv/unit/link_rx/tb_link_rx_frontend.sv
 dv/unit/link_rx/tb_link_rx.sv

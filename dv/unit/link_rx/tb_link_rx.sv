@@ -379,14 +379,14 @@ module tb_link_rx;
   logic rx_deadline = 1'b0;
 
   logic unit_done = 1'b0;
-  logic smoke_done;
+  logic frontend_done;
 
   always #1 if (!unit_done) clk = ~clk;
 
   // Receivers behind the event sequencer, once the unit cases are done
-  tb_link_rx_smoke u_smoke (
+  tb_link_rx_frontend u_frontend (
       .start(unit_done),
-      .done (smoke_done)
+      .done (frontend_done)
   );
 
   logic m_obj_valid[NumDut];
@@ -612,8 +612,8 @@ module tb_link_rx;
     end
     $display("latest close marker seen at t=%0d", latest_close);
     unit_done = 1'b1;
-    wait (smoke_done);
-    $display("TEST PASSED %0d events checked on 2 receivers, %0d objects forwarded, smoke passed",
+    wait (frontend_done);
+    $display("TEST PASSED %0d events checked on 2 receivers, %0d objects forwarded, front end passed",
              checked_events, forwarded_objects);
     $finish;
   end

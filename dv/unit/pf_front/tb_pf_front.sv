@@ -94,14 +94,14 @@ module tb_pf_front;
   end
 
   logic unit_done = 1'b0;
-  logic smoke_done;
+  logic sectors_done;
 
   always #5 if (!unit_done) clk = ~clk;
 
-  // Directed smoke regions on sectors 0 and 5, once the unit cases are done
-  tb_pf_front_smoke u_smoke (
+  // Sectors 0 and 5 side by side, once the unit cases are done
+  tb_pf_front_sectors u_sectors (
       .start(unit_done),
-      .done (smoke_done)
+      .done (sectors_done)
   );
 
   // A run stops at the first mismatch unless +max_errors=N asks for more
@@ -981,7 +981,7 @@ module tb_pf_front;
     repeat (5) @(negedge clk);
     if (errors > 0) $fatal(1, "%0d mismatches", errors);
     unit_done = 1'b1;
-    wait (smoke_done);
+    wait (sectors_done);
     $display(
         "TEST PASSED %0d regions, %0d candidates (%0d charged, %0d electron, %0d muon, %0d neutral, %0d photon), %0d residuals kept, %0d dropped, %0d resets",
         regions_checked, cands_checked, type_count[1], type_count[2], type_count[3], type_count[4], type_count[5],

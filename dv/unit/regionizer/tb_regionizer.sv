@@ -255,14 +255,14 @@ module tb_regionizer;
   logic [NumRegions*3-1:0] m_bank_mu_cnt;
 
   logic unit_done = 1'b0;
-  logic smoke_done;
+  logic load_done;
 
   always #1 if (!unit_done) clk = ~clk;
 
   // Worst-case single-region loads with every checker bound, once the unit cases are done
-  tb_regionizer_smoke u_smoke (
+  tb_regionizer_load u_load (
       .start(unit_done),
-      .done (smoke_done)
+      .done (load_done)
   );
 
   brm_regionizer u_regionizer (
@@ -741,7 +741,7 @@ module tb_regionizer;
       $fatal(1, "stored plus dropped %0d differs from region copies %0d",
              stored_objects + dropped_objects, region_copies);
     unit_done = 1'b1;
-    wait (smoke_done);
+    wait (load_done);
     $display("TEST PASSED %0d events, %0d banks checked, latest close needed t=%0d (schedule %0d)",
              checked_events, checked_banks, worst, CloseTime);
     $finish;

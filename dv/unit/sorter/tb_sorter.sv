@@ -39,14 +39,14 @@ module tb_sorter;
   );
 
   logic unit_done = 1'b0;
-  logic smoke_done;
+  logic pipe_back_done;
 
   always #5 if (!unit_done) clk = ~clk;
 
   // Weight slot, sorter and packer on the event schedule, once the unit cases are done
-  tb_pipe_back_smoke u_smoke (
+  tb_pipe_back u_pipe_back (
       .start(unit_done),
-      .done (smoke_done)
+      .done (pipe_back_done)
   );
 
   // A run stops at the first mismatch unless +max_errors=N asks for more
@@ -393,7 +393,7 @@ module tb_sorter;
     repeat (5) @(negedge clk);
     if (errors > 0) $fatal(1, "%0d mismatches", errors);
     unit_done = 1'b1;
-    wait (smoke_done);
+    wait (pipe_back_done);
     $display(
         "TEST PASSED %0d regions (%0d under 16 eligible, %0d exactly 16, %0d over 16), %0d ranked candidates, %0d resets",
         regions_checked, regions_under, regions_full, regions_over, ranked_total, resets);

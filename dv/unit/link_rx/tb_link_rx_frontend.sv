@@ -1,7 +1,7 @@
 // Receivers behind brm_event_seq, run after the unit bench in tb_link_rx
 `include "brm_defs.vh"
 
-module tb_link_rx_smoke (
+module tb_link_rx_frontend (
     input  logic start,
     output logic done
 );
@@ -424,7 +424,7 @@ module tb_link_rx_smoke (
 
   task automatic fail(string what, string detail);
     $display("FAIL cycle %0d: %s: %s", cur, what, detail);
-    $fatal(1, "tb_link_rx_smoke mismatch");
+    $fatal(1, "tb_link_rx_frontend mismatch");
   endtask
 
   task automatic check_cycle(int n);
@@ -512,9 +512,9 @@ module tb_link_rx_smoke (
       drive_cycle(cur);
     end
     if (n_flag_checks != NEvents - n_resets)
-      $fatal(1, "tb_link_rx_smoke: %0d flag checks", n_flag_checks);
+      $fatal(1, "tb_link_rx_frontend: %0d flag checks", n_flag_checks);
     $display(
-        "smoke passed %0d events, %0d objects, %0d closes, %0d error packets, %0d error vertex words, %0d resets",
+        "front end passed %0d events, %0d objects, %0d closes, %0d error packets, %0d error vertex words, %0d resets",
         NEvents, n_objects, n_closes, 2 * NEvents - case_count[0], NEvents - vtx_case_count[0],
         n_resets);
     done = 1'b1;

@@ -1,10 +1,9 @@
 `include "brm_defs.vh"
 `timescale 1ns / 1ps
 
-// Pipeline front smoke bench, run after the unit bench in tb_pf_front:
-// directed regions, then random ones, on two sectors (0 and 5, which
-// straddles the phi wrap)
-module tb_pf_front_smoke (
+// Pipeline front on sectors 0 and 5 (the phi wrap), directed regions then
+// random ones, run after the unit cases of tb_pf_front
+module tb_pf_front_sectors (
     input  logic start,
     output logic done
 );
@@ -684,7 +683,7 @@ module tb_pf_front_smoke (
     if (checked != N_DUT * regions)
       $fatal(1, "checked %0d regions, expected %0d", checked, N_DUT * regions);
     $display(
-        "smoke passed %0d regions on %0d sectors, %0d muon links, %0d cluster links, %0d ties, %0d electrons, %0d residuals kept, %0d dropped",
+        "sectors passed %0d regions on %0d sectors, %0d muon links, %0d cluster links, %0d ties, %0d electrons, %0d residuals kept, %0d dropped",
         regions, N_DUT, seen_mu_link, seen_clu_link, seen_tie, seen_electron, seen_resid_kept,
         seen_resid_dropped);
     done = 1'b1;

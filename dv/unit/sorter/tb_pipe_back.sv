@@ -2,7 +2,7 @@
 
 // Weight stage, sorter and packer on the fixed event schedule, run after
 // the unit bench in tb_sorter
-module tb_pipe_back_smoke (
+module tb_pipe_back (
     input  logic start,
     output logic done
 );
@@ -415,7 +415,7 @@ module tb_pipe_back_smoke (
       for (int k = 0; k < 10; k++)
       if (case_hits[k] == 0) $fatal(1, "region case %0d never checked", k);
       $display(
-          "smoke passed %0d events, %0d regions, %0d beats, %0d weight outputs, reset in traffic",
+          "pipe back passed %0d events, %0d regions, %0d beats, %0d weight outputs, reset in traffic",
           events_checked, regions_checked, beats_checked, weight_checked);
       done = 1'b1;
     end

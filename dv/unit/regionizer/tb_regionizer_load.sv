@@ -1,8 +1,8 @@
-// Regionizer smoke bench, run after the unit bench in tb_regionizer:
-// worst-case single-region load and random events
+// Regionizer under worst-case single-region load and random events, run after
+// the unit cases of tb_regionizer
 `include "brm_defs.vh"
 
-module tb_regionizer_smoke (
+module tb_regionizer_load (
     input  logic start,
     output logic done
 );
@@ -332,7 +332,7 @@ module tb_regionizer_smoke (
 
   task automatic fail(string what);
     $display("FAIL at cycle %0d: %s", cyc, what);
-    $fatal(1, "regionizer smoke test failed");
+    $fatal(1, "regionizer load test failed");
   endtask
 
   always @(posedge clk) begin
@@ -457,7 +457,7 @@ module tb_regionizer_smoke (
     $display("latest completion push t = %0d", worst_complete);
     if (forced_checked != N_FORCED / 2) fail("forced banks not all seen");
     $display(
-        "smoke passed %0d events (%0d force-closed), %0d banks, %0d objects checked, %0d drops, worst last store write t = %0d",
+        "load passed %0d events (%0d force-closed), %0d banks, %0d objects checked, %0d drops, worst last store write t = %0d",
         NE, N_FORCED / 2, checked_banks, checked_objects, total_drops,
         (worst_late > worst) ? worst_late : worst);
     done = 1'b1;
