@@ -1,4 +1,15 @@
 // Unit test of brm_ram_sp in its macro shape (64 x 256) and as a flop array (24 x 12)
+package tb_ram_sp_pkg;
+  string macro_paths[$];
+endpackage
+
+// Every fakeram7_64x256 that elaborates records its path
+module tb_ram_sp_macro_tag;
+  initial tb_ram_sp_pkg::macro_paths.push_back($sformatf("%m"));
+endmodule
+
+bind fakeram7_64x256 tb_ram_sp_macro_tag u_tag ();
+
 module tb_ram_sp;
 
   localparam int OPS = 4000;
@@ -52,6 +63,13 @@ module tb_ram_sp;
   end
 
   int reads;
+
+  function automatic bit contains(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     logic         big_read;
@@ -123,7 +141,13 @@ module tb_ram_sp;
       end
     end
 
-    $display("TEST PASSED %0d reads checked over %0d cycles", reads, OPS);
+    // The 64 x 256 shape must be the platform macro, since the flow refuses a
+    // memory of that size left to synthesis, and the 24 x 12 shape must not be
+    if (tb_ram_sp_pkg::macro_paths.size() != 1 ||
+        !contains(tb_ram_sp_pkg::macro_paths[0], "u_big.g_macro.u_macro"))
+      $fatal(1, "expected one fakeram7_64x256, in u_big, found %p", tb_ram_sp_pkg::macro_paths);
+
+    $display("TEST PASSED %0d reads checked over %0d cycles, one macro", reads, OPS);
     $finish;
   end
 

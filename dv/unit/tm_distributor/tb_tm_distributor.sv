@@ -54,6 +54,19 @@ module tb_tm_distributor;
       .ev_discard_cnt    (ev_discard_cnt)
   );
 
+  // Error pulse stage on its own, driven with bursts that the lanes cannot make
+  logic [N_LANES-1:0] burst_events = '0;
+  wire burst_pulse;
+
+  brm_tm_pulses #(
+      .N(N_LANES)
+  ) u_pulses (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_events(burst_events),
+      .m_pulse (burst_pulse)
+  );
+
   // Stimulus by input cycle and flat link index
   logic [63:0] stim_data[MAXC][N_FLAT];
   bit stim_valid[MAXC][N_FLAT];
@@ -498,6 +511,38 @@ module tb_tm_distributor;
     run_case(grid_of(5, 10) + 60, 3);
   endtask
 
+  // One pulse a cycle for every event, with up to 16 waiting at once. The
+  // bursts of 6, 6 and 5 events leave exactly 15 waiting in the third cycle.
+  task automatic case_pulses();
+    int sizes[$] = '{6, 6, 5, 0, 0, 1, 6, 0, 2};
+    int waiting = 0;
+    int events = 0;
+    int pulses = 0;
+    case_name = "pulses from bursts of events";
+    for (int n = 0; n < 200; n++) begin
+      int size = 0;
+      if (n < sizes.size()) size = sizes[n];
+      else if (n < 150) size = $urandom_range(0, N_LANES);
+      if (waiting + size > 16) size = 16 - waiting;
+
+      @(negedge clk);
+      if (burst_pulse !== (waiting > 0))
+        $fatal(1, "%s: cycle %0d with %0d waiting, pulse %0b", case_name, n, waiting, burst_pulse);
+      if (waiting > 0) waiting--;
+      pulses += burst_pulse;
+
+      burst_events = '0;
+      for (int i = 0; i < size; i++) burst_events[i] = 1'b1;
+      burst_events = burst_events << $urandom_range(0, N_LANES - size);
+      waiting += size;
+      events += size;
+    end
+    if (waiting != 0 || pulses != events)
+      $fatal(1, "%s: %0d events, %0d pulses, %0d waiting", case_name, events, pulses, waiting);
+    $display("%s: %0d events, %0d pulses", case_name, events, pulses);
+    n_cases++;
+  endtask
+
   initial begin
     #(WATCHDOG * 10);
     $fatal(1, "watchdog: test did not finish");
@@ -516,6 +561,7 @@ module tb_tm_distributor;
     case_f();
     case_g();
     case_h();
+    case_pulses();
     $display("TEST PASSED tm_distributor: %0d cases, %0d event starts, %0d steered words", n_cases,
              n_events, n_words);
     $finish;
