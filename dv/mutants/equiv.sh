@@ -19,11 +19,20 @@ lines = open(path).read().split('\n')
 lines[line - 1] = new
 open(out, 'w').write('\n'.join(lines))
 PY
-yosys -q -l "$work/yosys.log" -p "
-  read_verilog -Irtl $file; rename $module gold
-  read_verilog -Irtl $work/mutant.v; rename $module gate
-  proc; flatten; opt_clean
-  equiv_make gold gate equiv; hierarchy -top equiv
-  equiv_simple -seq 4; equiv_induct -seq 4
-  equiv_status -assert" > /dev/null 2>&1
-if [[ $? -eq 0 ]]; then echo "PASS equiv $id ($module)"; else echo "FAIL equiv $id ($module)"; tail -5 "$work/yosys.log"; exit 1; fi
+
+# Wires of the same name are matched first. A mutant that changes an internal
+# wire for values that never reach the ports fails that match, so it gets a
+# second proof with only the ports matched.
+prove() {
+  yosys -q -l "$work/yosys-$1.log" -p "
+    read_verilog -Irtl $file; rename $module gold
+    read_verilog -Irtl $work/mutant.v; rename $module gate
+    proc; flatten; opt_clean
+    $2
+    equiv_make gold gate equiv; hierarchy -top equiv
+    equiv_simple -seq 4; equiv_induct -seq 4
+    equiv_status -assert" > /dev/null 2>&1
+}
+if prove named ""; then echo "PASS equiv $id ($module)"
+elif prove ports "rename -hide w:* x:* %d"; then echo "PASS equiv $id ($module, at the ports)"
+else echo "FAIL equiv $id ($module)"; tail -5 "$work/yosys-ports.log"; exit 1; fi
