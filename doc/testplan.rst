@@ -357,5 +357,7 @@ Each test bug was applied to a copy of the unit outside the repository and run
 against a copy of the ``.sby`` file. The store proof does not cover bundles of
 four objects, caps above two or events of more than four objects, which the
 checker sees only in simulation. The ``regionizer`` unit test was run with the
-new checker properties. The instance testbench binds the same checkers but was
+new checker properties. The pointer and tie-break bugs were also simulated
+against the checkers alone with random stimulus, where ``progress_bound`` and
+``keep_ranked`` fired. The instance testbench binds the same checkers but was
 not rerun for them.

@@ -87,10 +87,17 @@ module brm_trunc_store_chk #(
     int unsigned above;
     bit late;
     bit hit;
+    bit report_check;
+    bit keep_ok;
+    bit drop_ok;
+    bit count_ok;
+    bit empty_ok;
+    bit settle_check;
+    bit sum_ok;
     rank_t objects[$];
 
-    check_report = 1'b0;
-    check_settle = 1'b0;
+    report_check = 1'b0;
+    settle_check = 1'b0;
     if (!rst_n) begin
       entered_q.delete();
       late_in_q.delete();
@@ -107,24 +114,23 @@ module brm_trunc_store_chk #(
       if (report_q) begin
         objects = entered_q[report_event_q];
         count = objects.size();
-        check_report = 1'b1;
-        keep_ranked_ok = 1'b1;
-        drop_lowest_ok = 1'b1;
+        report_check = 1'b1;
+        keep_ok = 1'b1;
+        drop_ok = 1'b1;
         foreach (objects[n]) begin
           above = 0;
           foreach (objects[m]) if (objects[m] > objects[n]) above++;
           if (above < CAP) begin
             hit = above < m_bank_cnt && rank_of(m_bank[above*W+:W]) == objects[n];
-            keep_ranked_ok &= hit;
+            keep_ok &= hit;
           end else begin
             hit = m_bank_cnt == CNT_W'(CAP);
             for (int p = 0; p < CAP; p++) if (rank_of(m_bank[p*W+:W]) <= objects[n]) hit = 1'b0;
-            drop_lowest_ok &= hit;
+            drop_ok &= hit;
           end
         end
-        kept_count_ok = m_bank_cnt == CNT_W'(count < CAP ? count : CAP) &&
-            m_overrun == report_forced_q;
-        empty_force_close_ok = !report_unstarted_q || (m_bank_cnt == '0 && m_drops == '0 && m_overrun);
+        count_ok = m_bank_cnt == CNT_W'(count < CAP ? count : CAP) && m_overrun == report_forced_q;
+        empty_ok = !report_unstarted_q || (m_bank_cnt == '0 && m_drops == '0 && m_overrun);
         kept_dropped_q[report_event_q] = m_bank_cnt + m_drops;
         reported_q[report_event_q] = 1'b1;
       end
@@ -134,8 +140,8 @@ module brm_trunc_store_chk #(
 
       // an event settles once reported, completed and its late drops counted
       if (reported_q.exists(settle_q) && completes_q > settle_q) begin
-        check_settle = 1'b1;
-        conserved_ok = kept_dropped_q[settle_q] + late_out_q[settle_q] ==
+        settle_check = 1'b1;
+        sum_ok = kept_dropped_q[settle_q] + late_out_q[settle_q] ==
             entered_q[settle_q].size() + late_in_q[settle_q];
         entered_q.delete(settle_q);
         late_in_q.delete(settle_q);
@@ -176,6 +182,15 @@ module brm_trunc_store_chk #(
       end
       if (s_complete) completes_q++;
     end
+
+    // The checks are registered so that every assertion samples a settled pair
+    check_report <= report_check;
+    keep_ranked_ok <= keep_ok;
+    drop_lowest_ok <= drop_ok;
+    kept_count_ok <= count_ok;
+    empty_force_close_ok <= empty_ok;
+    check_settle <= settle_check;
+    conserved_ok <= sum_ok;
   end
 
   keep_ranked :
