@@ -91,6 +91,9 @@ module tb_csr;
   wire  [                 CFG_W-1:0] bank1                       [N_INST];
   wire  [N_DROP_CNT*`BRM_LATE_W-1:0] no_late_drops = '0;
   logic [                N_INST-1:0] inst_rst_n_reg;
+  wire  [             N_INST*32-1:0] bus_rdata;
+  wire  [                N_INST-1:0] bus_ready;
+  wire  [                N_INST-1:0] bus_error;
 
   brm_csr u_csr (
       .clk            (clk),
@@ -112,9 +115,9 @@ module tb_csr;
       .m_reg_addr     (reg_addr),
       .m_reg_wdata    (reg_wdata),
       .m_reg_strb     (reg_strb),
-      .s_reg_rdata    (reg_rdata),
-      .s_reg_ready    (reg_ready),
-      .s_reg_error    ({N_INST{1'b0}}),
+      .s_reg_rdata    (bus_rdata),
+      .s_reg_ready    (bus_ready),
+      .s_reg_error    (bus_error),
       .m_commit_req   (commit_req),
       .s_commit_ack   (commit_ack),
       .m_soft_reset   (soft_reset),
@@ -128,6 +131,34 @@ module tb_csr;
 
   // Instance resets as the chip top builds them
   always @(posedge clk) inst_rst_n_reg <= {N_INST{rst_n}} & ~soft_reset;
+
+  // Slow answers. brm_inst_regs answers in the next cycle, so the bench holds
+  // the answer back by answer_delay cycles, as the spy does for SPY_DATA and
+  // PLAY, and can refuse it. A datapath reset drops the held answer.
+  int                answer_delay = 0;
+  bit                answer_refuse = 1'b0;
+  int                held_count = 0;
+  logic [N_INST-1:0] held_ready;
+  logic [      31:0] held_rdata  [N_INST];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= 0;
+    end else if (answer_delay > 0 && reg_ready != '0) begin
+      held_count <= answer_delay;
+      held_ready <= reg_ready;
+      for (int i = 0; i < N_INST; i++) held_rdata[i] <= reg_rdata[32*i+:32];
+    end else if (held_count > 0) begin
+      held_count <= held_count - 1;
+    end
+  end
+
+  for (genvar i = 0; i < N_INST; i++) begin : g_answer
+    wire slow_ready = (held_count == 1) && held_ready[i];
+    assign bus_ready[i] = (answer_delay == 0) ? reg_ready[i] : slow_ready;
+    assign bus_error[i] = bus_ready[i] && answer_refuse;
+    assign bus_rdata[32*i+:32] = (answer_delay == 0) ? reg_rdata[32*i+:32] : held_rdata[i];
+  end
 
   for (genvar i = 0; i < N_INST; i++) begin : g_inst
     brm_inst_regs u_regs (
@@ -465,6 +496,73 @@ module tb_csr;
       $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
   endtask
 
+  // Transfer whose register-bus answer the bench delays by `delay` cycles and
+  // refuses if asked. A positive `cut` asserts rst_n that many cycles after
+  // the first access cycle, so 1 meets the cycle in which the strobe is
+  // issued. Only an access that waits for an instance fails then.
+  task automatic slow_access(input logic [15:0] a, input logic write, input int delay,
+                             input bit refuse, input int cut, output int waits);
+    logic        err_expect;
+    logic [31:0] data_expect;
+    logic [31:0] rdata;
+    logic        err;
+    logic [31:0] d;
+    bit          to_instance;
+    d = $urandom;
+    to_instance = (a[15:12] != 4'h0);
+    expect_response(a, write, err_expect, data_expect);
+    if (refuse || (cut > 0 && to_instance)) begin
+      err_expect  = 1'b1;
+      data_expect = 32'd0;
+    end
+    answer_delay  = delay;
+    answer_refuse = refuse;
+
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = a;
+    pwrite  = write;
+    pwdata  = d;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits == cut) rst_n = 1'b0;
+      if (waits > 2000) $fatal(1, "transfer to 0x%04h never completed", a);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    transfers++;
+    if (err) errors_seen++;
+    answer_delay  = 0;
+    answer_refuse = 1'b0;
+
+    if (err !== err_expect || (!write && rdata !== data_expect))
+      $fatal(
+          1,
+          "%s 0x%04h, answer %0d cycles late%s, rst_n from access cycle %0d: expected err %0d data 0x%08h, observed err %0d data 0x%08h",
+          write ? "write" : "read",
+          a,
+          delay,
+          refuse ? " and refused" : "",
+          cut,
+          err_expect,
+          data_expect,
+          err,
+          rdata
+      );
+    if (write && !err) model_write(a, d, 4'hF);
+    if (cut > 0) model_datapath_reset();
+    if (irq !== |(status_m & mask_m))
+      $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
+  endtask
+
   task automatic rd(logic [15:0] a);
     int waits;
     access (a, 1'b0, 32'd0, 4'h0, waits);
@@ -581,6 +679,7 @@ module tb_csr;
   end
 
   longint             t_start;
+  int                 waits_fast;
   longint             t_copy     [2];
   int                 waits;
   logic   [     31:0] rdata;
@@ -793,6 +892,55 @@ module tb_csr;
     wr(A_SOFT_RESET, 32'h0000_0000);
     model_datapath_reset_inst(5);
     rd(inst_addr(5, L_FLAGGED));
+
+    // Slow and refused register-bus answers. The wait states grow by the
+    // delay, two for a SPY_DATA answer and eight for a PLAY write.
+    random_pulses(10);
+    slow_access(inst_addr(2, L_EVENTS), 1'b0, 0, 1'b0, -1, waits_fast);
+    slow_access(inst_addr(2, L_STATUS), 1'b0, 2, 1'b0, -1, waits);
+    if (waits != waits_fast + 2)
+      $fatal(1, "read answered 2 cycles late took %0d wait states, %0d when on time", waits,
+             waits_fast);
+    slow_access(inst_addr(4, L_FLAGGED), 1'b0, 8, 1'b0, -1, waits);
+    if (waits != waits_fast + 8)
+      $fatal(1, "read answered 8 cycles late took %0d wait states, %0d when on time", waits,
+             waits_fast);
+    slow_access(inst_addr(1, L_EVENTS), 1'b1, 8, 1'b0, -1, waits);
+    if (waits != waits_fast + 8)
+      $fatal(1, "write answered 8 cycles late took %0d wait states, %0d when on time", waits,
+             waits_fast);
+    slow_access(A_LINK_CONE, 1'b0, 5, 1'b0, -1, waits);
+    if (waits != waits_fast + 5)
+      $fatal(1, "configuration read answered 5 cycles late took %0d wait states", waits);
+    slow_access(inst_addr(0, L_OVERRUNS), 1'b0, 3, 1'b1, -1, waits);
+    slow_access(inst_addr(5, L_EVENTS), 1'b1, 2, 1'b1, -1, waits);
+    slow_access(inst_addr(3, L_EVENTS), 1'b0, 0, 1'b1, -1, waits);
+    rd(inst_addr(3, L_EVENTS));
+
+    // rst_n in the cycle that issues the strobe: the instance access fails
+    // there, the configuration read is still answered
+    slow_access(inst_addr(3, L_EVENTS), 1'b0, 0, 1'b0, 1, waits);
+    rst_n = 1'b1;
+    rd(inst_addr(3, L_EVENTS));
+    random_pulses(3);
+    slow_access(inst_addr(0, L_FLAGGED), 1'b1, 0, 1'b0, 1, waits);
+    rst_n = 1'b1;
+    wr(inst_addr(0, L_FLAGGED), 32'h5);
+    slow_access(A_MUON_CONE, 1'b0, 0, 1'b0, 1, waits);
+    rst_n = 1'b1;
+    rd(A_MUON_CONE);
+
+    // rst_n while a late answer is awaited
+    random_pulses(3);
+    slow_access(inst_addr(5, L_EVENTS), 1'b0, 8, 1'b0, 4, waits);
+    if (waits > waits_fast + 4)
+      $fatal(1, "read cut by rst_n in its wait states ended after %0d wait states", waits);
+    idle(1);
+    rst_n = 1'b1;
+    rd(inst_addr(5, L_EVENTS));
+    idle(1);
+    random_pulses(3);
+    rd(inst_addr(5, L_EVENTS));
 
     // Counter saturation and clear
     u_csr.u_discarded.count_reg = 32'hFFFF_FF00;
