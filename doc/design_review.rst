@@ -54,8 +54,8 @@ First review
        reset with events in flight, which leave substituted),
        ``chip_soft_output`` (soft reset written at output beats -6 to 1, 23
        and 41 to 47, 48 beats per stream with TLAST on the 48th, the first
-       null beat predicted to the cycle, cut events not counted as
-       substituted).
+       null beat predicted to the cycle, cut events counted once in
+       SUBSTITUTED).
    * - R4
      - COMMIT waited for every stage of every instance. An instance held in
        soft reset never loaded, so COMMIT never cleared and the next shadow

@@ -359,7 +359,9 @@ Events around a soft reset
 A SOFT_RESET write that sets bit ``i``, with its access phase beginning in
 cycle ``A``, holds instance ``i`` in reset from cycle ``A + 2``. The write that
 clears the bit, with its access phase beginning in cycle ``B``, lets the
-instance run again from cycle ``B + 2``. The collector keeps the lane's output
+instance run again from cycle ``B + 2``. ``s_apb_presetn`` releases every held
+instance in the same way, with ``B`` the first cycle in which it is low. The
+collector keeps the lane's output
 going the whole time. Each event of the lane leaves in one of three ways,
 decided by its grid point ``G`` and by the cycles of its output beats, which
 are ``G + 253`` to ``G + 300`` at the output ports:
@@ -377,7 +379,7 @@ are ``G + 253`` to ``G + 300`` at the output ports:
      - Cut short. Beats before cycle ``A + 5`` carry the instance's words and
        TUSER. The rest are null words whose TUSER adds bits 32 and 38, with
        TLAST on beat 47.
-     - Not counted
+     - Counted once
    * - ``G < B - 1`` and beat 0 leaves at or after cycle ``A + 5``
      - Substituted: 48 null beats on every stream, TUSER with the event id
        and bits 32 and 38
@@ -389,11 +391,14 @@ instance is still held. With ``B = 2000`` the event with grid point 1999 is
 delivered, and every earlier event whose beat 0 is due at cycle 1005 or later
 is substituted.
 
-SUBSTITUTED counts an event, and IRQ_STATUS bit 10 is set, when the collector
-sends it as null words from beat 0 on. Besides the soft reset case above, that
-happens when the instance does not show the scheduled id on all six streams in
-the cycle the first beat is due. An event that is cut short is not counted,
-because part of it was delivered.
+SUBSTITUTED counts an event once, and IRQ_STATUS bit 10 is set, when the
+collector sends any of its beats as null words in place of the instance's, so
+every event that does not leave whole is counted, whether it is substituted
+from beat 0 or cut short. Besides the soft reset cases above, the collector
+substitutes an event when the instance does not show the scheduled id on all
+six streams in the cycle the first beat is due, and it cuts an event short
+when a stream of the instance stops before beat 47. An event that ``rst_n``
+cuts short is not counted, because the counter is reset with it.
 
 Registers
 ---------
@@ -445,7 +450,7 @@ Chip registers:
    * - 0x001C
      - SUBSTITUTED
      - RO
-     - Events the collector sent as null words from beat 0 on
+     - Events the collector substituted or cut short
    * - 0x0020
      - ORDER_ERRORS
      - RO

@@ -222,9 +222,11 @@ Configuration, counters and resets
      - ``csr``, ``inst_regs``
      - ``inst_reset``, ``chip_reset``
      - ``c_commit_abandoned``, ``c_config_defaults``
-   * - Soft reset of one instance, in a header window and during output
+   * - Soft reset of one instance, in a header window and during output,
+       and its release by ``s_apb_presetn``
      - ``csr``
-     - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``
+     - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
+       ``chip_soft_apb_reset``
      - ``c_collector_cut_in_output``
    * - Spy capture, playback, clear and STOP, and reset during them
      - ``spy``, ``ram_sp``

@@ -158,9 +158,9 @@ module brm_tm_collector (
       wire                         drop = active & ~&stream_ok;
       wire                         rise = (|cand_valid_reg) & ~any_valid_reg;
 
-      // Only an event that is null from its first beat counts. One that a soft
-      // reset cuts short keeps the beats already forwarded and is not counted.
-      assign lane_subst[s] = drop & start;
+      // An event counts once, at its first null beat, whether it is null from
+      // beat 0 or cut short later. Later null beats follow a dropped stream.
+      assign lane_subst[s] = drop & (start | &stream_ok_reg);
       assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) : rise;
 
       always @(posedge clk) begin

@@ -385,6 +385,7 @@ package brm_chip_pkg;
     int events_subst;
     int events_trunc;
     int events_cut;
+    longint cnt_subst;
     int lane_out[NLanes];
     int parity_seen[2];
     longint latency_min;
@@ -553,10 +554,13 @@ package brm_chip_pkg;
       return 1'(parity0 ^ ((epochs[lane].size() - 1) & 1));
     endfunction
 
-    // s_apb_presetn: shadow to defaults, a pending COMMIT is dropped where it has not been copied
+    // s_apb_presetn: shadow to defaults, a pending COMMIT is dropped where it
+    // has not been copied, and SOFT_RESET clears as a write whose access phase
+    // begins in this cycle would clear it
     function void on_presetn(longint cycle);
       int dropped;
       shadow.set_defaults();
+      for (int s = 0; s < NLanes; s++) if (soft_active[s]) soft_end(s, cycle + 1);
       if (commit_pending) begin
         dropped = 0;
         if (commit_written) for (int s = 0; s < NLanes; s++) dropped += epochs[s].abandon(cycle);
@@ -568,6 +572,7 @@ package brm_chip_pkg;
 
     // rst_n: every event in flight is lost, counters clear
     function void on_rst();
+      cnt_subst = 0;
       for (int s = 0; s < NLanes; s++) begin
         queue[s].delete();
         current[s] = null;
@@ -694,6 +699,7 @@ package brm_chip_pkg;
       events_out++;
       lane_out[lane]++;
       if (x.must_clean && res != null && x.cut_beat < 0) clean_seen[lane]++;
+      if (x.cut_beat >= 0 || res == null) cnt_subst++;
       if (x.cut_beat >= 0) begin
         events_cut++;
       end else if (res == null) begin

@@ -419,7 +419,7 @@ module tb_chip;
     apb_check(inst_reg(victim, InstEvents), 0, '1, "EVENTS right after the soft reset");
     drain();
     if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
-    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
 
     // A slot that is not locked has no header window, so the headers it skips count once each
@@ -494,7 +494,7 @@ module tb_chip;
       if (sb.clean_seen[s] < 10)
         $fatal(1, "lane %0d: %0d clean events after the release", s, sb.clean_seen[s]);
     check_instance_counters(0);
-    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
   endtask
@@ -555,9 +555,11 @@ module tb_chip;
       );
     check_instance_counters(0);
 
-    // Cut events keep their first beats, so only the substituted ones count
+    // Substituted and cut events count alike
     $display("%0d events substituted, %0d cut short", sb.events_subst, sb.events_cut);
-    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    if (sb.cnt_subst != sb.events_subst + sb.events_cut)
+      $fatal(1, "scoreboard SUBSTITUTED image %0d", sb.cnt_subst);
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
   endtask
 
@@ -612,7 +614,7 @@ module tb_chip;
     lanes.events_left = 0;
     drain();
     check_instance_counters(0);
-    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
   endtask
 
@@ -711,7 +713,7 @@ module tb_chip;
     lanes.events_left = 0;
     drain();
     check_instance_counters(0);
-    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
   endtask
@@ -1186,12 +1188,113 @@ module tb_chip;
     if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
     if (sb.events_played != 2) $fatal(1, "%0d played events checked, expected 2", sb.events_played);
 
-    // An event that the soft reset cuts short in its output window is not counted
-    apb_check(RegSubstituted, sb.events_subst, '1, "SUBSTITUTED");
+    // An event that the soft reset cuts short in its output window counts too
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     check_instance_counters(0);
     $display("spy reset: %0d played events checked, %0d substituted", sb.events_played,
              sb.events_subst);
+  endtask
+
+  // Mode 11: instances held in soft reset under traffic, released by s_apb_presetn
+  task automatic run_soft_apb_reset();
+    int lane;
+    int other;
+    longint grid;
+    longint low_cycle;
+    brm_chip_expect target;
+    bit [31:0] value;
+    bit slverr;
+    lane  = 1;
+    other = 4;
+    start_traffic(n_events);
+    ticks(500);
+
+    // A committed configuration, which s_apb_presetn leaves active
+    apb_write(RegLinkCone, 32'd800);
+    apb_write(RegResThr + 16'd16, 32'd12);
+    commit(0);
+    apb_write(RegIrqMask, 32'h0000_0FFF);
+    ticks(100);
+
+    // Hold two instances. The write ends on beat 20 of an event of the first,
+    // which is cut short from beat 24 on.
+    apb_write(RegSoftReset, 32'h0);
+    target = null;
+    while (target == null) begin
+      foreach (sb.queue[lane][i])
+      if (target == null && !sb.queue[lane][i].must_subst && sb.queue[lane][i].due() + 20 >= cycle + 8)
+        target = sb.queue[lane][i];
+      if (target == null) tick();
+    end
+    apb_write_at(target.due() + 20, RegSoftReset, 32'((1 << lane) | (1 << other)));
+    sb.soft_begin(lane, apb.end_cycle);
+    sb.soft_begin(other, apb.end_cycle);
+    apb_check(RegSoftReset, 32'((1 << lane) | (1 << other)), '1, "SOFT_RESET while held");
+    apb_check(inst_reg(lane, InstEvents), 0, 0, "EVENTS of an instance in soft reset", 1);
+    ticks(200);
+
+    // s_apb_presetn low for three cycles from the cycle after a grid point of
+    // the lane, so the event of that grid point is the first one delivered
+    grid = next_grid(lane, cycle + 20);
+    while (cycle < grid) tick();
+    stage_presetn = 0;
+    tick();
+    low_cycle = cycle;
+    ticks(2);
+    stage_presetn = 1;
+    apb.start(0, inst_reg(lane, InstStatus), 0, 0);
+    apb_access(0, inst_reg(lane, InstStatus), 0, 0, value, slverr);
+    if (presetn_release_cycle != low_cycle + 3 || apb.setup_cycle != presetn_release_cycle)
+      $fatal(
+          1,
+          "s_apb_presetn low at %0d, released at %0d, access set up at %0d",
+          low_cycle,
+          presetn_release_cycle,
+          apb.setup_cycle
+      );
+    if (slverr || value[1:0] != {1'b0, sb.active_parity(lane)})
+      finding($sformatf(
+              "STATUS of instance %0d in the first cycle after s_apb_presetn: %08h, PSLVERR %0d",
+              lane,
+              value,
+              slverr
+              ));
+    sb.require_clean(lane, grid, 10);
+    sb.require_clean(other, low_cycle - 1, 10);
+    reg_checks++;
+
+    // The APB domain is back at its reset values, SOFT_RESET included
+    apb_check(RegSoftReset, 0, '1, "SOFT_RESET after s_apb_presetn");
+    apb_check(RegIrqMask, 0, '1, "IRQ_MASK after s_apb_presetn");
+    apb_check(RegLinkCone, 32'(`BRM_DEF_LINK_CONE), '1, "LINK_CONE after s_apb_presetn");
+    check_status("after s_apb_presetn");
+    while (sb.clean_left[lane] > 0 || sb.clean_seen[lane] < 10 ||
+           sb.clean_left[other] > 0 || sb.clean_seen[other] < 10)
+      tick();
+
+    // SOFT_RESET still holds and releases by writes afterwards. Both writes
+    // fall between two output events, as in chip_reset, so every TRUNC count
+    // belongs to one side of the reset.
+    wait_phase(other, 4);
+    soft_reset(other, 1);
+    ticks(150);
+    wait_phase(other, 4);
+    soft_reset(other, 0);
+    ticks(400);
+
+    lanes.events_left = 0;
+    drain();
+    if (sb.events_subst == 0 || sb.events_cut == 0)
+      $fatal(1, "%0d events substituted and %0d cut short, expected both", sb.events_subst,
+             sb.events_cut);
+    check_instance_counters(1);
+    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
+    apb_check(RegDiscarded, 0, '1, "DISCARDED");
+    $display("soft reset released by s_apb_presetn: %0d events substituted, %0d cut short",
+             sb.events_subst, sb.events_cut);
   endtask
 
   initial begin
@@ -1241,6 +1344,7 @@ module tb_chip;
       "chip_reset_first": run_reset_first();
       "chip_spy": run_spy();
       "chip_spy_reset": run_spy_reset();
+      "chip_soft_apb_reset": run_soft_apb_reset();
       default: $fatal(1, "unknown test %s", test);
     endcase
     if (findings != 0) $fatal(1, "%0d checks failed, listed above", findings);

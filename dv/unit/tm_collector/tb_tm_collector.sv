@@ -240,7 +240,7 @@ module tb_tm_collector;
     add_event(0, grid(0, 8), 98, 0, MODE_NONE);
     add_event(1, grid(1, 8) + 3, 99, 3, MODE_WRONG_ID, 12345);
     // Lane 2 stream 4 stops at beat 20, lane 3 stops on every stream at beat 40.
-    // Both are cut short rather than substituted, so neither counts.
+    // Both are cut short and count once each.
     add_event(2, grid(2, 8) + 1, 100, 1, MODE_DROP, 20 * 8 + 4);
     add_event(3, grid(3, 8) + 7, 101, 7, MODE_DROP, 40 * 8 + N_STREAMS);
     // Lane 4 starts one cycle late
@@ -253,7 +253,41 @@ module tb_tm_collector;
     end
     // Lane 5 sends an event nobody scheduled
     instance_event(5, grid(5, 12) + DUE, 777, 16'd0);
-    run_case(grid(5, 12) + DUE + 60, 3, 3);
+    run_case(grid(5, 12) + DUE + 60, 5, 3);
+  endtask
+
+  task automatic case_cut();
+    int lane3_due;
+    int o;
+    case_name = "events cut short at their first and last beats";
+    clear_case();
+    reset_cycles(0, 4);
+    for (int n = 0; n < 3; n++) begin
+      for (int s = 0; s < lanes; s++) add_event(s, grid(s, n) + 3, 200 + s + 6 * n, 3, MODE_DELIVER);
+    end
+
+    // Every stream stops at beat 1 on lane 0 and at beat 47 on lane 4, one
+    // stream stops at beat 47 on lane 1 and at beat 1 on lane 2
+    add_event(0, grid(0, 3), 300, 0, MODE_DROP, 1 * 8 + N_STREAMS);
+    add_event(1, grid(1, 3) + 6, 301, 6, MODE_DROP, 47 * 8 + 0);
+    add_event(2, grid(2, 3) + 2, 302, 2, MODE_DROP, 1 * 8 + 2);
+    add_event(4, grid(4, 3) + 7, 304, 7, MODE_DROP, 47 * 8 + N_STREAMS);
+    add_event(5, grid(5, 3) + 1, 305, 1, MODE_DELIVER);
+
+    // Lane 3 loses stream 1 at beat 10 and stream 4 at beat 30, and still counts once
+    add_event(3, grid(3, 3) + 4, 303, 4, MODE_DROP, 10 * 8 + 1);
+    lane3_due = grid(3, 3) + DUE;
+    o = 3 * N_STREAMS + 4;
+    for (int b = 30; b < beats; b++) begin
+      inst_valid[lane3_due+b][o] = 1'b0;
+      exp_data[lane3_due+D_OUT+b][o] = 64'd0;
+      exp_user[lane3_due+D_OUT+b][o] = {inst_user[lane3_due][o][47:32] | SUBST_FLAGS, 32'd303};
+    end
+
+    for (int n = 4; n < 7; n++) begin
+      for (int s = 0; s < lanes; s++) add_event(s, grid(s, n) + 5, 200 + s + 6 * n, 5, MODE_DELIVER);
+    end
+    run_case(grid(5, 7) + DUE + 60, 5, 0);
   endtask
 
   task automatic case_reset();
@@ -304,6 +338,7 @@ module tb_tm_collector;
     s_cand_tuser = '0;
     case_forward();
     case_errors();
+    case_cut();
     case_reset();
     $display("TEST PASSED tm_collector: %0d cases, %0d events, %0d substituted", n_cases, n_events,
              n_subst);
