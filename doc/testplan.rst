@@ -7,7 +7,12 @@ specification, and the instance and chip testbenches run the tests of
 ``dv/top_tests.txt`` against the transaction-level model of ``brm_tb_pkg``.
 The bound checkers in ``dv/checkers`` carry the assertions, and they also
 carry the cover points that show each interesting case really happened. They
-are bound in the unit testbenches and in the instance testbench.
+are bound in the unit testbenches and in the instance and chip testbenches.
+The chip testbench reaches the checkers inside ``brm_instance`` because
+Verilator verilates each hierarchical block from the testbench's own file
+list, bind statements included. Only the accuracy dump
+(``brm_pu_monitor``) is left out of the chip, because its six instances would
+write the same files.
 
 The tables below list the block's features in the order an event meets them.
 For each feature they name the unit tests, the top-level tests and the cover
@@ -240,6 +245,6 @@ Cover points
 
 ``make coverage`` builds every unit testbench with ``--coverage-user`` and
 prints each cover point with its hit count after the line and branch figures.
-A cover point that no unit test hits fails the target. The instance testbench
-binds the same checkers, but it gives no coverage data (see the README), so
-its hits are not counted.
+A cover point that no unit test hits fails the target. The instance and chip
+testbenches bind the same checkers, but they give no coverage data (see the
+README), so their hits are not counted.

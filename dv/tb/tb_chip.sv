@@ -1299,6 +1299,7 @@ module tb_chip;
 
   initial begin
     bit [31:0] value;
+    $assertoff;
     if (!$value$plusargs("test=%s", test)) test = "chip_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
@@ -1321,8 +1322,11 @@ module tb_chip;
     for (int s = 0; s < NLanes; s++)
       $display("lane %0d header offsets %p", s, lanes.gen[s].hdr_off);
 
-    // Both resets together load the default configuration
+    // Both resets together load the default configuration. The instance
+    // checkers stay off until then, because brm_top registers the instance
+    // reset, so they see a random reset level and state before the first edge.
     ticks(10);
+    $asserton;
     stage_rst_n   = 1;
     stage_presetn = 1;
     apb.start(0, RegId, 0, 0);
