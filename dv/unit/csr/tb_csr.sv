@@ -139,7 +139,7 @@ module tb_csr;
   bit                answer_refuse = 1'b0;
   int                held_count = 0;
   logic [N_INST-1:0] held_ready;
-  logic [      31:0] held_rdata  [N_INST];
+  logic [      31:0] held_rdata           [N_INST];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -899,16 +899,22 @@ module tb_csr;
     slow_access(inst_addr(2, L_EVENTS), 1'b0, 0, 1'b0, -1, waits_fast);
     slow_access(inst_addr(2, L_STATUS), 1'b0, 2, 1'b0, -1, waits);
     if (waits != waits_fast + 2)
-      $fatal(1, "read answered 2 cycles late took %0d wait states, %0d when on time", waits,
-             waits_fast);
+      $fatal(
+          1, "read answered 2 cycles late took %0d wait states, %0d when on time", waits, waits_fast
+      );
     slow_access(inst_addr(4, L_FLAGGED), 1'b0, 8, 1'b0, -1, waits);
     if (waits != waits_fast + 8)
-      $fatal(1, "read answered 8 cycles late took %0d wait states, %0d when on time", waits,
-             waits_fast);
+      $fatal(
+          1, "read answered 8 cycles late took %0d wait states, %0d when on time", waits, waits_fast
+      );
     slow_access(inst_addr(1, L_EVENTS), 1'b1, 8, 1'b0, -1, waits);
     if (waits != waits_fast + 8)
-      $fatal(1, "write answered 8 cycles late took %0d wait states, %0d when on time", waits,
-             waits_fast);
+      $fatal(
+          1,
+          "write answered 8 cycles late took %0d wait states, %0d when on time",
+          waits,
+          waits_fast
+      );
     slow_access(A_LINK_CONE, 1'b0, 5, 1'b0, -1, waits);
     if (waits != waits_fast + 5)
       $fatal(1, "configuration read answered 5 cycles late took %0d wait states", waits);

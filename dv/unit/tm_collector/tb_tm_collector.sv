@@ -263,7 +263,8 @@ module tb_tm_collector;
     clear_case();
     reset_cycles(0, 4);
     for (int n = 0; n < 3; n++) begin
-      for (int s = 0; s < lanes; s++) add_event(s, grid(s, n) + 3, 200 + s + 6 * n, 3, MODE_DELIVER);
+      for (int s = 0; s < lanes; s++)
+      add_event(s, grid(s, n) + 3, 200 + s + 6 * n, 3, MODE_DELIVER);
     end
 
     // Every stream stops at beat 1 on lane 0 and at beat 47 on lane 4, one
@@ -285,7 +286,8 @@ module tb_tm_collector;
     end
 
     for (int n = 4; n < 7; n++) begin
-      for (int s = 0; s < lanes; s++) add_event(s, grid(s, n) + 5, 200 + s + 6 * n, 5, MODE_DELIVER);
+      for (int s = 0; s < lanes; s++)
+      add_event(s, grid(s, n) + 5, 200 + s + 6 * n, 5, MODE_DELIVER);
     end
     run_case(grid(5, 7) + DUE + 60, 5, 0);
   endtask
