@@ -546,11 +546,11 @@ module tb_csr;
     if (err !== err_expect || (!write && rdata !== data_expect))
       $fatal(
           1,
-          "%s 0x%04h, answer %0d cycles late%s, rst_n from access cycle %0d: expected err %0d data 0x%08h, observed err %0d data 0x%08h",
+          "%s 0x%04h, answer %0d cycles late, refused %0d, rst_n from access cycle %0d: expected err %0d data 0x%08h, observed err %0d data 0x%08h",
           write ? "write" : "read",
           a,
           delay,
-          refuse ? " and refused" : "",
+          refuse,
           cut,
           err_expect,
           data_expect,
