@@ -361,10 +361,9 @@ cycle ``A``, holds instance ``i`` in reset from cycle ``A + 2``. The write that
 clears the bit, with its access phase beginning in cycle ``B``, lets the
 instance run again from cycle ``B + 2``. ``s_apb_presetn`` releases every held
 instance in the same way, with ``B`` the first cycle in which it is low. The
-collector keeps the lane's output
-going the whole time. Each event of the lane leaves in one of three ways,
-decided by its grid point ``G`` and by the cycles of its output beats, which
-are ``G + 253`` to ``G + 300`` at the output ports:
+collector keeps the lane's output going the whole time. Each event of the lane
+leaves in one of three ways, decided by its grid point ``G`` and by the cycles
+of its output beats, which are ``G + 253`` to ``G + 300`` at the output ports:
 
 .. list-table::
    :header-rows: 1
