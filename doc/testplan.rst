@@ -330,8 +330,8 @@ keeps the events in flight with their age and id and no counter of the unit.
      - ``brm_spy_chk``: ``a_window_refused``
      - Not run
    * - Every event of a lane is 48 beats on all six streams, beat 0 at 250
-       cycles after its grid point at the collector inputs, TLAST on beat 47,
-       and TVALID on no other cycle, also for an instance that stops
+       cycles after the schedule's start cycle less its offset, TLAST on beat
+       47, and TVALID on no other cycle, also for an instance that stops
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
      - smtbmc yices, unbounded (k-induction, 3 steps)
      - ``brm_tm_collector_chk``: ``a_event_beats``, ``a_event_last``

@@ -29,7 +29,7 @@ module brm_inst_regs_chk (
   logic              rst_n_q;
   logic              cfg_rst_n_q;
   logic [CountW-1:0] since_copy_reg;
-  logic [CountW-1:0] age_reg        [2];
+  logic [CountW-1:0] age_reg           [2];
   logic              copied;
   logic [CountW-1:0] since_copy;
   logic              ready;

@@ -22,8 +22,9 @@ module brm_tm_collector_chk (
   localparam int USER_W = `BRM_TUSER_W;
   localparam int DEPTH = 8;
 
-  // Beat 0 leaves 250 cycles after the grid point at our inputs, the chip's
-  // 253 less the distributor's three stages
+  // Beat 0 leaves 250 cycles after the grid point as the schedule gives it
+  // (start cycle less offset), the chip's 253 less the distributor's three
+  // stages
   localparam int FIRST_BEAT = `BRM_LATENCY - `BRM_D_IN - `BRM_OUT_BEATS + 1;
   localparam int LAST_BEAT = FIRST_BEAT + `BRM_OUT_BEATS - 1;
   localparam int SLOTS = 6;

@@ -166,8 +166,9 @@ module brm_inst_regs_formal (
       assert (dut.drain_reg == !ready);
       if (dut.drain_reg) assert (dut.drain_count_reg == CountW'(Drain) - since_copy);
       if (cfg_rst_n_q) begin
-        if (ready) assert (age_reg[!epoch] >= CountW'(Drain - 1));
-        else assert (age_reg[!epoch] == since_copy - 1'b1);
+        if (ready)
+          assert (age_reg[!epoch] >= CountW'(Drain - 1));
+          else assert (age_reg[!epoch] == since_copy - 1'b1);
       end
       if (dut.ack_reg) assert (commit_req_q && presetn_q);
     end

@@ -98,7 +98,7 @@ module brm_spy_formal (
   logic ram_read;
   logic ram_write;
 
-  assign ram_read = (ram_ce != '0) && !ram_we;
+  assign ram_read  = (ram_ce != '0) && !ram_we;
   assign ram_write = (ram_ce != '0) && ram_we;
 
   // Register accesses, SPY_ADDR and the memory window

@@ -20,8 +20,9 @@ module brm_tm_collector_formal #(
   localparam int Period = `BRM_EVENT_PERIOD;
   localparam int HeaderWindow = `BRM_HDR_WINDOW;
 
-  // Beat 0 leaves 250 cycles after the grid point at the collector inputs,
-  // which is the chip's 253 less the distributor's three stages.
+  // Beat 0 leaves 250 cycles after the grid point as the schedule gives it
+  // (start cycle less offset), the chip's 253 less the distributor's three
+  // stages.
   localparam int FirstBeat = `BRM_LATENCY - `BRM_D_IN - `BRM_OUT_BEATS + 1;
   localparam int LastBeat = FirstBeat + `BRM_OUT_BEATS - 1;
   localparam int TimeW = 9;
@@ -59,12 +60,12 @@ module brm_tm_collector_formal #(
   localparam int Slots = 6;
   localparam int DueAge = FirstBeat - 2;
 
-  logic             push;
-  logic [      2:0] offset;
-  logic [      2:0] count_reg;
+  logic                        push;
+  logic [      2:0]            offset;
+  logic [      2:0]            count_reg;
   logic [Slots-1:0][TimeW-1:0] age_reg;
-  logic [Slots-1:0][31:0] id_reg;
-  logic             pop;
+  logic [Slots-1:0][     31:0] id_reg;
+  logic                        pop;
 
   assign push = sched_valid[Lane];
   assign offset = sched_offset[Lane*3+:3];
@@ -131,9 +132,9 @@ module brm_tm_collector_formal #(
   logic               head_last;
 
   assign lane_valid = out_tvalid[Lane*Streams+:Streams];
-  assign lane_last = out_tlast[Lane*Streams+:Streams];
-  assign head_beat = (count_reg != '0) && (age_reg[0] >= TimeW'(FirstBeat));
-  assign head_last = (count_reg != '0) && (age_reg[0] == TimeW'(LastBeat));
+  assign lane_last  = out_tlast[Lane*Streams+:Streams];
+  assign head_beat  = (count_reg != '0) && (age_reg[0] >= TimeW'(FirstBeat));
+  assign head_last  = (count_reg != '0) && (age_reg[0] == TimeW'(LastBeat));
 
   always_comb begin
     if (started) begin
@@ -152,7 +153,7 @@ module brm_tm_collector_formal #(
   // registers of the lane against the events
   logic [      2:0] ahead;
   logic [TimeW-1:0] queue_age[8];
-  logic [      2:0] entry[8];
+  logic [      2:0] entry    [8];
 
   assign ahead = ((count_reg != '0) && (age_reg[0] > TimeW'(DueAge))) ? 3'd1 : 3'd0;
 
@@ -184,8 +185,7 @@ module brm_tm_collector_formal #(
 
       assert (dut.g_lane[Lane].due_reg == ((count_reg != '0) && age_reg[0] == TimeW'(DueAge + 1)));
       if (dut.g_lane[Lane].due_reg) assert (dut.g_lane[Lane].due_id_reg == id_reg[0]);
-      assert (dut.g_lane[Lane].busy_reg ==
-              (head_beat && age_reg[0] != TimeW'(LastBeat)));
+      assert (dut.g_lane[Lane].busy_reg == (head_beat && age_reg[0] != TimeW'(LastBeat)));
       if (dut.g_lane[Lane].busy_reg) begin
         assert (dut.g_lane[Lane].beat_reg == 6'(age_reg[0] - TimeW'(FirstBeat - 1)));
         assert (dut.g_lane[Lane].id_reg == id_reg[0]);
