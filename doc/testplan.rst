@@ -241,3 +241,75 @@ prints each cover point with its hit count after the line and branch figures.
 A cover point that no unit test hits fails the target. The instance testbench
 binds the same checkers, but it gives no coverage data (see the README), so
 its hits are not counted.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys harness in ``dv/formal``, each task on
+its own, and a task that ends in anything but a pass fails the target. The
+regionizer slice (``brm_region_slice``) holds the filters, ingress queues,
+crosspoints, concentrators and truncating stores of two links and two regions.
+We use regions 0 and 1, which share sector 0, so an object can go to both and
+the sector's halo crosses the phi wrap. The ingress queues and the
+crosspoints hold two items each, each concentrator has one output and each
+store a cap of two. The two links then compete for the one concentrator
+output, and the store overflows from the third object of an event. The
+environment sends at most one item per link and cycle and never writes a full
+ingress queue, which the link limits guarantee at full size.
+
+We follow one watched object. A free input picks it on a given link as it
+arrives, once per run, so the proof covers whichever object that is, and the
+harness marks it in the charge bit, which nothing in the slice reads. The
+order proof marks a second, later object of the same link for the same region
+in the top z0 bit. The watched link and region are task parameters, and the
+four tasks of a property cover every crosspoint of the slice, because abc pdr
+did not converge within the time budget with both left free. For the same
+reason the crosspoints are two deep rather than four, where one order task
+alone ran for minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 12 22 26
+
+   * - Property
+     - Proof
+     - Engine and depth
+     - SVA
+     - Test bug
+   * - Every object accepted for a region reaches that region's store exactly
+       once or is counted as a late drop. It never reaches a region outside
+       its mask, and once popped from its crosspoint it is in the next
+       bundle of the concentrator.
+     - ``brm_region_slice.sby``, tasks ``delivery_link0_region0`` to
+       ``delivery_link1_region1``
+     - abc pdr, unbounded
+     - ``brm_region_out_chk``: ``a_watch_once``, ``a_watch_next_bundle``,
+       ``a_watch_delivered``. ``brm_ingress_chk``: ``send_once``,
+       ``backlog_in_queue``. ``brm_trunc_store_chk``: ``late_counted``
+     - ``brm_crosspoint.v``, ``write_index = count_reg`` in place of
+       ``count_reg - pop``. A push during a pop then writes past the last
+       valid entry, which loses the new object and repeats an old one.
+       ``delivery_link0_region0`` fails at step 5, where the popped watched
+       object is missing from the next bundle.
+   * - The objects of one link for one region leave their crosspoint in
+       arrival order.
+     - ``brm_region_slice.sby``, tasks ``order_link0_region0`` to
+       ``order_link1_region1``
+     - abc pdr, unbounded
+     - ``brm_region_out_chk``: ``a_watch_order``
+     - The same ``brm_crosspoint.v`` change. ``order_link0_region0`` fails at
+       step 7, where the later object leaves first.
+
+The proof stops at the store input. The ranked merge and the count of objects
+truncated at the cap are left to the ``regionizer`` unit test and its model. A
+watched object that is lost before its crosspoint shows up in the order proof
+as soon as a later object of the same link leaves for that region. The rule
+that an object leaves its crosspoint ahead of its own close marker was tried
+with a marker counter, but one task took about four CPU-minutes, so that rule
+is checked only in simulation, by ``a_watch_delivered``.
+
+In simulation the checker watches one object per crosspoint at a time, the
+first one pushed after the previous watch ends, and counts the entries and
+close markers ahead of it. Because an object is known by its key there, and a
+key repeats from event to event, bundles are compared only while the watched
+object's own event is current.

@@ -12,6 +12,7 @@ module brm_ingress_chk #(
     input logic                          s_eoe,
     input logic [           COUNT_W-1:0] count_reg,
     input logic [         N_REGIONS-1:0] send,
+    input logic [         N_REGIONS-1:0] sent_reg,
     input logic [         N_REGIONS-1:0] return_reg,
     input logic [N_REGIONS*CREDIT_W-1:0] credit_reg,
     input logic [         N_REGIONS-1:0] s_obj_mask
@@ -19,6 +20,7 @@ module brm_ingress_chk #(
 
   localparam int Bands = 3;
   localparam int Backlog = 16;
+  localparam int BacklogW = COUNT_W + 1;
 
   one_item_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_obj_valid && s_eoe));
@@ -28,7 +30,25 @@ module brm_ingress_chk #(
   else $error("ingress queue overflow");
 
   for (genvar r = 0; r < N_REGIONS; r++) begin : g_region
-    wire [CREDIT_W-1:0] credit = credit_reg[r*CREDIT_W+:CREDIT_W];
+    wire  [CREDIT_W-1:0] credit = credit_reg[r*CREDIT_W+:CREDIT_W];
+
+    // items accepted for this region and not yet sent to its crosspoint
+    logic [BacklogW-1:0] backlog_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) backlog_reg <= '0;
+      else
+        backlog_reg <= backlog_reg + BacklogW'((s_obj_valid && s_obj_mask[r]) || s_eoe) -
+            BacklogW'(send[r]);
+    end
+
+    send_once :
+    assert property (@(posedge clk) disable iff (!rst_n) send[r] |-> !sent_reg[r])
+    else $error("head sent twice to region %0d", r);
+
+    backlog_in_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) backlog_reg <= BacklogW'(count_reg))
+    else $error("region %0d has %0d items owed with %0d queued", r, backlog_reg, count_reg);
 
     credit_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) credit <= XP_DEPTH)
@@ -70,6 +90,7 @@ bind brm_ingress brm_ingress_chk #(
     .s_eoe      (s_eoe),
     .count_reg  (count_reg),
     .send       (send),
+    .sent_reg   (sent_reg),
     .return_reg (return_reg),
     .credit_reg (credit_reg),
     .s_obj_mask (s_obj_mask)

@@ -1,22 +1,25 @@
 // Truncating store: no write after the close, bank FIFO bounds
+`include "brm_defs.vh"
+
 module brm_trunc_store_chk #(
     parameter int CAP   = 24,
     parameter int CNT_W = 5,
     parameter int N_IN  = 4
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [ N_IN-1:0] new_ok,
-    input logic             s_complete,
-    input logic             s_close,
-    input logic             push,
-    input logic [      1:0] banks_after_pop,
-    input logic [      1:0] owed_reg,
-    input logic [CNT_W-1:0] count_reg,
-    input logic [ N_IN-1:0] s_valid,
-    input logic             force_close,
-    input logic             drop_bundle,
-    input logic             truncated
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [       N_IN-1:0] new_ok,
+    input logic                   s_complete,
+    input logic                   s_close,
+    input logic                   push,
+    input logic [            1:0] banks_after_pop,
+    input logic [            1:0] owed_reg,
+    input logic [      CNT_W-1:0] count_reg,
+    input logic [       N_IN-1:0] s_valid,
+    input logic                   force_close,
+    input logic                   drop_bundle,
+    input logic                   truncated,
+    input logic [`BRM_LATE_W-1:0] m_late_drops
 );
 
   // events are numbered by completions, a bundle with s_complete already
@@ -46,6 +49,18 @@ module brm_trunc_store_chk #(
 
   owed_no_saturation :
   assert property (@(posedge clk) disable iff (!rst_n) owed_reg != 2'd3);
+
+  // an object that is not merged is counted as a late drop in the next cycle
+  logic [`BRM_LATE_W-1:0] unmerged_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unmerged_reg <= '0;
+    else unmerged_reg <= `BRM_LATE_W'($countones(s_valid & ~new_ok));
+  end
+
+  late_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) m_late_drops == unmerged_reg)
+  else $error("store counted %0d late drops for %0d unmerged objects", m_late_drops, unmerged_reg);
 
   list_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= CAP);
@@ -85,5 +100,6 @@ bind brm_trunc_store brm_trunc_store_chk #(
     .s_valid        (s_valid),
     .force_close    (force_close),
     .drop_bundle    (drop_bundle),
-    .truncated      (push_drops != '0)
+    .truncated      (push_drops != '0),
+    .m_late_drops   (m_late_drops)
 );
