@@ -223,6 +223,18 @@ module brm_trunc_store_chk #(
   owed_no_saturation :
   assert property (@(posedge clk) disable iff (!rst_n) owed_reg != 2'd3);
 
+  // an object that is not merged is counted as a late drop in the next cycle
+  logic [`BRM_LATE_W-1:0] unmerged_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unmerged_reg <= '0;
+    else unmerged_reg <= `BRM_LATE_W'($countones(s_valid & ~new_ok));
+  end
+
+  late_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) m_late_drops == unmerged_reg)
+  else $error("store counted %0d late drops for %0d unmerged objects", m_late_drops, unmerged_reg);
+
   list_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= CAP);
 
