@@ -3,31 +3,33 @@
 // Particle-flow builder. We sum the pT of the tracks linked to each cluster,
 // two tracks a cycle, while a separate pipeline fetches each track's linked
 // cluster and runs the E/p window. Once the sums are in, every cluster gets
-// its residual and the threshold of its bin, and the 40 candidates are
-// written in the last cycle of the input window.
-module brm_pf_builder (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                in_start,
-    input  wire [                         5:0] in_tok,
-    input  wire [`BRM_CAP_TRK*`BRM_ROBJ_W-1:0] s_trk,
-    input  wire [`BRM_CAP_CLU*`BRM_ROBJ_W-1:0] s_clu,
-    input  wire [            `BRM_CAP_TRK-1:0] s_trk_valid,
-    input  wire [            `BRM_CAP_CLU-1:0] s_clu_valid,
-    input  wire [            `BRM_CAP_TRK-1:0] s_trk_primary,
-    input  wire [            `BRM_CAP_TRK-1:0] s_trk_mu_linked,
-    input  wire [            `BRM_CAP_TRK-1:0] s_trk_clu_linked,
-    input  wire [          `BRM_CAP_TRK*4-1:0] s_trk_clu_index,
-    input  wire [              `BRM_CFG_W-1:0] cfg_bank0,
-    input  wire [              `BRM_CFG_W-1:0] cfg_bank1,
-    output wire                                out_start,
-    output wire [                         5:0] out_tok,
-    output wire [ `BRM_N_CAND*`BRM_CAND_W-1:0] m_cand
+// its residual and the threshold of its bin, and the candidates (40 at the
+// default size) are written in the last cycle of the input window. Fewer
+// tracks or clusters than the defaults are for layout at reduced size only.
+module brm_pf_builder #(
+    parameter N_TRK = `BRM_CAP_TRK,
+    parameter N_CLU = `BRM_CAP_CLU
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 in_start,
+    input  wire [                          5:0] in_tok,
+    input  wire [        N_TRK*`BRM_ROBJ_W-1:0] s_trk,
+    input  wire [        N_CLU*`BRM_ROBJ_W-1:0] s_clu,
+    input  wire [                    N_TRK-1:0] s_trk_valid,
+    input  wire [                    N_CLU-1:0] s_clu_valid,
+    input  wire [                    N_TRK-1:0] s_trk_primary,
+    input  wire [                    N_TRK-1:0] s_trk_mu_linked,
+    input  wire [                    N_TRK-1:0] s_trk_clu_linked,
+    input  wire [                  N_TRK*4-1:0] s_trk_clu_index,
+    input  wire [               `BRM_CFG_W-1:0] cfg_bank0,
+    input  wire [               `BRM_CFG_W-1:0] cfg_bank1,
+    output wire                                 out_start,
+    output wire [                          5:0] out_tok,
+    output wire [(N_TRK+N_CLU)*`BRM_CAND_W-1:0] m_cand
 );
 
-  localparam N_TRK = `BRM_CAP_TRK;
-  localparam N_CLU = `BRM_CAP_CLU;
-  localparam N_CAND = `BRM_N_CAND;
+  localparam N_CAND = N_TRK + N_CLU;
   localparam OBJ_W = `BRM_ROBJ_W;
   localparam CAND_W = `BRM_CAND_W;
   localparam CFG_W = `BRM_CFG_W;

@@ -1,4 +1,4 @@
-# ORFS design config for one unit: UNIT names the top, UNIT_FILES its sources
+# ORFS design config of one unit (UNIT is the top, UNIT_FILES its sources)
 BRM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM            = asap7
@@ -19,6 +19,11 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          ?= -noabc
 export CORNER              = WC
 
+# Layout is repaired and signed off at both corners
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
 # Leave adders to the flow's Kogge-Stone carry map, because the platform's
 # full-adder cells chain into a ripple carry.
 export ADDER_MAP_FILE      =
@@ -26,3 +31,7 @@ export ADDER_MAP_FILE      =
 # Floorplan and placement
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
+
+# Spy macros
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*

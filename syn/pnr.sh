@@ -1,213 +1,140 @@
 #!/usr/bin/env bash
-# Place and route each unit with the ORFS flow on ASAP7 and sign it off at both corners
+# Layout of units through the ORFS flow, signed off at both corners
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
 
 # abc hangs when TMPDIR is a long path
-export TMPDIR=/tmp
-export TERM=${TERM:-dumb}
-
-if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
-  echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"; exit 1
-fi
-for tool in yosys openroad; do
-  command -v "$tool" > /dev/null || { echo "FAIL pnr: $tool not found"; exit 1; }
-done
-
-build=${PNR_BUILD:-build/pnr}
+export TMPDIR=/tmp TERM=${TERM:-dumb}
 export NUM_CORES=${PNR_JOBS:-2}
+build=$root/${PNR_BUILD:-build/pnr}
 
-# Unit list, with parameters from the synthesis table
-table=syn/pnr_units.txt
-[ -s "$table" ] || { echo "FAIL pnr: $table missing"; exit 1; }
-[ -s syn/units.txt ] || { echo "FAIL pnr: syn/units.txt missing"; exit 1; }
-declare -A params limit
-listed=()
-while read -r name seconds; do
-  limit[$name]=$seconds
-  listed+=("$name")
-done < <(grep -v -e '^#' -e '^[[:space:]]*$' "$table")
-while read -r name param _; do
-  params[$name]=$param
-done < <(grep -v -e '^#' -e '^[[:space:]]*$' syn/units.txt)
+if [ ! -f "${FLOW_HOME:-}/Makefile" ]; then
+  echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
 
+report_only=0
+if [ "${1:-}" = --report ]; then
+  report_only=1
+  shift
+fi
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=("${listed[@]}")
+[ $# -gt 0 ] || mapfile -t units < <(awk '!/^#/ && NF { print $1 }' syn/pnr_units.txt)
 
-# Sources of a unit: the block file list that names it
-unit_files() {
-  local list
-  list=$(grep -l -x "rtl/$1.v" rtl/*.f | grep -v -x rtl/brm.f | head -1)
-  [ -n "$list" ] || return 1
-  grep -v -e '^-' -e '^+' -e '^[[:space:]]*$' "$list"
-}
-
-flow_variable() {
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr.mk" \
-    "${vars[@]}" "print-$1" | sed -n "s/^$1: *//p"
-}
+# The flow's floorplan rules break under parallel make, so the job server of
+# a calling make is not passed on.
+flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLOW_HOME"
+      DESIGN_CONFIG="$root/syn/config.mk")
 
 run_unit() {
-  local unit=$1
-  local module=${unit%%.*}
-  local dir=$root/$build/$unit
-  local result=$dir/result.txt
-  local time_limit=${PNR_TIMEOUT:-${limit[$unit]:-3600}}
-  local started=$SECONDS
+  local unit=$1 module=${1%%.*} dir=$build/$1
+  local list params limit utilization
+  list=$(grep -l -x "rtl/$module.v" rtl/*.f | grep -v -x rtl/brm.f | head -1)
+  params=$(awk -v u="$unit" '$1 == u && $2 != "-" { gsub(/[,=]/, " ", $2); print $2 }' syn/units.txt)
+  read -r limit utilization <<< "$(awk -v u="$unit" '$1 == u { print $2, $3 }' syn/pnr_units.txt)"
   rm -rf "$dir"
   mkdir -p "$dir"
+  [ -n "$list" ] || return
+  local vars=(UNIT="$module" WORK_HOME="$dir" VERILOG_TOP_PARAMS="$params"
+        UNIT_FILES="$(grep -v -e '^[-+]' -e '^[[:space:]]*$' "$list" | tr '\n' ' ')")
+  [ -z "$utilization" ] || vars+=(CORE_UTILIZATION="$utilization")
 
-  local files
-  if [ ! -f "rtl/$module.v" ] || ! files=$(unit_files "$module"); then
-    echo "FAIL $unit: rtl/$module.v missing or in no rtl/*.f list" > "$result"; return
-  fi
-  local top_params=""
-  local param=${params[$unit]:--}
-  [ "$param" = - ] || top_params=$(tr ',=' '  ' <<< "$param")
-  vars=(UNIT="$module" UNIT_FILES="$(echo $files)" WORK_HOME="$dir"
-        VERILOG_TOP_PARAMS="$top_params")
-
-  # Synthesis through detailed routing. The flow's rules are not safe under
-  # parallel make, so the job server of a calling make is not passed on.
-  timeout "$time_limit" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLOW_HOME" \
-    DESIGN_CONFIG="$root/syn/pnr.mk" "${vars[@]}" route > "$dir/flow.log" 2>&1
-  local status=$?
-  local base=asap7/$module/base
-  local odb=$dir/results/$base/5_route.odb
-  local drc_report=$dir/reports/$base/5_route_drc.rpt
-  if [ $status -ne 0 ] || [ ! -s "$odb" ]; then
-    local reason="flow failed"
-    [ $status -eq 124 ] && reason="flow timed out after $time_limit s"
-    local stage
-    stage=$(ls -t "$dir/logs/$base" 2>/dev/null | head -1)
-    local first_error
-    first_error=$(grep -h -m1 -E "^\[?ERROR|Error:|\*\*\* " "$dir/logs/$base"/*.log "$dir/flow.log" \
-      2>/dev/null | head -1 | cut -c1-150)
-    echo "FAIL $unit: $reason${stage:+ in $stage}${first_error:+ ($first_error)}," \
-      "$((SECONDS - started)) s" > "$result"
-    return
-  fi
-  if [ ! -f "$drc_report" ]; then
-    echo "FAIL $unit: no router DRC report, $((SECONDS - started)) s" > "$result"; return
-  fi
-  local drc
-  drc=$(grep -c "violation type" "$drc_report")
-
-  # Sign-off timing on extracted parasitics
-  cat > "$dir/signoff.tcl" <<EOF
-suppress_msg 1212
-define_corners WC BC
-foreach lib {$(flow_variable WC_LIB_FILES)} {
-  read_liberty -corner WC \$lib
-}
-foreach lib {$(flow_variable BC_LIB_FILES)} {
-  read_liberty -corner BC \$lib
-}
-read_db $odb
-read_sdc $root/syn/constraint.sdc
+  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || return
+  cat > "$dir/signoff.tcl" << 'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
-source $(flow_variable PLATFORM_DIR)/setRC.tcl
-
 define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $(flow_variable RCX_RULES)
-write_spef $dir/route.spef
-read_spef $dir/route.spef
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+write_spef $::env(RESULTS_DIR)/5_route.spef
+read_spef $::env(RESULTS_DIR)/5_route.spef
 
-set unrouted [expr { [design_is_routed -verbose] ? 0 : 1 }]
-
-# Cells and utilization, tap and filler cells left out
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
-set cell_area 0.0
-foreach inst [\$block getInsts] {
-  set master [\$inst getMaster]
-  if { [\$master getType] in {CORE_WELLTAP CORE_SPACER} } {
-    continue
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master getType] ni {CORE_WELLTAP CORE_SPACER} } {
+    incr cells
+    set area [expr { $area + double([$master getWidth]) * [$master getHeight] }]
   }
-  incr cells
-  set cell_area [expr { \$cell_area + double([\$master getWidth]) * [\$master getHeight] }]
 }
-set core [\$block getCoreArea]
-set utilization [expr { 100.0 * \$cell_area / (double([\$core dx]) * [\$core dy]) }]
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] }]
+set routed 0
+foreach net [$block getNets] {
+  if { [$net getSigType] ni {POWER GROUND} && [$net getWire] ne "NULL" } {
+    incr routed
+  }
+}
+puts [format "SIZE %d %.1f %.1f %d %d" $cells [expr { $core_area / $dbu / $dbu }] \
+  [expr { 100.0 * $area / $core_area }] $routed [expr { ![design_is_routed -verbose] }]]
 
-# Worst setup and hold slack per corner
-set slacks {}
-foreach corner {WC BC} {
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner > $::env(REPORTS_DIR)/signoff_latency_$corner.rpt
   foreach delay {max min} {
-    report_checks -scenes \$corner -path_delay \$delay -group_path_count 10 \\
-      -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \\
-      > $dir/\${delay}_[string tolower \$corner].rpt
-    set worst [find_timing_paths -scenes \$corner -path_delay \$delay -group_path_count 1]
-    if { [llength \$worst] == 0 } {
-      lappend slacks none
-    } else {
-      lappend slacks [format %.1f [get_property [lindex \$worst 0] slack]]
-    }
+    report_checks -scenes $corner -path_delay $delay -group_path_count 10 \
+      -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 \
+      > $::env(REPORTS_DIR)/signoff_${delay}_$corner.rpt
+    set path [lindex [find_timing_paths -scenes $corner -path_delay $delay] 0]
+    puts [format "SLACK %s %s %.1f" $corner $delay [get_property $path slack]]
   }
 }
-report_check_types -max_slew -max_capacitance -max_fanout -violators > $dir/drv.rpt
-
-puts [format "RESULT %d %.1f %d %s" \$cells \$utilization \$unrouted [join \$slacks]]
 EOF
-  timeout 1800 openroad -no_init -no_splash -exit "$dir/signoff.tcl" > "$dir/signoff.log" 2>&1
-  status=$?
+  timeout 1800 "${flow[@]}" "${vars[@]}" run RUN_SCRIPT="$dir/signoff.tcl" RUN_LOG_NAME_STEM=6_signoff > "$dir/signoff.log" 2>&1
+}
 
-  local line
-  line=$(grep '^RESULT ' "$dir/signoff.log" | tail -1)
-  if [ $status -ne 0 ] || [ -z "$line" ]; then
-    echo "FAIL $unit: no sign-off report (see $build/$unit/signoff.log)," \
-      "$((SECONDS - started)) s" > "$result"; return
+slack() {
+  awk -v c="$2" -v d="$3" '$1 == "SLACK" && $2 == c && $3 == d { s = $4 } END { print s }' "$1"
+}
+
+# One line per unit from its flow, DRC and sign-off reports
+report_unit() {
+  local unit=$1 module=${1%%.*} dir=$build/$1
+  local log=$dir/signoff.log drc_report=$dir/reports/asap7/${1%%.*}/base/5_route_drc.rpt
+  if [ ! -s "$dir/results/asap7/$module/base/5_route.odb" ]; then
+    echo "FAIL $unit: no routed layout," \
+      "$(grep -s -h -m1 -E '^\[?ERROR|Error:' "$dir"/logs/asap7/*/base/*.log "$dir/flow.log" | head -1 | cut -c1-120)"
+    return 1
   fi
-  local cells utilization unrouted setup_wc hold_wc setup_bc hold_bc
-  read -r _ cells utilization unrouted setup_wc hold_wc setup_bc hold_bc <<< "$line"
+  if [ ! -f "$drc_report" ] || [ ! -s "$log" ]; then
+    echo "FAIL $unit: router DRC report or sign-off log missing"
+    return 1
+  fi
 
-  # Pass criteria
-  local problems=()
-  [ "$unrouted" = 0 ] || problems+=("unrouted nets")
-  [ "$drc" = 0 ] || problems+=("$drc DRC violations")
-  local slack
-  for slack in "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"; do
-    if ! [[ $slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-      problems+=("unconstrained corner")
-      break
+  local cells core_area utilization routed unrouted drc setup_wc hold_wc setup_bc hold_bc
+  read -r _ cells core_area utilization routed unrouted <<< "$(grep '^SIZE ' "$log" | tail -1)"
+  drc=$(grep -c 'violation type' "$drc_report")
+  setup_wc=$(slack "$log" WC max) hold_wc=$(slack "$log" WC min)
+  setup_bc=$(slack "$log" BC max) hold_bc=$(slack "$log" BC min)
+  local value number='^-?[0-9]+(\.[0-9]+)?$'
+  for value in "$cells" "$core_area" "$utilization" "$routed" "$unrouted" \
+               "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"; do
+    if ! [[ $value =~ $number ]]; then
+      echo "FAIL $unit: SIZE or SLACK line of signoff.log missing or unparsed"
+      return 1
     fi
   done
-  awk -v a="$setup_wc" -v b="$setup_bc" 'BEGIN { exit !(a < 0 || b < 0) }' \
-    && problems+=("negative setup slack")
-  awk -v a="$hold_wc" -v b="$hold_bc" 'BEGIN { exit !(a < 0 || b < 0) }' \
-    && problems+=("negative hold slack")
+
   local verdict=PASS
-  [ ${#problems[@]} -eq 0 ] || verdict=FAIL
-  local list
-  list=$(IFS=,; echo "${problems[*]:-}")
-  printf "%s %s: cells %s, utilization %s%%, setup %s/%s ps, hold %s/%s ps (WC/BC), DRC %s, %d s%s\n" \
-    "$verdict" "$unit" "$cells" "$utilization" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" \
-    "$drc" $((SECONDS - started)) "${list:+, ${list//,/, }}" > "$result"
+  if [ "$unrouted" != 0 ] || [ "$drc" != 0 ] || awk -v list="$setup_wc $hold_wc $setup_bc $hold_bc" \
+      'BEGIN { n = split(list, s, " "); for (i = 1; i <= n; i++) if (s[i] + 0 < 0) exit 0; exit 1 }'; then
+    verdict=FAIL
+  fi
+  echo "$verdict $unit: cells $cells, core $core_area um2, utilization $utilization%," \
+    "setup $setup_wc/$setup_bc ps, hold $hold_wc/$hold_bc ps (WC/BC), routed nets $routed," \
+    "unrouted $unrouted, DRC $drc"
+  [ $verdict = PASS ]
 }
 
-# Results of an earlier run must not stand in for a unit this run misses
-for unit in "${units[@]}"; do
-  rm -f "$root/$build/$unit/result.txt"
-done
-
-# One unit at a time, because the router takes every core it is given
-for unit in "${units[@]}"; do
-  echo "START $unit ($(date +%H:%M:%S))"
-  run_unit "$unit"
-  cat "$root/$build/$unit/result.txt" 2>/dev/null
-done
-
-echo
 failed=0
 for unit in "${units[@]}"; do
-  result=$root/$build/$unit/result.txt
-  if [ -s "$result" ]; then
-    cat "$result"
-    grep -q '^PASS ' "$result" || failed=1
-  else
-    echo "FAIL $unit: no result"
-    failed=1
+  if [ $report_only = 0 ]; then
+    echo "START $unit ($(date +%H:%M:%S))"
+    run_unit "$unit"
   fi
+  report_unit "$unit" || failed=1
 done
 exit $failed
