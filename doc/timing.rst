@@ -130,14 +130,18 @@ Every other port has an input or output delay against it:
      - Reason
    * - Inputs
      - 500
-     - 0
+     - 30
      - 20% of the period is left to the driving unit and the top-level wiring.
-       For hold we credit no clock-to-output delay.
+       For hold the driving flop gives at least its clock-to-output delay.
    * - Outputs
      - 500
-     - −25
+     - −28
      - The receiving unit gets the same 20%. For hold the port must cover the
        hold time of a flop placed right behind it.
+
+Every port delay counts from the clock pin of one flop of the unit (see Hold
+constraints below). Before placement the clock is ideal, so for ``make
+synth`` this is the ideal clock edge.
 
 Inputs are driven by ``BUFx2`` and outputs carry 4 fF, as the flow assumes
 for its ABC mapping.
@@ -556,26 +560,37 @@ global routing and detailed routing. A unit variant such as
 ``brm_link_rx.mu`` takes its parameters from ``syn/units.txt``, so the two
 lists cannot disagree. Each unit is built in ``build/pnr/<unit>/``.
 
-The flow config ``syn/pnr.mk`` includes ``syn/config.mk`` and adds only the
-fast corner (``CORNERS = WC BC``), so the repair steps see both corners.
-Synthesis, the core utilization of 40% and the placement density of 0.60 are
-those of ``make synth``. The constraints are ``syn/constraint.sdc`` as it
-stands, with the separate minimum and maximum input and output delays on
-every port (see Constraints above). Unlike the post-synthesis timing step we
-set no false path on the reset ports, because placement buffers them.
+Layout uses the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
+``make synth``. The config also names the fast corner (``CORNERS = WC BC``),
+so the repair steps see both corners, and the halo of the spy macros. The
+core utilization is 40% and the placement density 0.60. Unlike the
+post-synthesis timing step we set no false path on the reset ports, because
+placement buffers them.
 
-Units run one at a time, and the flow gets ``PNR_JOBS`` threads (two by
-default). Each unit has a time-out in the list, which ``PNR_TIMEOUT``
-overrides. The flow is run with the job server of a calling make removed,
-because its rules for the floorplan files break under parallel make.
+A few units have so many port bits that the pins do not fit around a die at
+40% utilization (the placer needs two routing tracks per pin on M4 and M5).
+These get a lower core utilization in the third column of the list, so the
+die grows until the pins fit. For example, the configuration banks alone give
+``brm_pf_builder.small`` 3,912 of its 4,932 port bits.
+
+Each unit runs with ``PNR_JOBS`` threads (two by default) and has a time-out
+in the list, which ``PNR_TIMEOUT`` overrides. Units run one after the other,
+and two lists can be run side by side with separate calls. The flow is run
+with the job server of a calling make removed, because its rules for the
+floorplan files break under parallel make.
+
+``syn/pnr.sh --report`` followed by unit names only reads the reports of
+units that were built earlier and prints their result lines, so a long run
+can be checked while it goes on or after it ends.
 
 Sign-off
 ~~~~~~~~
 
-After routing, the script reads the routed database into OpenROAD, extracts
-parasitics with OpenRCX and the platform's rules, and times the layout with
-propagated clocks at the slow corner (SS, 0.63 V, 100 C) and the fast corner
-(FF, 0.77 V, 0 C). A unit passes when every check below holds:
+After routing, the script loads the routed database with the flow's own
+loader, extracts parasitics with OpenRCX and the platform's rules, and times
+the layout with propagated clocks at the slow corner (SS, 0.63 V, 100 C) and
+the fast corner (FF, 0.77 V, 0 C). A unit passes when every check below
+holds:
 
 .. list-table::
    :header-rows: 1
@@ -596,18 +611,79 @@ propagated clocks at the slow corner (SS, 0.63 V, 100 C) and the fast corner
      - no negative slack at either corner
      - OpenSTA on extracted parasitics
 
-A unit also fails when the flow fails or runs past its time-out, when the
-routed database, the DRC report or the timing report is missing, and when a
-corner has no constrained path. ``make pnr`` exits non-zero when any unit of
-the run fails or has no result, and results of an earlier run are cleared
-first. The folder of each unit holds the ten worst setup and hold paths per
-corner (``max_wc.rpt``, ``min_bc.rpt`` and so on) and the slew, capacitance
-and fanout violators (``drv.rpt``), which are reported but are not a pass
-criterion.
+A unit fails when the flow fails or runs past its time-out, and when the
+routed database, the DRC report or a line of the sign-off log (``SIZE`` and
+one ``SLACK`` line per corner and check) is missing or cannot be parsed. A
+corner with no constrained path has no ``SLACK`` line, so it fails too.
+``make pnr`` exits non-zero when any unit fails. The reports folder of each
+unit holds the ten worst setup and hold paths per corner
+(``signoff_max_WC.rpt``, ``signoff_min_BC.rpt`` and so on) and the clock
+latency per corner (``signoff_latency_BC.rpt``).
 
 The cell count is taken after routing. It includes the clock tree and the
 buffers that the flow adds for repair and hold, and leaves out tap and filler
-cells. Utilization is that cell area over the core area.
+cells. Utilization is that cell area over the core area. Routed nets are the
+signal nets that have a wire.
+
+Hold constraints
+~~~~~~~~~~~~~~~~
+
+A unit is timed alone, but in the chip every port faces a flop of a
+neighbouring unit on the same clock tree. With delays counted from the ideal
+clock edge and a minimum input delay of 0, a path from an input straight
+into a flop had to cover the whole insertion delay of the unit's own tree,
+and the hold repair of the flow ran out of buffers (RSZ-0060) in clock tree
+synthesis on ``brm_vtx_rx``, ``brm_link_rx``, ``brm_link_rx.mu`` and
+``brm_crosspoint``.
+
+We first gave the inputs a fixed credit taken from a routed unit: the
+earliest clock leaf of ``brm_tm_pulses`` at the fast corner (23.6 ps) plus the
+fastest clock-to-output delay of the flop (46.2 ps), 69 ps in all. That
+fixes the fast corner but not the slow one, where the tree of ``brm_vtx_rx``
+alone is 93 ps to 101 ps deep and the flop needs 27.6 ps of hold. Its input
+registers were still 30.5 ps short at the slow corner after clock tree
+synthesis, and the repair stopped at its buffer cap again. One SDC figure
+cannot follow the tree through both corners.
+
+The SDC therefore counts every port delay from the clock pin of the first flop
+of the unit (``-reference_pin``), so the neighbour's flop is clocked exactly
+when that leaf is, at each corner. What is left for hold is the figures of
+the flop itself, from the ASAP7 liberty of the sequential cells (RVT). Every
+flop of the mapped netlists is ``DFFHQx4_ASAP7_75t_R``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value (ps)
+     - Source
+   * - Clock to ``Q``, fastest entry
+     - 46.2
+     - ``DFFHQx4`` at the fast corner, 5 ps clock slew, 0.72 fF load
+   * - Skew allowed between two leaves
+     - 16
+     - our margin, see the measured spread in the results
+   * - Minimum input delay
+     - 30
+     - 46.2 − 16, rounded down
+   * - Hold time
+     - 27.6
+     - ``DFFHQx4`` at the slow corner, as timed on ``brm_vtx_rx``
+   * - Minimum output delay
+     - −28
+     - −27.6, rounded away from zero
+
+For example, ``s_axis_tdata[1]`` of ``brm_vtx_rx`` goes through one input
+buffer into ``beat_data_reg[1]``. After clock tree synthesis at the slow
+corner the input counts from the reference leaf at 93.4 ps, so the data
+arrives at 152.0 ps. The capturing flop is clocked at 101.0 ps and needs the
+data until 128.6 ps, so hold has 23.4 ps of slack, where the fixed 69 ps
+credit left it 30.9 ps short.
+
+Note that the maximum delays keep their value of 500 ps but now count from
+the same leaf. An input therefore no longer gets the insertion delay of the
+unit's tree as free setup time, and an output gets it back, which is what
+the chip gives.
 
 Units above 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -620,7 +696,7 @@ size through a parameter set of their own:
    :header-rows: 1
 
    * - Unit
-     - Covered by
+     - Stood for by
    * - ``brm_region_out``
      - ``brm_region_out.clu`` and ``brm_region_out.mu`` (fewer crosspoints
        and a smaller store), ``brm_crosspoint``, ``brm_concentrator``,
@@ -637,170 +713,94 @@ size through a parameter set of their own:
    * - ``brm_tm_distributor``
      - ``brm_tm_lane``, ``brm_tm_slot``, ``brm_tm_pulses``
    * - ``brm_pf_builder``
-     - nothing yet, because it has neither parameters nor sub-units
+     - ``brm_pf_builder.small`` (4 tracks and 4 clusters)
 
-Paths that cross from one of these modules into its neighbour inside the
-larger unit are timed only against the port budgets of the SDC.
+``brm_pf_builder`` takes its track and cluster counts as parameters
+(``N_TRK``, ``N_CLU``), which default to the region capacities of 24 and 16.
+Every track has its own E/p test and every cluster its own sum, residual and
+threshold, so a smaller count keeps every path of the builder and only
+narrows the selects and fans out the configuration less. At 4 tracks and 4
+clusters it has 11,880 cells after synthesis (8 and 8 give 22,477, 12 and 8
+give 29,792). Paths that cross from one of these modules into its neighbour
+inside the larger unit are timed only against the port budgets of the SDC.
 
 Results
 ~~~~~~~
 
-The figures below come from one ``make pnr`` run with ``PNR_JOBS=2`` through
-the slot script, on a machine shared with other builds at a load of about 15
-on eight cores. The run was stopped after ``brm_link_lane`` for lack of time,
-so the list from ``brm_min_tree`` on has not been run. Setup and hold are the
-worst slack at the slow (WC) and fast (BC) corner, DRC is the count of the
-detailed router, and the run time covers the flow and sign-off. Every unit
-that reached routing had every net routed and no slew, capacitance or fanout
-violation.
+The figures below come from ``make pnr`` runs of ``syn/pnr.sh`` with this
+SDC and config, on a machine shared with other builds at a load of about 17
+on eight cores. ``brm_pf_builder.small`` ran with ``PNR_JOBS=2`` while the
+list ran smallest first with ``PNR_JOBS=1`` beside it. Setup and hold are the
+worst slack at the slow (WC) and fast (BC) corner on extracted parasitics,
+core area is in square micrometres, and DRC is the count of the detailed
+router. No unit that reached routing had an unrouted net.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Core area
      - Utilization
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
+     - Routed nets
      - DRC
-     - Run time (s)
      - Result
    * - ``brm_tm_pulses``
-     - 114
+     - 113
+     - 30.0
      - 42%
-     - 1587.4 / 1810.7
-     - 12.2 / 5.3
+     - 1535.4 / 1785.4
+     - 64.6 / 35.5
+     - 120
      - 0
-     - 173
      - pass
    * - ``brm_counter``
-     - 194
+     - 193
+     - 63.4
      - 44%
-     - 1648.1 / 1845.2
-     - 25.3 / 10.5
+     - 1597.8 / 1821.9
+     - 95.4 / 38.6
+     - 195
      - 0
-     - 209
      - pass
    * - ``brm_region_filter``
      - 248
+     - 54.3
      - 46%
      - 944.1 / 1249.6
-     - 120.7 / 42.6
+     - 147.7 / 69.6
+     - 270
      - 0
-     - 207
      - pass
    * - ``brm_pu_normalize``
      - 233
+     - 51.2
      - 43%
      - 796.9 / 1188.7
-     - 73.3 / 20.2
+     - 100.3 / 47.2
+     - 253
      - 0
-     - 219
      - pass
    * - ``brm_vtx_rx``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 219
-     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
-   * - ``brm_link_rx``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 223
-     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
-   * - ``brm_crosspoint``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 205
-     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
-   * - ``brm_link_rx.mu``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 196
-     - fail, hold repair stopped at its buffer cap (RSZ-0060) in clock tree synthesis
-   * - ``brm_tm_slot``
-     - 1,574
-     - 47%
-     - 1171.9 / 1352.1
-     - 10.8 / 7.0
+     - 439
+     - 162.4
+     - 46%
+     - 1667.6 / 1861.6
+     - 23.7 / 27.5
+     - 511
      - 0
-     - 565
-     - pass
-   * - ``brm_csr``
-     - 2,279
-     - 50%
-     - 1482.0 / 1769.3
-     - 21.6 / 3.2
-     - 0
-     - 639
-     - pass
-   * - ``brm_link_lane``
-     - 1,827
-     - 42%
-     - 1347.3 / 1756.9
-     - 20.9 / 7.1
-     - 0
-     - 554
      - pass
 
-The cell and utilization figures were recomputed from the same routed
-databases after the run, because the first version of the sign-off step
-counted the filler cells. The slacks and DRC counts are those of the run.
+The remaining units of the list have not been run on this version: ``brm_link_rx``, ``brm_crosspoint``, ``brm_link_rx.mu``, ``brm_tm_slot``, ``brm_csr``, ``brm_link_lane``, ``brm_min_tree``, ``brm_event_seq``, ``brm_concentrator``, ``brm_pu_sum``, ``brm_pu_lane``, ``brm_region_out.mu``, ``brm_sort_layer``, ``brm_ingress.mu``, ``brm_tm_lane``, ``brm_pf_builder.small``, ``brm_spy``, ``brm_pu_back``, ``brm_ingress``, ``brm_packer``, ``brm_pipe_load``, ``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store``.
+The runs of ``brm_link_rx``, ``brm_pf_builder.small`` were still going when these figures were taken.
 
-Hold at registered inputs
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``brm_vtx_rx``, ``brm_link_rx``, ``brm_link_rx.mu`` and ``brm_crosspoint``
-stop in clock tree synthesis, so they have no layout. Their inputs reach
-flops through little or no logic (``s_axis_tdata`` to ``beat_data_reg`` in
-the receivers, for example). After clock tree synthesis the flops are
-clocked well after the ideal edge at the slow corner (74 ps to 127 ps in the
-units that pass), while the SDC launches every input at the ideal edge with
-a minimum delay of 0. Hold at such an input is then short by the insertion
-delay plus the hold time of the flop:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst hold before repair (ps)
-     - Endpoint
-     - Endpoints violating
-   * - ``brm_vtx_rx``
-     - −99.5
-     - ``beat_data_reg[39]``
-     - 82
-   * - ``brm_link_rx``
-     - −121.4
-     - ``beat_data_reg[34]``
-     - 100
-   * - ``brm_link_rx.mu``
-     - −121.7
-     - ``beat_data_reg[43]``
-     - 86
-   * - ``brm_crosspoint``
-     - −124.4
-     - ``count_reg[1]``
-     - 239
-
-The hold repair of the flow inserts delay buffers until it reaches its cap
-on added buffers and then stops the flow (RSZ-0060). The units that pass
-have logic between their inputs and their flops, and their hold slack at
-the fast corner is small (3.2 ps on ``brm_csr``). The flop that drives such
-an input in the chip sits on the same clock tree and is clocked about as
-late, so the minimum input delay of 0 is pessimistic by the whole insertion
-delay. We have not changed the SDC or the buffer cap for this run.
+The clock leaves of a unit are close together. The widest spread so far is
+9.95 ps at the slow corner and 4.56 ps at the fast corner (``brm_vtx_rx``),
+within the 16 ps that the minimum input delay allows for.
+``brm_region_filter`` and ``brm_pu_normalize`` have no flop, so their port
+delays count from the ideal clock edge.
 
 Note that OpenSTA warns (STA-1111) that the XOR, XNOR and half-adder cells
 of the fast-corner liberty files have an arc that the slow-corner files lack.
