@@ -641,7 +641,7 @@ earliest clock leaf of ``brm_tm_pulses`` at the fast corner (23.6 ps) plus the
 fastest clock-to-output delay of the flop (46.2 ps), 69 ps in all. That
 fixes the fast corner but not the slow one, where the tree of ``brm_vtx_rx``
 alone is 93 ps to 101 ps deep and the flop needs 27.6 ps of hold. Its input
-registers were still 30.5 ps short at the slow corner after clock tree
+registers were still 30.9 ps short at the slow corner after clock tree
 synthesis, and the repair stopped at its buffer cap again. One SDC figure
 cannot follow the tree through both corners.
 
@@ -792,13 +792,51 @@ router. No unit that reached routing had an unrouted net.
      - 511
      - 0
      - pass
+   * - ``brm_link_rx``
+     - 1,311
+     - 484.2
+     - 44%
+     - 625.1 / 1371.5
+     - 16.0 / 27.3
+     - 1,403
+     - 0
+     - pass
+   * - ``brm_crosspoint``
+     - 1,182
+     - 434.5
+     - 42%
+     - 1476.1 / 1754.0
+     - 52.1 / 35.8
+     - 1,220
+     - 0
+     - pass
+   * - ``brm_link_rx.mu``
+     - 1,348
+     - 496.2
+     - 45%
+     - 606.0 / 1354.8
+     - 18.7 / 24.5
+     - 1,440
+     - 0
+     - pass
 
-The remaining units of the list have not been run on this version: ``brm_link_rx``, ``brm_crosspoint``, ``brm_link_rx.mu``, ``brm_tm_slot``, ``brm_csr``, ``brm_link_lane``, ``brm_min_tree``, ``brm_event_seq``, ``brm_concentrator``, ``brm_pu_sum``, ``brm_pu_lane``, ``brm_region_out.mu``, ``brm_sort_layer``, ``brm_ingress.mu``, ``brm_tm_lane``, ``brm_pf_builder.small``, ``brm_spy``, ``brm_pu_back``, ``brm_ingress``, ``brm_packer``, ``brm_pipe_load``, ``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store``.
-The runs of ``brm_link_rx``, ``brm_pf_builder.small`` were still going when these figures were taken.
+The runs of ``brm_tm_slot`` and ``brm_pf_builder.small`` were still going when
+these figures were taken. The detailed router had left 2,700 violations on
+``brm_pf_builder.small`` after its first pass, so that unit has no figures
+yet. The other units of the list have not been run on this version:
+``brm_csr``, ``brm_link_lane``, ``brm_min_tree``, ``brm_event_seq``,
+``brm_concentrator``, ``brm_pu_sum``, ``brm_pu_lane``, ``brm_region_out.mu``,
+``brm_sort_layer``, ``brm_ingress.mu``, ``brm_tm_lane``, ``brm_spy``,
+``brm_pu_back``, ``brm_ingress``, ``brm_packer``, ``brm_pipe_load``,
+``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store``.
 
-The clock leaves of a unit are close together. The widest spread so far is
-9.95 ps at the slow corner and 4.56 ps at the fast corner (``brm_vtx_rx``),
-within the 16 ps that the minimum input delay allows for.
+The spread of the clock leaves within a unit is at most 11.1 ps at the fast
+corner (``brm_link_rx.mu``), within the 16 ps that the minimum input delay
+allows for. At the slow corner it reaches 20.7 ps on the same unit, more than
+the allowance, but there the flop's clock-to-output delay is far above the
+fast-corner figure that the 30 ps rests on, and every unit run so far meets
+hold at both corners.
+
 ``brm_region_filter`` and ``brm_pu_normalize`` have no flop, so their port
 delays count from the ideal clock edge.
 
