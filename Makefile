@@ -24,10 +24,21 @@ CCACHE_DIR   := $(abspath $(BUILD))/ccache
 endif
 export OBJCACHE CCACHE_DIR
 
-RTL_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv)
+RTL_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv) dv/coverage/scope.vlt
+
+# Every testbench of make test carries line, branch and cover-point coverage,
+# and make coverage reads the data of those runs. COVERAGE=0 leaves it out.
+COVERAGE     ?= 1
+ifeq ($(COVERAGE),1)
+COV_VFLAGS   := --coverage-line --coverage-user dv/coverage/scope.vlt
+else
+COV_VFLAGS   :=
+endif
+export TB_COVERAGE_FLAGS := $(COV_VFLAGS)
+
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
-                --output-split 20000 --output-split-cfuncs 2000
+                --output-split 20000 --output-split-cfuncs 2000 $(COV_VFLAGS)
 # Unit testbenches run for seconds, so their C++ is compiled without optimization
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
@@ -38,7 +49,7 @@ EQUIV_IDS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.txt
 RESULTS      := $(BUILD)/results
 INST_BIN     := $(BUILD)/tb/instance/Vtb_instance
 CHIP_BIN     := $(BUILD)/tb/chip/obj/Vtb_chip
-TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tb/*.vlt) $(RTL_SOURCES)
+TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tb/*.vlt dv/tb/*.cpp) $(RTL_SOURCES)
 LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slang,lint-$(tool)-$(top)))
 ELAB_CHECKS  := elab-instance elab-top
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
@@ -130,25 +141,10 @@ $(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(c
 endef
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
 
-# Coverage builds of the unit testbenches live apart from the normal ones
-COV_DIR      := $(BUILD)/coverage
-COV_VFLAGS   := --coverage-line --coverage-user
-
-define cov_unit_rule
-$(COV_DIR)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
-	@rm -rf $(COV_DIR)/$(1); mkdir -p $(COV_DIR)/$(1)
-	+@$(VERILATOR) $(VFLAGS_TB) $(COV_VFLAGS) --Mdir $(COV_DIR)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
-	    -o Vtb_$(1) > $(COV_DIR)/$(1)/build.log 2>&1 \
-	  && $(MAKE) -C $(COV_DIR)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(COV_DIR)/$(1)/build.log 2>&1 \
-	  || { echo "FAIL coverage build $(1)"; tail -40 $(COV_DIR)/$(1)/build.log; }
-
-$(COV_DIR)/results/$(1): $(COV_DIR)/$(1)/Vtb_$(1) FORCE
-	@bash dv/coverage/run.sh unit $(1)
-endef
-$(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_rule,$(t))))
-
-coverage: $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS))
-	@bash dv/coverage/run.sh report $(UNIT_TESTS)
+# Coverage of the runs of make test. In one make run with test the tests run
+# once and this report reads their data.
+coverage: $(addprefix $(RESULTS)/,$(UNIT_TESTS) $(TOP_TESTS))
+	@bash dv/coverage/run.sh report $(UNIT_TESTS) $(TOP_TESTS)
 
 synth:
 	@bash syn/synth.sh

@@ -233,11 +233,56 @@ Configuration, counters and resets
        ``c_spy_play_rearmed``, ``c_spy_stop_armed``, ``c_spy_clear_done``,
        ``c_spy_window_write``, ``c_spy_reset_in_window``
 
-Cover points
-------------
+Coverage
+--------
 
-``make coverage`` builds every unit testbench with ``--coverage-user`` and
-prints each cover point with its hit count after the line and branch figures.
-A cover point that no unit test hits fails the target. The instance testbench
-binds the same checkers, but it gives no coverage data (see the README), so
-its hits are not counted.
+Every testbench that ``make test`` builds, unit, instance and chip, is
+verilated with ``--coverage-line`` and ``--coverage-user``, so each test run
+leaves its own coverage data in the build folder, ``build/NAME/coverage.dat``
+for a unit test and ``build/top_NAME.dat`` for a top-level test. ``make
+coverage`` merges the data of all of them with ``verilator_coverage`` and
+prints the lines and branches of every RTL file and in total, then every cover
+point of the checkers with its hit count. It depends on the test runs, so in
+one make run with ``test``, as in CI, the tests run once and the report reads
+their data. ``make coverage`` on its own runs the tests first. ``COVERAGE=0``
+builds the testbenches without coverage.
+
+Verilator's line coverage has one point per block of statements, and its
+branch coverage has one point per arm of every ``if``, ``case`` and ``?:`` in
+procedural code. Continuous assignments and instances carry no points, so a
+purely structural file such as ``brm_region_pipe.v`` shows none.
+``dv/coverage/scope.vlt`` turns line and branch points off in the testbench,
+checker and model sources, so only the RTL pays for counters. The cover
+properties of the checkers stay in as user points.
+
+We drop the instance path from every point before the merge, so a module
+counts once however many testbenches and instances reach it, and a point is
+covered when any test hits it. A cover point's hits are summed over the
+parameter sets of its checker. ``build/coverage/annotated`` holds a copy of
+each RTL file with the count of every point listed under its line, and a
+missed point is marked with ``%`` (the line numbers of the copy differ from
+the source).
+
+The instance and chip testbenches run from their own main loop,
+``dv/tb/brm_main.cpp``, instead of the one that ``--main`` generates. The
+generated loop writes the coverage data after ``final()``, but ``final()``
+deletes the models of the hierarchical blocks (``brm_instance``,
+``brm_linker`` and ``brm_pf_builder``) and their counters with them, so the
+write read freed memory and the instance testbench ended in a segmentation
+fault in ``VerilatedCovImp::write``. Our loop writes the data first. A small
+design can survive the stale read and write plausible counts, but valgrind
+reports it there too.
+
+The target is 90 % of the lines and of the branches, both in total and for
+``brm_instance.v`` and ``brm_top.v`` on their own. Exclusions are listed in
+``dv/coverage/exclusions.txt``, one a line with the file, a source line or
+range, and the reason. ``make coverage`` fails when:
+
+- a test did not pass or left no data, or a line of its data cannot be parsed
+- a line of the exclusions cannot be parsed, or an exclusion matches no point
+- an RTL file is read by no testbench, or has procedural code but no point
+- a target is missed
+- a cover point of the checkers, or one named in this plan, is never hit or
+  is in no testbench
+- ``verilator_coverage`` gives other totals than the report
+

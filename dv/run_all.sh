@@ -17,7 +17,7 @@ shift
 case $mode in
   unit)
     name=$1
-    rm -f "$results/$name"
+    rm -f "$results/$name" "$build/$name/coverage.dat"
     bash dv/run_test.sh "$name" "$build/$name/Vtb_$name" "$build/$name/run.log"
     record "$name" $?
     ;;
@@ -29,7 +29,8 @@ case $mode in
     read -r _ runner args < <(grep -E "^$name[[:space:]]" dv/top_tests.txt)
     if [[ -z ${runner:-} ]]; then echo "FAIL $name (not in dv/top_tests.txt)"; record "$name" 1; exit 0; fi
     log=$build/top_$name.log
-    TB_NOBUILD=1 bash "$runner" $args > "$log" 2>&1
+    rm -f "$build/top_$name.dat"
+    TB_NOBUILD=1 TB_COVERAGE=$build/top_$name.dat bash "$runner" $args > "$log" 2>&1
     rc=$?
     if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log"; then
       echo "PASS $name: $(grep '^TEST PASSED' "$log" | head -1 | cut -c13-)"

@@ -1,61 +1,64 @@
 #!/usr/bin/env bash
-# Coverage runs and report: run.sh unit NAME | report NAME...
+# Coverage report over the runs of make test: run.sh report NAME...
 set -u
 cd "$(dirname "$0")/../.."
-cov=${BUILD:-build}/coverage
+build=${BUILD:-build}
+cov=$build/coverage
 exclusions=dv/coverage/exclusions.txt
 target=90
-mkdir -p "$cov/data" "$cov/results" "$cov/logs"
-
-record() {
-  local name=$1 rc=$2
-  if [[ $rc -eq 0 ]]; then echo pass > "$cov/results/$name"; else echo fail > "$cov/results/$name"; fi
-}
-
-run_unit() {
-  local name=$1
-  rm -f "$cov/data/$name.dat" "$cov/results/$name"
-  bash dv/run_test.sh "$name" "$cov/$name/Vtb_$name" "$cov/logs/$name.log" \
-    +verilator+coverage+file+"$cov/data/$name.dat"
-  record "$name" $?
-}
+# Files that must reach the target on their own as well as in the total
+own_target="rtl/brm_instance.v rtl/brm_top.v"
+rm -rf "$cov"
+mkdir -p "$cov"
 
 report() {
   local status=0 name data=()
 
-  # Every run must have passed and left its data
+  # Every run must have passed and left its data. A unit test writes it into
+  # its own build folder and a top-level test next to its log.
+  local file builds=()
   for name in "$@"; do
-    if [[ $(cat "$cov/results/$name" 2>/dev/null) != pass ]]; then
+    if [[ -d dv/unit/$name ]]; then
+      file=$build/$name/coverage.dat; builds+=("$build/$name")
+    else
+      file=$build/top_$name.dat
+    fi
+    if [[ $(cat "$build/results/$name" 2>/dev/null) != pass ]]; then
       echo "FAIL coverage: $name did not run to a pass"; status=1
-    elif ! head -1 "$cov/data/$name.dat" 2>/dev/null | grep -q '^# SystemC::Coverage'; then
+    elif ! head -1 "$file" 2>/dev/null | grep -q '^# SystemC::Coverage'; then
       echo "FAIL coverage: $name left no coverage data"; status=1
-    elif tail -n +2 "$cov/data/$name.dat" | grep -qvaE "^C '.*' [0-9]+\$"; then
+    elif tail -n +2 "$file" | grep -qvaE "^C '.*' [0-9]+\$"; then
       echo "FAIL coverage: unparsed line in the data of $name"; status=1
     else
-      data+=("$cov/data/$name.dat")
+      data+=("$file")
     fi
   done
+  [[ -d $build/tb ]] && builds+=("$build/tb")
   if [[ ${#data[@]} -eq 0 ]]; then echo "FAIL coverage: no data"; return 1; fi
 
   # Merge by source position. The hierarchy field is dropped first, so that a
   # module counts once however many testbenches and instances reach it.
   rm -rf "$cov/flat"; mkdir -p "$cov/flat"
+  local index=0
   for file in "${data[@]}"; do
-    sed "s/\x01h\x02[^\x01']*//" "$file" > "$cov/flat/$(basename "$file")"
+    index=$((index + 1))
+    sed "s/\x01h\x02[^\x01']*//" "$file" > "$cov/flat/$index.dat"
   done
   verilator_coverage --write "$cov/merged.dat" "$cov"/flat/*.dat || { echo "FAIL coverage: merge"; return 1; }
 
   # Source files read by the coverage builds
-  find "$cov" -name '*__verFiles.dat' -exec awk '$1 == "S" {gsub(/"/, "", $NF); print $NF}' {} + \
+  find "${builds[@]}" -name '*__verFiles.dat' -exec awk '$1 == "S" {gsub(/"/, "", $NF); print $NF}' {} + \
     | sed "s|^$PWD/||" | sort -u > "$cov/sources.txt"
 
   # A file without points counts as structural only if it has no procedural
   # block, because Verilator puts no point on instances or plain assignments.
   ls rtl/*.v > "$cov/rtl_files.txt"
+  grep -o '``c_[a-z0-9_]*``' doc/testplan.rst | tr -d '`' | sort -u > "$cov/planned.txt"
+  [[ -s $cov/planned.txt ]] || { echo "FAIL coverage: no cover points in doc/testplan.rst"; status=1; }
   grep -lE '^[[:space:]]*(always|initial|function|task)\b' rtl/*.v > "$cov/procedural.txt"
   awk -v excl="$exclusions" -v target="$target" -v kept="$cov/rtl.dat" \
       -v rtl_list="$cov/rtl_files.txt" -v sources="$cov/sources.txt" \
-      -v procedural_list="$cov/procedural.txt" '
+      -v procedural_list="$cov/procedural.txt" -v own_target="$own_target" -v planned_list="$cov/planned.txt" '
     # Keep the RTL points, drop the excluded ones, and count per file
     function fail(msg) { failures = failures "FAIL coverage: " msg "\n"; bad = 1 }
     function pct(hit, all) { return all ? sprintf("%5.1f %%", 100 * hit / all) : "    -  " }
@@ -83,6 +86,9 @@ report() {
       while ((getline row < rtl_list) > 0) rtl[row] = 1
       while ((getline row < sources) > 0) read_in[row] = 1
       while ((getline row < procedural_list) > 0) procedural[row] = 1
+      while ((getline row < planned_list) > 0) planned[row] = 1
+      split(own_target, own_list, " ")
+      for (i in own_list) own[own_list[i]] = 1
       print "# SystemC::Coverage-3" > kept
     }
     NR == 1 && /^# SystemC::Coverage/ { next }
@@ -124,8 +130,13 @@ report() {
     END {
       for (e = 1; e <= n_excl; e++) if (!used[e]) fail("exclusion matches no point: " excl_text[e])
       for (i = 1; i <= user_all; i++) {
-        if (cover_count[i] > 0) user_hit++
+        if (cover_count[i] > 0) { user_hit++; name_hit[cover_name[i]] = 1 }
         else fail("cover point " cover_name[i] " never hit at " cover_place[i])
+        name_built[cover_name[i]] = 1
+      }
+      for (name in planned) {
+        if (!(name in name_built)) fail("cover point " name " of the test plan is in no coverage build")
+        else if (!(name in name_hit)) fail("cover point " name " of the test plan is never hit")
       }
       printf "%-28s %14s %9s %14s %9s\n", "RTL file", "lines", "", "branches", ""
       n_files = 0
@@ -150,7 +161,9 @@ report() {
           }
         } else if ((la && lh < la * target / 100) || (ba && bh < ba * target / 100)) {
           note = "under " target " %"
+          if (file in own) fail(file " is under " target " %")
         }
+        if (file in own && la + ba == 0) fail(file " has no points")
         printf "%-28s %6d/%-6d %s %6d/%-6d %s  %s\n", file, lh, la, pct(lh, la), bh, ba, pct(bh, ba), note
         line_hit += lh; line_all += la; branch_hit += bh; branch_all += ba
       }
@@ -199,10 +212,9 @@ report() {
   return $status
 }
 
-mode=${1:?usage: run.sh unit NAME | report NAME...}
+mode=${1:?usage: run.sh report NAME...}
 shift
 case $mode in
-  unit) run_unit "$1" ;;
   report) report "$@" ;;
-  *) echo "usage: run.sh unit NAME | report NAME..."; exit 2 ;;
+  *) echo "usage: run.sh report NAME..."; exit 2 ;;
 esac

@@ -19,13 +19,17 @@ done
 # coroutine. Under make the compiles share its job slots.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
+
+# Coverage is built in as in run_tb.sh, and so is its own main
+coverage=${TB_COVERAGE_FLAGS---coverage-line --coverage-user dv/coverage/scope.vlt}
 build_tb() {
   rm -rf "$build/obj"
   mkdir -p "$build/obj"
-  verilator --cc --exe --main --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -O2 --hierarchical dv/tb/brm_hier.vlt \
+  verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
     --output-split 20000 --output-split-cfuncs 2000 \
-    -f dv/tb/chip.f --top-module tb_chip --Mdir "$build/obj" -o Vtb_chip > "$build/build.log" 2>&1 \
+    -f dv/tb/chip.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=Vtb_chip \
+    --top-module tb_chip --Mdir "$build/obj" -o Vtb_chip > "$build/build.log" 2>&1 \
     && printf 'Vtb_chip___024root__%%.o: override %s\n' "OPT_FAST = -O0" \
       "VK_PCH_I_FAST = -include Vtb_chip__pch.h" > "$build/obj/tb_top.mk" \
     && make $jobs -C "$build/obj" -f Vtb_chip.mk -f tb_top.mk \
@@ -38,7 +42,7 @@ build_tb() {
 stale() {
   local f
   [[ -x $build/obj/Vtb_chip ]] || return 0
-  for f in dv/tb/chip.f dv/tb/brm_hier.vlt $(grep -hv '^[-+]' dv/tb/chip.f) rtl/*.f rtl/*.v rtl/*.vh; do
+  for f in dv/tb/chip.f dv/tb/brm_hier.vlt dv/tb/brm_main.cpp dv/coverage/scope.vlt $(grep -hv '^[-+]' dv/tb/chip.f) rtl/*.f rtl/*.v rtl/*.vh; do
     [[ -f $f && $f -nt $build/obj/Vtb_chip ]] && return 0
   done
   return 1
@@ -49,7 +53,8 @@ if [[ -z ${TB_NOBUILD:-} ]] && stale; then build_tb; fi
 if [[ ! -x $build/obj/Vtb_chip ]]; then echo "FAIL $mode (no binary $build/obj/Vtb_chip)"; exit 1; fi
 
 log=$build/$mode.log
-"$build/obj/Vtb_chip" +test="$mode" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
+"$build/obj/Vtb_chip" +test="$mode" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"${TB_COVERAGE:-$build/$mode.dat}" "$@" \
   > "$log" 2>&1 || { tail -60 "$log"; exit 1; }
 grep -E '^(latency|events per lane|headers skipped|DISCARDED|TEST PASSED)' "$log"
 grep -q '^TEST PASSED' "$log"

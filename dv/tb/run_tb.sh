@@ -24,13 +24,19 @@ done
 # job slots.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
+
+# Line, branch and cover-point coverage is built in unless TB_COVERAGE_FLAGS is
+# set empty. dv/tb/brm_main.cpp replaces --main so that the data is written
+# while the hierarchical blocks still exist.
+coverage=${TB_COVERAGE_FLAGS---coverage-line --coverage-user dv/coverage/scope.vlt}
 build_tb() {
   rm -rf "$build"
   mkdir -p "$build"
-  verilator --cc --exe --main --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt \
+  verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
     --output-split 20000 --output-split-cfuncs 2000 \
-    -f "$filelist" --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
+    -f "$filelist" dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top \
+    --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
     && printf 'V%s___024root__%%.o: override %s\n' "$top" "OPT_FAST = -O0" \
       "$top" "VK_PCH_I_FAST = -include V${top}__pch.h" > "$build/tb_top.mk" \
     && make $jobs -C "$build" -f "V$top.mk" -f tb_top.mk \
@@ -42,8 +48,9 @@ if [[ $test == --build ]]; then build_tb; exit 0; fi
 if [[ -z ${TB_NOBUILD:-} ]]; then build_tb; fi
 if [[ ! -x $build/V$top ]]; then echo "FAIL $test (no binary $build/V$top)"; exit 1; fi
 
-# Runs of one test that may go in parallel name their own log
+# Runs of one test that may go in parallel name their own log and data
 log=${TB_LOG:-$build/$test.log}
-"$build/V$top" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
+"$build/V$top" +test="$test" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+coverage+file+"${TB_COVERAGE:-$build/$test.dat}" "$@" \
   > "$log" 2>&1 || { tail -60 "$log"; exit 1; }
 grep -E '^(coverage|latency|throughput|TEST PASSED)' "$log"
