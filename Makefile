@@ -153,6 +153,23 @@ coverage: $(addprefix $(COV_DIR)/results/,$(UNIT_TESTS))
 synth:
 	@bash syn/synth.sh
 
+# Full-size synthesis of brm_top, one module per parameter set, with the cell
+# count and slow-corner timing of the instance and the chip-level units
+# (outside CI, about an hour)
+GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
+GATE_TEST    ?= inst_corner
+.PHONY: synth-full gate xstart
+synth-full:
+	@bash syn/synth_full.sh
+
+# Gate-level runs of the full-size netlist: one top-level test in Verilator
+# and the reset from an all-X start in Icarus (outside CI)
+gate:
+	@bash dv/gate/run_gate.sh instance $(GATE_NETLIST) +test=$(GATE_TEST) +seed=1
+
+xstart:
+	@bash dv/gate/run_xstart.sh instance $(GATE_NETLIST)
+
 # Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
 .PHONY: pnr
 pnr:

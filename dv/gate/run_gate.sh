@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Gate-level test in Verilator: run_gate.sh instance|UNIT <netlist> [plusargs]
+# A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
+# of its RTL.
+set -u
+cd "$(dirname "$0")/../.."
+bench=${1:?usage: run_gate.sh instance|UNIT <netlist> [plusargs]}
+netlist=${2:?usage: run_gate.sh instance|UNIT <netlist> [plusargs]}
+shift 2
+build=${GATE_BUILD:-${BUILD:-build}/gate}/$bench
+jobs=${GATE_JOBS:-2}
+export TMPDIR=/tmp
+
+if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL gate $bench: FLOW_HOME not set"; exit 1; fi
+if [ ! -s "$netlist" ]; then echo "FAIL gate $bench: no netlist $netlist"; exit 1; fi
+if [ "$bench" = instance ]; then
+  top=tb_instance
+  sources="dv/tb/brm_tb_pkg.sv dv/tb/tb_instance.sv"
+elif [ -f "dv/unit/$bench/files.f" ]; then
+  # Testbench files only, with no RTL and no bound checker, because the
+  # checkers read registers that synthesis renames. The smoke bench reads
+  # internal nets of the regionizer.
+  top=tb_$bench
+  sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v '_smoke\.sv$' | tr '\n' ' ')
+else
+  echo "FAIL gate: unknown bench $bench"; exit 1
+fi
+rm -rf "$build"
+mkdir -p "$build"
+
+# Cell models from the liberty functions, because Verilator does not take the
+# UDP tables of the platform's flop models
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+yosys -q -l "$build/cells.log" -p "read_liberty -ignore_miss_func \
+  $lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz; write_verilog -noattr $build/cells.v" \
+  || { echo "FAIL gate $bench: cell models"; exit 1; }
+
+# Build
+started=$SECONDS
+/usr/bin/time -v -o "$build/build_time.txt" bash -c "
+  verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN \
+    --output-split 20000 --output-split-cfuncs 2000 \
+    $build/cells.v $netlist dv/models/fakeram7_64x256.v $sources \
+    --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
+  make -j $jobs -C $build -f V$top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $build/build.log 2>&1"
+status=$?
+build_seconds=$((SECONDS - started))
+build_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build_time.txt")
+echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB" > "$build/figures.txt"
+if [ $status -ne 0 ] || [ ! -x "$build/V$top" ]; then
+  echo "FAIL gate $bench: build failed after $build_seconds s, peak $((${build_peak:-0} / 1024)) MB"
+  tail -20 "$build/build.log"
+  exit 1
+fi
+
+# Run
+started=$SECONDS
+/usr/bin/time -v -o "$build/run_time.txt" "$build/V$top" +verilator+rand+reset+2 +verilator+seed+1 "$@" \
+  > "$build/run.log" 2>&1
+status=$?
+run_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/run_time.txt")
+echo "run: $((SECONDS - started)) s, peak $((${run_peak:-0} / 1024)) MB" >> "$build/figures.txt"
+if [ $status -ne 0 ] || ! grep -q '^TEST PASSED' "$build/run.log"; then
+  echo "FAIL gate $bench (exit $status)"
+  tail -20 "$build/run.log"
+  exit 1
+fi
+echo "PASS gate $bench: $(grep '^TEST PASSED' "$build/run.log" | head -1 | cut -c13-)"
+tr '\n' ' ' < "$build/figures.txt"; echo
