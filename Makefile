@@ -156,24 +156,27 @@ synth:
 # Full-size synthesis of brm_top, one module per parameter set, with the cell
 # count and slow-corner timing of the instance and the chip-level units
 # (outside CI, about an hour)
+CHIP_NETLIST ?= $(BUILD)/synth_full/brm_top.v
 GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
 GATE_TEST    ?= inst_corner
-.PHONY: synth-full gate xstart
+GATE_UNITS   ?= tm_collector tm_distributor
+.PHONY: synth-full gate gate-units xstart
 synth-full:
 	@bash syn/synth_full.sh
 
-# Gate-level runs of the full-size netlist: one top-level test in Verilator
-# and the reset from an all-X start in Icarus (outside CI)
+# Gate-level runs of the full-size netlist: one top-level test and the unit
+# tests of the chip-level units in Verilator, and the reset from an all-X
+# start in Icarus (outside CI)
 gate:
 	@bash dv/gate/run_gate.sh instance $(GATE_NETLIST) +test=$(GATE_TEST) +seed=1
 
-xstart:
-	@bash dv/gate/run_xstart.sh instance $(GATE_NETLIST)
+gate-units:
+	@status=0; for unit in $(GATE_UNITS); do \
+	  bash dv/gate/run_gate.sh $$unit $(CHIP_NETLIST) || status=1; done; exit $$status
 
-# Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
-.PHONY: pnr
-pnr:
-	@bash syn/pnr.sh
+xstart:
+	@status=0; bash dv/gate/run_xstart.sh chip_units $(CHIP_NETLIST) || status=1; \
+	  bash dv/gate/run_xstart.sh instance $(GATE_NETLIST) || status=1; exit $$status
 
 clean:
 	rm -rf $(BUILD)

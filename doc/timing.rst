@@ -536,7 +536,397 @@ and clocks are ideal, so the slacks are optimistic. ``brm_region_out``,
 placement and routing must take them at reduced sizes. Hold is not checked at
 this stage. Units are synthesized with one parameter set each, so the 18
 ``brm_ingress`` copies are counted with the defaults of link 0. The whole
-instance and the chip have not been synthesized in one piece.
+instance and the chip are synthesized whole only with their hierarchy kept,
+as described below.
+
+Full-size synthesis
+-------------------
+
+A flat netlist of the chip would hold about 28 million cells and does not
+fit in the memory of our build machines, so ``make synth-full``
+(``syn/synth_full.sh``) synthesizes ``brm_top`` with its hierarchy kept. Each
+module is synthesized once for each of its parameter sets, and its copies all
+use that one netlist. The flow is the same ORFS synthesis as ``make synth``,
+with ``syn/config.mk`` and ``syn/constraint.sdc``, the slang front end,
+``-noabc`` and the ``fakeram7_64x256`` macros as black boxes, plus
+``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0``, so that no
+module is flattened into its parent.
+
+``read_slang --keep-hierarchy`` writes one module per instance, not per
+parameter set (the regionizer alone comes out as 563 modules). The
+canonicalize hook of the flow (``syn/share_modules.tcl``) therefore hands the
+elaborated design to ``syn/share_modules.py``, which merges modules whose text
+is the same once source locations are dropped and generated names are
+renumbered. A second parameter set of a module is named with a suffix
+(``brm_ingress_p2`` to ``brm_ingress_p20``, for example).
+
+Reading ``brm_top`` whole still elaborates the six instances one by one. That
+took over 5 GB before the front end had finished, and we stopped it. The
+script therefore synthesizes three parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Top
+     - Black box
+     - Modules after merging
+   * - ``regionizer``
+     - ``brm_regionizer``
+     - none
+     - 32
+   * - ``instance``
+     - ``brm_instance``
+     - ``brm_regionizer``
+     - 52
+   * - ``top``
+     - ``brm_top``
+     - ``brm_instance``
+     - 9
+
+The instance and the regionizer run side by side, and the top follows the
+regionizer. Each part is built in ``build/synth_full/<part>/``.
+``syn/merge_netlists.py`` then joins the three netlists into
+``build/synth_full/brm_top.v`` (and the first two into ``brm_instance.v``).
+It drops the parameter list that a part gives to the black box of the next
+one, because the synthesized module has no parameters left, and it renames a
+module that two parts synthesized differently (``brm_counter`` is used both
+by the CSR block and by the instance registers).
+
+The script stops the run when the resident memory of all its processes
+together passes ``SYNTH_FULL_MEMORY_GB`` (10 by default), and each part has
+a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours). Parts can be named on the
+command line (``syn/synth_full.sh instance regionizer``). After synthesis,
+``syn/synth_full_report.sh`` counts the cells and runs the timing.
+
+Parameter sets
+~~~~~~~~~~~~~~
+
+Most modules have one parameter set. These have more:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Sets
+     - Why
+   * - ``brm_ingress``
+     - 20
+     - one per object link
+   * - ``brm_sort_layer``
+     - 10
+     - one per compare layer of the sorter
+   * - ``brm_region_pipe``, ``brm_pf_front``, ``brm_pipe_load``
+     - 6
+     - one per region pipeline
+   * - ``brm_region_out``, ``brm_trunc_store``, ``brm_concentrator``
+     - 3
+     - tracks, clusters and muons
+   * - ``brm_pu_normalize``
+     - 3
+     - one per use in the weight lane and back end, each with its own width
+   * - ``brm_counter``
+     - 3 in the instance, 2 at chip level
+     - counter widths
+   * - ``brm_link_rx``
+     - 2
+     - object and muon links
+
+Cell count
+~~~~~~~~~~
+
+``syn/count_cells.py`` counts the cells placed in each module and multiplies
+them by the copies of that module under the top, so the wiring flops of the
+containers (``brm_regionizer``, ``brm_pf_front``, ``brm_region_pipe``,
+``brm_instance`` and ``brm_top``) are counted too. Each macro counts as one
+cell, as in the roll-up of ``make synth``. The per-module counts are in
+``build/synth_full/cells.txt``.
+
+Timing
+~~~~~~
+
+``syn/sta_full.sh`` links one module of the merged netlist as the top, reads
+``syn/constraint.sdc`` and times it in OpenSTA at the slow corner, with the
+paths from the reset ports left out as in ``make synth``. We time the whole
+``brm_instance``, the regionizer inside it and the three chip-level units.
+Because the hierarchy is kept, a path through several modules is timed as one
+path, but logic is not optimized across a module boundary, so the slack of a
+unit can differ from its figure in ``make synth``. Every endpoint with less
+than 200 ps of slack is listed in ``paths.rpt`` of
+``build/synth_full/sta_<module>/``. The run of each module is limited to
+``SYNTH_FULL_MEMORY_GB`` of address space.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gate`` runs one instance test (``inst_corner`` by default, set by
+``GATE_TEST``) on ``brm_instance.v`` in Verilator, and ``make gate-units``
+runs the unit tests of ``brm_tm_collector`` and ``brm_tm_distributor`` on
+their netlists from ``brm_top.v``. ``dv/gate/run_gate.sh`` builds the
+testbench with the netlist, the project's macro model and cell models that
+Yosys writes from the liberty functions, because Verilator does not take the
+UDP tables of the platform's flop models. Bound checkers are left out, since
+they read RTL registers that synthesis renames. Any unit testbench of
+``dv/unit`` can be run this way (``dv/gate/run_gate.sh regionizer
+build/synth_full/brm_instance.v``).
+
+``make xstart`` runs ``dv/gate/run_xstart.sh`` in Icarus with the platform's
+own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
+``dv/gate`` hold every reset low for 10 cycles with the inputs idle, then
+release them and watch the outputs for three event periods (180 cycles). A
+control output that is X or Z at the end of reset or at any edge after it
+fails the run, and so does a run that does not print its result line. The
+checked outputs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Control outputs
+   * - ``instance``
+     - TVALID, TLAST and TUSER bits 41:32 of the six streams,
+       ``m_reg_ready``, ``m_reg_error``, ``m_commit_ack``,
+       ``m_flagged_event``
+   * - ``chip_units``
+     - distributor: every TREADY, the TVALID and TLAST to the instances, the
+       event and schedule strobes, ``ev_tm_error`` and ``ev_discard_cnt``.
+       Collector: TVALID, TLAST and TUSER bits 41:32 of the 36 streams,
+       ``ev_subst``, ``ev_order_error``. CSR: PREADY, PSLVERR, irq and the
+       register, commit, soft reset and counter clear strobes
+   * - ``regionizer``
+     - ``rpt_valid``. The bank counts and the overrun and drop flags are
+       data of a bank and have no reset.
+
+On the RTL in Icarus, the instance and chip-unit benches pass, and a copy of
+``brm_packer.v`` whose TVALID register ignores the reset fails the instance
+bench at the end of reset.
+
+Results of the full-size run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make synth-full`` on a machine shared with
+other builds at a load of 16 to 20 on eight cores. An earlier run was ended by
+a signal from outside the script after 30 minutes, so the instance and
+regionizer figures come from a second run of those two parts
+(``syn/synth_full.sh instance regionizer``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Run time (s)
+     - Peak memory (MB)
+     - Result
+   * - ``top``
+     - 142
+     - 1,166
+     - netlist written
+   * - ``instance``
+     - 2,811
+     - 1,921
+     - netlist written
+   * - ``regionizer``
+     - 2,956
+     - 861
+     - netlist written
+
+The two parts that ran side by side held at most 2,862 MB together.
+
+Cells
+^^^^^
+
+The chip comes to 29,120,730 cells, 3,488,318 of them flops, and one
+instance to 4,831,021 cells with 574,906 flops. Both are 2.5% above the
+roll-up of ``make synth``. The table compares the cells per instance (per chip
+for the chip-level units) with that roll-up. The count in parentheses is the
+number of copies in an instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Roll-up of ``make synth``
+     - ``make synth-full``
+   * - ``brm_link_rx`` (18)
+     - 20,538
+     - 20,988
+   * - ``brm_link_rx.mu`` (2)
+     - 2,350
+     - 2,322
+   * - ``brm_vtx_rx``
+     - 334
+     - 347
+   * - ``brm_event_seq``
+     - 2,929
+     - 2,860
+   * - ``brm_region_filter`` (20)
+     - 4,240
+     - 4,240
+   * - ``brm_ingress`` (20)
+     - 348,878
+     - 349,418
+   * - ``brm_region_out`` (18)
+     - 914,850
+     - 930,150
+   * - ``brm_region_out.clu`` (18)
+     - 572,580
+     - 567,810
+   * - ``brm_region_out.mu`` (18)
+     - 124,668
+     - 123,822
+   * - ``brm_pipe_load`` (6)
+     - 181,038
+     - 182,487
+   * - ``brm_linker`` (6)
+     - 472,506
+     - 486,576
+   * - ``brm_pf_builder`` (6)
+     - 382,182
+     - 381,804
+   * - ``brm_pu_weight`` (6)
+     - 1,167,936
+     - 1,251,552
+   * - ``brm_sorter`` (6)
+     - 272,076
+     - 275,364
+   * - ``brm_packer`` (6)
+     - 122,748
+     - 120,330
+   * - ``brm_inst_regs``
+     - 61,415
+     - 64,078
+   * - ``brm_spy``
+     - 64,068
+     - 66,624
+   * - containers of the instance
+     - not counted
+     - 249
+   * - one instance
+     - 4,715,336
+     - 4,831,021
+   * - ``brm_tm_distributor``
+     - 87,646
+     - 100,928
+   * - ``brm_tm_collector``
+     - 31,765
+     - 32,080
+   * - ``brm_csr``
+     - 1,594
+     - 1,575
+   * - ``brm_top`` itself
+     - not counted
+     - 21
+   * - chip
+     - 28,413,021
+     - 29,120,730
+
+Most of the difference is in the weight engines (83,616 more cells per
+instance) and the linkers (14,070 more). Their lanes and trees are kept as
+modules of their own here, so logic is no longer shared or simplified across
+the lane boundary. ``brm_tm_distributor`` gains 13,282 cells for the same
+reason. The 20 ingress queues differ by 540 cells from the roll-up, which
+counted 18 of them with the defaults of link 0. The wiring of the containers
+adds 249 cells per instance and 21 at the top.
+
+Timing
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Slack (ps)
+     - Worst path
+     - Endpoints under 200 ps
+     - Run time, peak memory
+   * - ``brm_tm_distributor``
+     - 1071.2
+     - ``g_slot[0].u_slot/since_reg[4]`` to ``u_tm_error_pulses/pending_reg[2]``
+     - 0
+     - 33 s, 749 MB
+   * - ``brm_tm_collector``
+     - 1606.4
+     - ``g_lane[0].match_reg[1]`` to ``u_subst_pulses/pending_reg[2]``
+     - 0
+     - 17 s, 665 MB
+   * - ``brm_csr``
+     - 1553.5
+     - ``s_apb_paddr[5]`` to ``s_apb_pslverr``
+     - 0
+     - 12 s, 628 MB
+   * - ``brm_regionizer``
+     - 74.4
+     - ``close`` to ``g_region[0].u_trk/u_store/list_reg[519]``
+     - 1,000 listed (the report's limit)
+     - 208 s, 7,296 MB
+   * - ``brm_instance`` with the regionizer as a black box
+     - 739.4
+     - ``u_event_seq/ev_event`` to ``g_rx[0].u_link_rx/crc_reg[14]``
+     - 0
+     - 217 s, 9,342 MB
+   * - ``brm_instance`` whole
+     - none
+     - out of memory at the 10 GB limit after 83 s (10,224 MB resident)
+     - not known
+     - 83 s, 10,224 MB
+
+The whole instance did not fit in 10 GB, so we timed it a second time from
+the instance part alone (``build/synth_full/pre/inst_top.v``, the ``top``
+and ``instance`` netlists joined), where OpenSTA links ``brm_regionizer`` as a
+black box, and timed the regionizer on its own. Paths between the regionizer
+and the rest of the instance are timed in neither run.
+
+No chip-level unit has an endpoint under 200 ps, and neither has the instance
+outside the regionizer. The distributor has 454 ps
+less than in ``make synth``, because its worst path runs from a slot's
+``since_reg`` through the slot's error logic into the error pulse counter in
+another module, and the flattened unit was optimized across that boundary.
+
+The regionizer has paths under 200 ps, and every one listed starts at its
+``close`` input. ``close`` reaches 217 pins in each store and is driven by the
+port's ``BUFx2`` with no buffer tree before placement, so it arrives 415 ps
+after its 500 ps input budget, and the one-cycle merge of ``brm_trunc_store``
+then takes about 1.5 ns into ``list_reg``. In ``make synth`` the worst path of
+the store on its own has 490 ps. The fanout is a pre-placement effect that buffering
+at placement removes, so we have not pipelined it, but it leaves little margin
+for the wire of a net that spans all 54 stores. Registering ``close`` once per
+region would cut it if layout shows a problem.
+
+
+Gate-level results
+^^^^^^^^^^^^^^^^^^
+
+The chip-level runs used the netlist of the ``top`` part, whose modules are
+the same in ``brm_top.v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Result
+     - Build, run
+   * - ``tm_collector`` unit test (Verilator)
+     - ``brm_tm_collector``, 32,080 cells
+     - pass, 3 cases, 216 events, 3 substituted
+     - 195 s and 965 MB, 1 s
+   * - ``tm_distributor`` unit test (Verilator)
+     - ``brm_tm_distributor``, 100,928 cells
+     - pass, 8 cases, 436 event starts, 99,043 steered words
+     - 881 s and 2,205 MB, 1 s
+   * - ``chip_units`` reset from X (Icarus)
+     - distributor, collector and CSR, 134,583 cells
+     - pass, 865 control bits known
+     - 42 s and 1,485 MB, 73 s and 531 MB
+
+The instance test (``make gate``) and the instance reset from X (``make
+xstart``) have not been run. The instance netlist was written at the end of
+the run, and its 4,831,021 cells are 48 times the distributor, whose
+Verilator build alone took 881 s and 2.2 GB. In Icarus the chip-level units
+took about 11 kB per cell, so the instance would need about 50 GB and the
+regionizer alone (1,975,460 cells) about 21 GB, far over the 10 GB we allow a
+run. A region pipeline (about 450,000 cells) is the largest piece that would
+fit in Icarus, and it has no bench yet.
 
 Place and route
 ---------------

@@ -43,7 +43,7 @@ python3 syn/count_cells.py "$merged" brm_instance > "$build/cells_instance.txt" 
 grep '^TOTAL' "$build/cells.txt" "$build/cells_instance.txt" | sed 's/^[^:]*://' | tee -a "$summary"
 
 # Slow-corner timing, chip-level units first
-for top in brm_tm_distributor brm_tm_collector brm_csr brm_instance; do
+for top in brm_tm_distributor brm_tm_collector brm_csr brm_regionizer brm_instance; do
   bash syn/sta_full.sh "$merged" $top "$build/sta_$top" | tee -a "$summary"
   [ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
 done
