@@ -871,9 +871,10 @@ Timing
      - 83 s, 10,224 MB
 
 The whole instance did not fit in 10 GB, so we timed it a second time from
-the instance part alone (``build/synth_full/pre/inst_top.v``, the ``top``
-and ``instance`` netlists joined), where OpenSTA links ``brm_regionizer`` as a
-black box, and timed the regionizer on its own. Paths between the regionizer
+the ``top`` and ``instance`` netlists joined
+(``build/synth_full/instance_boxed.v``), where OpenSTA links
+``brm_regionizer`` as a black box, and timed the regionizer on its own.
+Paths between the regionizer
 and the rest of the instance are timed in neither run.
 
 No chip-level unit has an endpoint under 200 ps, and neither has the instance

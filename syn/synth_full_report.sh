@@ -47,4 +47,11 @@ for top in brm_tm_distributor brm_tm_collector brm_csr brm_regionizer brm_instan
   bash syn/sta_full.sh "$merged" $top "$build/sta_$top" | tee -a "$summary"
   [ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
 done
+
+# The whole instance does not fit in 10 GB, so it is also timed with the
+# regionizer as a black box, from the top and instance parts alone.
+python3 syn/merge_netlists.py "$build/instance_boxed.v" "${parts[@]:0:2}" > /dev/null || exit 1
+bash syn/sta_full.sh "$build/instance_boxed.v" brm_instance "$build/sta_brm_instance_boxed" \
+  | tee -a "$summary"
+[ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
 exit $failed
