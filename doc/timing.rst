@@ -874,12 +874,12 @@ The whole instance did not fit in 10 GB, so we timed it a second time from
 the ``top`` and ``instance`` netlists joined
 (``build/synth_full/instance_boxed.v``), where OpenSTA links
 ``brm_regionizer`` as a black box, and timed the regionizer on its own.
-Paths between the regionizer
-and the rest of the instance are timed in neither run.
+Paths between the regionizer and the rest of the instance are timed in
+neither run.
 
 No chip-level unit has an endpoint under 200 ps, and neither has the instance
-outside the regionizer. The distributor has 454 ps
-less than in ``make synth``, because its worst path runs from a slot's
+outside the regionizer. The distributor has 454 ps less than in ``make
+synth``, because its worst path runs from a slot's
 ``since_reg`` through the slot's error logic into the error pulse counter in
 another module, and the flattened unit was optimized across that boundary.
 
