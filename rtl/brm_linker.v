@@ -3,8 +3,8 @@
 // Track-cluster and muon-track linker. Thirty-two distance lanes take one
 // muon against the 24 tracks per cycle for four cycles, then two tracks
 // against the 16 clusters per cycle for twelve cycles. Each half of the lanes
-// feeds a pipelined minimum tree, and the winner is checked against the cone
-// only at the tree output: the nearest pair is inside exactly when any pair is.
+// feeds a pipelined minimum tree, and only the winner is checked against the
+// cone, at the tree output, because the nearest pair is inside if any pair is.
 // Results collect in per-track registers and move to the output register
 // together with a copy of the objects, after the muon-linked mask is applied.
 module brm_linker (

@@ -150,8 +150,8 @@ module brm_pf_builder #(
   end
 
   // Sums and residuals per cluster. The residual and threshold registers run
-  // free, they settle one cycle after the sums, which are complete from the
-  // 14th cycle of the window.
+  // free and settle one cycle after the sums, which are complete from the 14th
+  // cycle of the window.
   reg [SUM_W-1:0] sum_reg[0:N_CLU-1];
   reg has_link_reg[0:N_CLU-1];
   reg [RESID_W-1:0] resid_reg[0:N_CLU-1];

@@ -1,11 +1,11 @@
 `include "brm_defs.vh"
 `include "brm_pu_tables.vh"
 
-// Log and weight back end of the pile-up weight engine, one neutral a cycle in six stages,
-// the last of them registered in the engine's result slots. The sum is normalized and its
-// log interpolated from the constant table, alpha is placed against the band's origin, the
-// two weight table entries around it are read and interpolated, and the weight scales the
-// neutral's pT. The neutral's index, pT, epoch and band travel alongside.
+// Log and weight back end of the pile-up weight engine, one neutral a cycle in
+// six stages, the last registered in the engine's result slots. We normalize
+// the sum, interpolate its log from the constant table, place alpha against the
+// band's origin and interpolate the two weight table entries around it into the
+// weight that scales pT. Index, pT, epoch and band of the neutral ride along.
 module brm_pu_back (
     input  wire                     clk,
     input  wire                     rst_n,

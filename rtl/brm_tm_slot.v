@@ -1,8 +1,8 @@
 `include "brm_defs.vh"
 
 // One time-multiplex slot of the distributor. An unlocked slot locks to a
-// header naming it once it has been quiet for a while, and from then on runs a
-// 60-cycle grid: the lowest requesting lane in the header window claims the
+// header naming it once it has been quiet for a while and then runs a 60-cycle
+// grid, on which the lowest requesting lane in the header window claims the
 // slot and stays steered to the instance until the end of the event window.
 // The expected id advances by 6 at every grid point and is reloaded from a
 // mismatching header only when the next event continues from it.

@@ -1,13 +1,13 @@
 `include "brm_defs.vh"
 
-// Truncating store of one region and object type.
-// The ranked list keeps the best CAP objects of the filling event. A bundle is
-// merged in one cycle: every new object is compared with every entry and with
-// the other new objects, and each list place takes the object of its new rank.
-// A completed list moves to a two-bank FIFO of closed events. At the close the
-// oldest closed bank is shown until popped; if the event has not completed we
-// hand over the list as it is, flag an overrun and drop the rest of the event.
-// Those late objects are counted on m_late_drops in the cycle after they arrive.
+// Truncating store of one region and object type. The ranked list keeps the
+// best CAP objects of the filling event, and a bundle is merged in one cycle
+// by comparing every new object with every entry and with the other new
+// objects, after which each list place takes the object of its new rank. A
+// completed list moves to a two-bank FIFO of closed events, whose oldest bank
+// is shown at the close until popped. If the event has not completed by then,
+// we hand over the list as it is, flag an overrun and drop the rest of the
+// event, counting those late objects on m_late_drops a cycle after they arrive.
 module brm_trunc_store #(
     parameter integer CAP   = `BRM_CAP_TRK,
     parameter integer CNT_W = 5,
