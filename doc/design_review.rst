@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before any RTL was written by reviewers who had no part
 in it and saw only the requirements and the plan. They worked concrete cases
-through it: operations meeting on the same state, full queues, errors and
-resets in the middle of an event, and recomputed budgets. A second reading of
-the plan and the requirements found six more cases (S1 to S6). Every finding
+through it (operations meeting on the same state, full queues, errors and
+resets in the middle of an event) and recomputed its budgets. A second reading
+of the plan and the requirements found six more cases (S1 to S6). Every finding
 below held for the plan, and the design as built carries the fix.
 
 The "covered by" column names the test or run that exercises the case. Where a
@@ -103,7 +103,7 @@ First review
      - Stages of 20 cycles with one input copy could not hold the linker's
        fill, and the pile-up engine's lane count was open.
      - major
-     - Each stage takes a region every 20 cycles, has its own latency and
+     - Each stage takes a region every 20 cycles and has its own latency and
        output register. The schedule is a fixed sum in ``brm_defs.vh``.
      - ``linker``, ``pu_weight``, ``inst_random``, and ``make synth``
        (linker 1013 ps and ``brm_pu_weight`` over 500 ps of slack after

@@ -1,10 +1,12 @@
 Broome-PFC interface
 ====================
 
-This document gives everything that is seen at the ports of ``brm_top`` and of
-one ``brm_instance``: word formats, link timing, output timing, registers and
-resets. A bit-exact model of the block can be written from it together with the
-algorithm rules in the specification (``doc/spec.rst``, section Algorithms).
+The chip top ``brm_top`` takes six input lanes of 21 links, sends six output
+lanes of six candidate streams and is configured over APB4. The instance-level
+testbench drives one ``brm_instance`` through its own ports, which are given at
+the end. A bit-exact model of the block can be written from what is seen at
+these ports together with the algorithm rules in the specification
+(``doc/spec.rst``, section Algorithms).
 
 Conventions
 -----------
@@ -302,8 +304,8 @@ Event ids and the distributor
 -----------------------------
 
 After ``rst_n`` every slot is unlocked. A slot locks to a header that names it
-once at least 8 cycles have passed, since the reset or since the slot unlocked,
-without any header naming the slot, and at least 60 cycles after the slot's
+once the slot has gone at least 8 cycles without a header naming it, counted
+from the reset or from its unlock, and at least 60 cycles have passed since its
 last event start. The header's cycle becomes the slot's grid point and its id
 the slot's expected id.
 
@@ -317,7 +319,7 @@ expected id is kept, and it is reloaded from a mismatching id only when the
 next grid point's event continues from it (mismatching id + 6). That event is
 still flagged, and the one after it is not.
 
-A header on a lane not carrying an event that names a slot outside that slot's
+On a lane that carries no event, a header naming a slot outside that slot's
 header window is a time-multiplex error, and its words are discarded. A slot
 whose windows stay empty while such headers name it at three consecutive grid
 points unlocks. Headers of other slots on a lane that carries an event go to the
@@ -390,14 +392,14 @@ instance is still held. With ``B = 2000`` the event with grid point 1999 is
 delivered, and every earlier event whose beat 0 is due at cycle 1005 or later
 is substituted.
 
-SUBSTITUTED counts an event once, and IRQ_STATUS bit 10 is set, when the
-collector sends any of its beats as null words in place of the instance's, so
-every event that does not leave whole is counted, whether it is substituted
-from beat 0 or cut short. Besides the soft reset cases above, the collector
-substitutes an event when the instance does not show the scheduled id on all
-six streams in the cycle the first beat is due, and it cuts an event short
-when a stream of the instance stops before beat 47. An event that ``rst_n``
-cuts short is not counted, because the counter is reset with it.
+When the collector sends any beat of an event as a null word in place of the
+instance's, SUBSTITUTED counts the event once and IRQ_STATUS bit 10 is set.
+Every event that does not leave whole is therefore counted, whether it is
+substituted from beat 0 or cut short. Besides the soft reset cases above, the
+collector substitutes an event when the instance does not show the scheduled id
+on all six streams in the cycle the first beat is due, and it cuts an event
+short when a stream of the instance stops before beat 47. An event that
+``rst_n`` cuts short is not counted, because the counter is reset with it.
 
 Registers
 ---------
@@ -459,12 +461,12 @@ Chip registers:
      - RO
      - Words discarded outside every event window
 
-Configuration (shadow, written to all six instances, read from instance 0).
-Writes while COMMIT reads 1 are held with wait states until it clears. The
-vertex cut and pile-up weight registers are used as the specification's
-sections Vertex association and Pile-up weights describe, and the defaults of
-PU_ALPHA0 and PU_WEIGHT come from the weight function given there. Fields read
-back as written, and bits above a field read zero.
+Configuration registers are shadowed, written to all six instances and read
+back from instance 0. Writes while COMMIT reads 1 are held with wait states
+until it clears. The vertex cut and pile-up weight registers are used as the
+specification's sections Vertex association and Pile-up weights describe, and
+the defaults of PU_ALPHA0 and PU_WEIGHT come from the weight function given
+there. Fields read back as written, and bits above a field read zero.
 
 .. list-table::
    :header-rows: 1
@@ -809,13 +811,14 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``m_reg_ready``
      - out
      - 1
-     - One-cycle answer to each strobe, in the next cycle, in the third cycle
-       after it for SPY_DATA, or in the ninth cycle after it for a SPY_CTRL
-       write that starts a playback
+     - One-cycle answer to each strobe. It comes in the next cycle, in the
+       third cycle after the strobe for SPY_DATA, and in the ninth for a
+       SPY_CTRL write that starts a playback.
    * - ``m_reg_error``
      - out
      - 1
-     - With ``m_reg_ready``: the access was refused and had no effect
+     - Asserted with ``m_reg_ready`` when the access was refused and had no
+       effect
    * - ``cfg_commit_req``
      - in
      - 1

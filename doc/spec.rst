@@ -4,8 +4,8 @@ Broome-PFC specification
 Broome-PFC correlates tracks, calorimeter clusters and muons of one collider
 event into particle-flow candidates for a Level-1 trigger. The chip holds six
 instances behind a time-multiplex distributor and collector. Events arrive every
-10 cycles, the distributor hands each to the instance of its slot, so every
-instance sees one event every 60 cycles, and the collector returns each event on
+10 cycles and the distributor hands each one to the instance of its slot, which
+therefore sees one event every 60 cycles. The collector returns each event on
 its slot's output lane exactly 300 cycles after its first input word.
 
 Inside an instance, 20 link receivers check and forward objects, the
@@ -262,9 +262,8 @@ distance, so 3 % accuracy holds once a neutral's alpha lies more than about
 0.01 above the median. The 0.5 step of the weight table with linear
 interpolation adds at most ``1 / (32 R^2)`` of relative error, and the 32
 entries reach 15.5 past the median, where the function is within 0.1 % of 1.0
-for the default RMS values. The
-weighted-pT LSB of 1/256 GeV limits neutrals with ``pt * w`` below about
-0.07 GeV.
+for the default RMS values. The weighted-pT LSB of 1/256 GeV limits neutrals
+with ``pt * w`` below about 0.07 GeV.
 
 Sorter and output
 ~~~~~~~~~~~~~~~~~
@@ -302,7 +301,7 @@ applies, for a beat at cycle ``t``:
      - Framing flag, close
    * - wait for header
      - marker ``0xA5``, ``t >= 8``
-     - Late header: framing flag, discard until close
+     - Late header. Framing flag, discard until close
    * - wait for header
      - other
      - Framing flag, keep waiting
@@ -420,14 +419,14 @@ once and uses no selection slot. A cycle that passes over a waiting object
 spends all its selections ahead of it and moves the pointer past them, so an
 object at the head of a crosspoint that has not yet popped its marker is taken
 within ``ceil(crosspoints / selections)`` cycles, counting the cycle it reaches
-the head, which is 3 cycles for tracks (12 / 4), 2 for clusters (6 / 4) and 1
+the head. That is 3 cycles for tracks (12 / 4), 2 for clusters (6 / 4) and 1
 for muons (2 / 2). The region's event completes when every crosspoint has
 popped its marker and the last selected object is in the store. In the cycle
 the last marker pops, crosspoints that finished earlier already offer the next
 event's objects.
 
 The store keeps the ranked top of the event. A bundle of up to four objects is
-merged into the ranked list in one cycle: every new object is compared with
+merged into the ranked list in one cycle. Every new object is compared with
 every stored entry, and each entry takes the object of its new rank. A
 completed event's list moves to one of two closed banks, and the list restarts
 empty. At the close, the oldest closed bank is reported and waits for its load.
@@ -443,8 +442,8 @@ The load stage copies the region's bank and computes the region-local phi of
 every entry. From here on an entry's index in rank order replaces its key, so
 the load stage writes local phi (10 bits, signed) into the key field (bits
 56:47). A region token ``{epoch, context, slot}`` (6 bits) travels with the
-data from stage to stage, and a one-cycle start strobe marks the first cycle of every
-output register's contents. Configuration comes from the two active banks, and
+data from stage to stage, and a one-cycle start strobe marks the first cycle
+of every output register's contents. Configuration comes from the two active banks, and
 every stage picks the bank by the epoch parity of the region it is working on,
 so an event never sees a configuration swap.
 
