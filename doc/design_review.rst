@@ -147,8 +147,8 @@ Second review
      - major
      - Weighted pT has its own format, 20 bits with an LSB of 1/256 GeV, from
        the weight stage to the output word.
-     - ``sorter``, ``inst_random`` (format). The accuracy target
-       itself needs the weight engine, which is not built yet.
+     - ``sorter``, ``inst_random`` (format), ``accuracy_low`` and
+       ``accuracy_high`` (the accuracy target).
    * - S3
      - A stage that copied its configuration at its first new-epoch event
        changed tables under the previous event's last region while that

@@ -402,7 +402,7 @@ The regionizer follows the knockout switch's filter, concentrator and shared
 buffer per region output ("Dynamic interconnection networks: the crossbar
 switch", section IV, Knockout switch), with small crosspoint buffers and
 credit backpressure in between in place of a central scheduler and speedup
-(the overview of buffered crossbar (CICQ) switches, its outline section).
+("Buffered crossbar (CICQ) switches", overview, section Outline).
 
 Each link's filter computes the region mask and the core region. The object
 waits in the link's ingress queue, which holds two events. Each cycle the
