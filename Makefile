@@ -160,7 +160,8 @@ CHIP_NETLIST ?= $(BUILD)/synth_full/brm_top.v
 GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
 GATE_TEST    ?= inst_corner
 GATE_UNITS   ?= tm_collector tm_distributor
-.PHONY: synth-full gate gate-units xstart
+PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
+.PHONY: synth-full gate gate-units xstart xstart-pipe
 synth-full:
 	@bash syn/synth_full.sh
 
@@ -174,9 +175,18 @@ gate-units:
 	@status=0; for unit in $(GATE_UNITS); do \
 	  bash dv/gate/run_gate.sh $$unit $(CHIP_NETLIST) || status=1; done; exit $$status
 
-xstart:
+xstart: $(PIPE_NETLIST)
 	@status=0; bash dv/gate/run_xstart.sh chip_units $(CHIP_NETLIST) || status=1; \
+	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh instance $(GATE_NETLIST) || status=1; exit $$status
+
+# One region pipeline, the largest piece of the instance that Icarus can hold
+xstart-pipe: $(PIPE_NETLIST)
+	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
+
+$(PIPE_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
+	@mkdir -p $(dir $@)
+	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_region_pipe $@
 
 clean:
 	rm -rf $(BUILD)

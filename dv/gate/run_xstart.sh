@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Reset from an all-X start in Icarus: run_xstart.sh instance|regionizer <netlist>
+# Reset from an all-X start in Icarus: run_xstart.sh <bench> <netlist>
 set -u
 cd "$(dirname "$0")/../.."
-bench=${1:?usage: run_xstart.sh instance|regionizer <netlist>}
-netlist=${2:?usage: run_xstart.sh instance|regionizer <netlist>}
+bench=${1:?usage: run_xstart.sh <bench> <netlist>}
+netlist=${2:?usage: run_xstart.sh <bench> <netlist>}
 build=${GATE_BUILD:-${BUILD:-build}/gate}/xstart_$bench
 time_limit=${XSTART_TIMEOUT:-7200}
+memory_limit_gb=${XSTART_MEMORY_GB:-10}
 export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL xstart $bench: FLOW_HOME not set"; exit 1; fi
@@ -17,9 +18,14 @@ mkdir -p "$build"
 
 # The platform's own cell models, whose flops start at X in Icarus
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+# Icarus takes about 11 kB per cell. Its address space is capped, so a netlist
+# too big for the machine fails here instead of pushing other jobs out of
+# memory.
+capped="prlimit --as=$((memory_limit_gb * 1024 * 1024 * 1024))"
+
 started=$SECONDS
 /usr/bin/time -v -o "$build/build_time.txt" timeout "$time_limit" \
-  iverilog -g2012 -Irtl -o "$build/xstart.vvp" -s "tb_xstart_$bench" "$bench_file" "$netlist" \
+  $capped iverilog -g2012 -Irtl -o "$build/xstart.vvp" -s "tb_xstart_$bench" "$bench_file" "$netlist" \
   dv/models/fakeram7_64x256.v "$cells"/*RVT*.v "$cells/empty.v" > "$build/build.log" 2>&1
 status=$?
 peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build_time.txt")
@@ -31,7 +37,7 @@ if [ $status -ne 0 ]; then
 fi
 
 started=$SECONDS
-/usr/bin/time -v -o "$build/run_time.txt" timeout "$time_limit" vvp -n "$build/xstart.vvp" \
+/usr/bin/time -v -o "$build/run_time.txt" timeout "$time_limit" $capped vvp -n "$build/xstart.vvp" \
   > "$build/run.log" 2>&1
 status=$?
 peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/run_time.txt")
