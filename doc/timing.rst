@@ -696,10 +696,23 @@ checked outputs are:
    * - ``regionizer``
      - ``rpt_valid``. The bank counts and the overrun and drop flags are
        data of a bank and have no reset.
+   * - ``region_pipe``
+     - TVALID, TLAST and TUSER bits 47:32 of the output stream, and the
+       three ``m_bank_pop`` strobes
 
 On the RTL in Icarus, the instance and chip-unit benches pass, and a copy of
 ``brm_packer.v`` whose TVALID register ignores the reset fails the instance
 bench at the end of reset.
+
+The region pipeline bench runs on ``brm_region_pipe`` (sector 0) cut out of
+``brm_instance.v`` by ``syn/extract_netlist.py`` with every module below it.
+``make xstart-pipe`` runs it alone, and ``make xstart`` runs it between the
+chip units and the instance. Icarus gets an address space of
+``XSTART_MEMORY_GB`` (10 GB by default) for the build and again for the run,
+and a netlist that needs more fails the build. The bench also passes on the
+RTL in Icarus, and a copy of it that never
+asserts ``rst_n`` fails at every one of its 181 samples, with TVALID, TLAST
+and the TUSER flags at X.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -919,6 +932,10 @@ the same in ``brm_top.v``.
      - distributor, collector and CSR, 134,583 cells
      - pass, 865 control bits known
      - 42 s and 1,485 MB, 73 s and 531 MB
+   * - ``region_pipe`` reset from X (Icarus)
+     - ``brm_region_pipe``, 449,464 cells
+     - pass, 21 control bits known
+     - 47 s and 4,325 MB, 48 s and 1,656 MB
 
 The instance test (``make gate``) and the instance reset from X (``make
 xstart``) have not been run. The instance netlist was written at the end of
@@ -926,8 +943,12 @@ the run, and its 4,831,021 cells are 48 times the distributor, whose
 Verilator build alone took 881 s and 2.2 GB. In Icarus the chip-level units
 took about 11 kB per cell, so the instance would need about 50 GB and the
 regionizer alone (1,975,460 cells) about 21 GB, far over the 10 GB we allow a
-run. A region pipeline (about 450,000 cells) is the largest piece that would
-fit in Icarus, and it has no bench yet.
+run. The region pipeline is the largest piece that fits. Its reset from X was
+run with the address space capped at 6 GB, and the build took about 10 kB per
+cell. Its run covers the load and vertex association, linker, particle-flow
+builder, pile-up weights, sorter and packer of one sector. The regionizer,
+the event sequencer and the instance registers around them have not been run
+from X at gate level.
 
 Place and route
 ---------------
