@@ -710,9 +710,9 @@ The region pipeline bench runs on ``brm_region_pipe`` (sector 0) cut out of
 chip units and the instance. Icarus gets an address space of
 ``XSTART_MEMORY_GB`` (10 GB by default) for the build and again for the run,
 and a netlist that needs more fails the build. The bench also passes on the
-RTL in Icarus, and a copy of it that never
-asserts ``rst_n`` fails at every one of its 181 samples, with TVALID, TLAST
-and the TUSER flags at X.
+RTL in Icarus. On the netlist, a copy of the bench that never asserts
+``rst_n`` fails at every one of its 181 samples, with TVALID, TLAST and the
+TUSER flags at X.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
