@@ -14,7 +14,8 @@ module brm_tm_collector_chk (
     input wire [                            `BRM_N_INST-1:0] due,
     input wire [                            `BRM_N_INST-1:0] busy,
     input wire [                                        3:0] subst_pending,
-    input wire [                                        3:0] order_pending
+    input wire [                                        3:0] order_pending,
+    input wire                                               ev_order_error
 );
 
   localparam int N_LANES = `BRM_N_INST;
@@ -40,8 +41,10 @@ module brm_tm_collector_chk (
   assert property (disable iff (!rst_n) order_pending != 4'hF);
 
   // Cover points
+  // The pending count only moves when two lanes err in one cycle, so we cover
+  // the counted pulse itself
   c_collector_order_error :
-  cover property (disable iff (!rst_n) order_pending != '0);
+  cover property (disable iff (!rst_n) ev_order_error);
 
   genvar s;
   genvar p;
@@ -185,5 +188,6 @@ bind brm_tm_collector brm_tm_collector_chk u_tm_collector_chk (
       g_lane[0].busy_reg
     }),
     .subst_pending(u_subst_pulses.pending_reg),
-    .order_pending(u_order_pulses.pending_reg)
+    .order_pending(u_order_pulses.pending_reg),
+    .ev_order_error(ev_order_error)
 );

@@ -16,7 +16,8 @@ module brm_tm_distributor_chk (
     input wire [ `BRM_N_SLOTS*`BRM_N_LANES-1:0] grant,
     input wire [ `BRM_N_SLOTS*`BRM_N_LANES-1:0] owner,
     input wire [                           3:0] tm_pending,
-    input wire [              `BRM_N_SLOTS-1:0] locked
+    input wire [              `BRM_N_SLOTS-1:0] locked,
+    input wire                                  ev_tm_error
 );
 
   localparam int N_LANES = `BRM_N_LANES;
@@ -45,8 +46,10 @@ module brm_tm_distributor_chk (
                               (m_sched_id == m_evt_id && m_sched_offset == m_evt_offset)));
 
   // Cover points
+  // The pending count only moves when two lanes err in one cycle, so we cover
+  // the counted pulse itself
   c_tm_error :
-  cover property (disable iff (!rst_n) tm_pending != '0);
+  cover property (disable iff (!rst_n) ev_tm_error);
 
   c_tm_discard :
   cover property (disable iff (!rst_n) ev_discard_cnt != '0);
@@ -142,5 +145,6 @@ bind brm_tm_distributor brm_tm_distributor_chk u_tm_distributor_chk (
       g_slot[2].u_slot.locked_reg,
       g_slot[1].u_slot.locked_reg,
       g_slot[0].u_slot.locked_reg
-    })
+    }),
+    .ev_tm_error(ev_tm_error)
 );
