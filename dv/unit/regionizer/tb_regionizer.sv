@@ -286,6 +286,16 @@ module tb_regionizer;
       .s_bank_pop    (s_bank_pop)
   );
 
+  // Deepest ingress queue of each link since the last clear
+  int ingress_peak[NumLinks];
+  bit peak_clear = 1'b0;
+  for (genvar k = 0; k < NumLinks; k++) begin : g_peak
+    always @(posedge clk)
+      if (peak_clear) ingress_peak[k] <= 0;
+      else if (int'(u_regionizer.g_link[k].u_ingress.count_reg) > ingress_peak[k])
+        ingress_peak[k] <= int'(u_regionizer.g_link[k].u_ingress.count_reg);
+  end
+
   int cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -733,6 +743,23 @@ module tb_regionizer;
       part.push_back(make_event("sweep boundary late", TIME_LATE, GEO_BOUNDARY, 0, 1, 1));
     earliest_close("boundary, late", part, best);
     if (best > worst) worst = best;
+
+    // Receiver timing, then early events into the same region. Each full event
+    // takes the region a whole period to drain, so the early ones keep waiting
+    // behind the late start of the first and back up into the ingress queues.
+    part.delete();
+    for (int i = 0; i < 12; i++)
+      part.push_back(make_event("one region 13 receiver then early", (i % 6 == 0) ?
+                                TIME_RECEIVER : TIME_EARLY, GEO_ONE_REGION, 13, 1, 0));
+    @(negedge clk) peak_clear = 1'b1;
+    @(negedge clk) peak_clear = 1'b0;
+    run_events(part, CloseTime, 1'b1, -1, ok, why);
+    begin
+      int deepest = 0;
+      foreach (ingress_peak[k]) if (ingress_peak[k] > deepest) deepest = ingress_peak[k];
+      $display("receiver then early: %0d events passed, deepest ingress queue %0d", part.size(),
+               deepest);
+    end
 
     $display("seed %0d", seed);
     $display("checked events: objects in %0d, region copies %0d, stored %0d, dropped %0d",
