@@ -133,7 +133,7 @@ $(BUILD)/mutants/proof-%: FORCE
 	@mkdir -p $(BUILD)/mutants
 	@if bash dv/mutants/equiv.sh $* > $@.log 2>&1; then echo "proved $*" > $@; else echo "unproved $*" > $@; fi; cat $@.log
 
-# A mutant starts after its unit's own build, so its compiles find the cache filled
+# A mutant starts after its unit's own build, so the unit tests get the cores first
 mutant_unit = $(shell awk -F'\t' '$$1 == "$(1)" {print $$2}' dv/mutants/mutants.tsv)
 define mutant_rule
 $(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1))
