@@ -6,7 +6,7 @@ clone. The script installs what is missing and then runs one make:
 
 .. code-block:: sh
 
-   make -k JOBS=$(nproc) lint test elab formal mutants coverage
+   make -k JOBS=$(nproc) lint test coverage elab formal mutants
 
 Every build and every test run is a job of that make, so ``JOBS`` (or ``-j``)
 bounds the whole load, and the C++ compiles of the testbenches take their
@@ -20,8 +20,8 @@ Builds
 
 Most of the CI time goes into the C++ compiles of the verilated testbenches,
 so every build of a run shares one ccache folder (``build/ccache``). Unit
-testbenches are compiled without optimization, because each of them runs for
-seconds. The Verilator lint of ``brm_top`` reads the instance as a module of
+testbenches are compiled without optimization, because most of them run for
+seconds and the longest, the regionizer's, for about three minutes. The Verilator lint of ``brm_top`` reads the instance as a module of
 ports only, written by Yosys from the RTL, because Verilator would otherwise
 elaborate each of the six instances on its own. The instance itself is linted
 whole.

@@ -18,10 +18,10 @@ if [ "$bench" = instance ]; then
   sources="dv/tb/brm_tb_pkg.sv dv/tb/tb_instance.sv"
 elif [ -f "dv/unit/$bench/files.f" ]; then
   # Testbench files only, with no RTL and no bound checker, because the
-  # checkers read registers that synthesis renames. The smoke bench reads
+  # checkers read registers that synthesis renames. The load bench reads
   # internal nets of the regionizer.
   top=tb_$bench
-  sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v '_smoke\.sv$' | tr '\n' ' ')
+  sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v 'tb_regionizer_load\.sv$' | tr '\n' ' ')
 else
   echo "FAIL gate: unknown bench $bench"; exit 1
 fi
