@@ -110,7 +110,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns (outside CI) |
 | `make synth-full` | Full-size hierarchical synthesis of `brm_top` and its timing (outside CI) |
-| `make gate-units`, `make gate`, `make xstart` | Gate-level unit and instance tests in Verilator, and the start from X in Icarus (outside CI) |
+| `make gate-units`, `make gate`, `make xstart`, `make xstart-pipe` | Gate-level unit and instance tests in Verilator, and the start from X in Icarus (outside CI) |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners (outside CI) |
 
 ## Measured results
@@ -149,7 +149,7 @@ The rows of `make synth`, `make synth-full`, the gate-level runs and `make pnr`
 were measured on the RTL before two changes of this release, the size
 parameters of `brm_pf_builder` (its default size is unchanged) and the
 collector's count of cut events. `make pnr` had the first of them. Every other
-row was measured on release 1.0 itself.
+row was measured on this tree.
 
 Every miss of the weighted-pT figure is a neutral whose alpha lies less than
 0.13 above the band's median, where its weight is below 0.025 and its
