@@ -1231,13 +1231,66 @@ router. No unit that reached routing had an unrouted net.
      - 1,440
      - 0
      - pass
+   * - ``brm_tm_slot``
+     - 1,426
+     - 422.2
+     - 44%
+     - 1202.3 / 1365.7
+     - 75.2 / 37.2
+     - 1,614
+     - 0
+     - pass
+   * - ``brm_csr``
+     - 1,872
+     - 582.6
+     - 44%
+     - 1391.6 / 1721.2
+     - 58.8 / 36.1
+     - 2,146
+     - 0
+     - pass
+   * - ``brm_link_lane``
+     - 1,752
+     - 542.9
+     - 41%
+     - 1345.4 / 1734.8
+     - 57.1 / 34.6
+     - 1,790
+     - 0
+     - pass
+   * - ``brm_min_tree``
+     - 3,097
+     - 950.7
+     - 43%
+     - 1408.1 / 1744.7
+     - 51.2 / 35.6
+     - 3,462
+     - 0
+     - pass
+   * - ``brm_event_seq``
+     - 3,103
+     - 1110.1
+     - 43%
+     - 1447.1 / 1752.3
+     - 53.7 / 34.6
+     - 3,209
+     - 0
+     - pass
+   * - ``brm_pu_sum``
+     - 6,063
+     - 1899.0
+     - 45%
+     - 1562.3 / 1795.6
+     - 66.4 / 36.0
+     - 7,191
+     - 0
+     - pass
 
-The runs of ``brm_tm_slot`` and ``brm_pf_builder.small`` were still going when
-these figures were taken. The detailed router had left 2,700 violations on
-``brm_pf_builder.small`` after its first pass, so that unit has no figures
-yet. The other units of the list have not been run on this version:
-``brm_csr``, ``brm_link_lane``, ``brm_min_tree``, ``brm_event_seq``,
-``brm_concentrator``, ``brm_pu_sum``, ``brm_pu_lane``, ``brm_region_out.mu``,
+The last 6 rows come from a second run of the same script on the RTL of this
+tree, with four units at a time on an otherwise idle machine. The detailed
+router had left 2,700 violations on ``brm_pf_builder.small`` after its first
+pass, so that unit has no figures. These units of the list have not been run to
+the end on this version: ``brm_concentrator``, ``brm_pu_lane``, ``brm_region_out.mu``,
 ``brm_sort_layer``, ``brm_ingress.mu``, ``brm_tm_lane``, ``brm_spy``,
 ``brm_pu_back``, ``brm_ingress``, ``brm_packer``, ``brm_pipe_load``,
 ``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store``.
