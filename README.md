@@ -163,7 +163,7 @@ known weakness. None of them corrupts data or hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 14 of the 29 units of its list | The port hold constraints now count from a clock leaf of the unit, and the four units that failed hold before pass. `brm_pf_builder.small` stopped in detailed routing with about 2,700 violations after its first pass, probably at the 4,932 pins around its edge. `brm_concentrator`, `brm_region_out.mu` and the 12 larger units after them in the list were not run to the end. About 30,000 cells route in an hour here, and the list did not fit in the time it was given. |
+| `make pnr` has signed off 14 of the 29 units of its list | The port hold constraints now count from a clock leaf of the unit, and the four units that failed hold before pass. `brm_pf_builder.small` stopped in detailed routing with about 2,700 violations after its first pass, probably at the 4,932 pins around its edge. The 14 units from `brm_concentrator` on in the list were not run to the end. About 30,000 cells route in an hour here, and the list did not fit in the time it was given. |
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB. The regionizer is timed alone and the rest of the instance with the regionizer as a black box, so paths between the two are timed only against the port budgets. |
 | Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
 | The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
