@@ -2,9 +2,11 @@
 
 // Event sequencer. It accepts event starts, keeps the receiver windows of the
 // newest event and holds up to eight event contexts, each with its own timer
-// counting instance cycles from the event's T0. Every strobe of the schedule is
-// a registered compare of a context timer, so the strobe and the context
-// fields it carries line up in the cycle of the schedule.
+// counting instance cycles from the event's T0. Every strobe leaves one cycle
+// ahead of its schedule cycle, because each unit that takes it registers a copy
+// of its own. Timer strobes are registered compares with their context fields,
+// and the strobes that follow the event start or the receiver flags are sent as
+// the next-state values of those inputs.
 module brm_event_seq (
     input  wire        clk,
     input  wire        rst_n,
@@ -57,7 +59,6 @@ module brm_event_seq (
   localparam CTX_W = `BRM_CTX_W;
   localparam Z0_W = `BRM_Z0_W;
   localparam FLAGS_W = `BRM_FLAGS_W;
-  localparam N_LINKS = `BRM_N_LINKS;
 
   // Newest-event time saturates past the start spacing check
   localparam AGE_W = 7;
@@ -69,15 +70,17 @@ module brm_event_seq (
   localparam [AGE_W-1:0] AGE_EVT_LAST = `BRM_EVT_WINDOW;
   localparam [AGE_W-1:0] AGE_DEADLINE = `BRM_T_DEADLINE + 1;
 
-  // Context timer compares, one cycle ahead of each registered strobe
+  // Context timer compares, one cycle ahead of each registered strobe and
+  // one more for the copy at the unit
   localparam TIMER_W = 8;
+  localparam LEAD = 2;
   localparam [TIMER_W-1:0] TIME_FLAGS = `BRM_T_FLAGS;
-  localparam [TIMER_W-1:0] TIME_CLOSE = `BRM_T_CLOSE - 1;
+  localparam [TIMER_W-1:0] TIME_CLOSE = `BRM_T_CLOSE - LEAD;
   localparam [TIMER_W-1:0] TIME_REPORT = `BRM_T_REPORT;
-  localparam [TIMER_W-1:0] TIME_LOAD0 = `BRM_T_LOAD - 1;
-  localparam [TIMER_W-1:0] TIME_LOAD1 = `BRM_T_LOAD + `BRM_SLOT_PERIOD - 1;
-  localparam [TIMER_W-1:0] TIME_LOAD2 = `BRM_T_LOAD + 2 * `BRM_SLOT_PERIOD - 1;
-  localparam [TIMER_W-1:0] TIME_OUT = `BRM_T_OUT_FIRST - 2;
+  localparam [TIMER_W-1:0] TIME_LOAD0 = `BRM_T_LOAD - LEAD;
+  localparam [TIMER_W-1:0] TIME_LOAD1 = `BRM_T_LOAD + `BRM_SLOT_PERIOD - LEAD;
+  localparam [TIMER_W-1:0] TIME_LOAD2 = `BRM_T_LOAD + 2 * `BRM_SLOT_PERIOD - LEAD;
+  localparam [TIMER_W-1:0] TIME_OUT = `BRM_T_OUT_FIRST - 1 - LEAD;
 
   localparam [1:0] LOAD_SLOT0 = 2'd0;
   localparam [1:0] LOAD_SLOT1 = 2'd1;
@@ -88,12 +91,8 @@ module brm_event_seq (
   reg  [        AGE_W-1:0] age_reg;
   reg  [        AGE_W-1:0] age_next;
   reg  [        CTX_W-1:0] alloc_reg;
-  reg                      start_reg;
   reg  [         ID_W-1:0] rx_id_reg;
   reg  [       SLOT_W-1:0] rx_slot_reg;
-  reg                      win_hdr_reg;
-  reg                      win_evt_reg;
-  reg                      deadline_reg;
 
   // Contexts
   reg  [        N_CTX-1:0] active_reg;
@@ -121,13 +120,10 @@ module brm_event_seq (
   reg  [        N_CTX-1:0] ctx_trunc_reg;
   reg  [        N_CTX-1:0] ctx_trunc_next;
 
-  // Strobes and their fields
-  reg                      link_valid_reg;
-  reg  [      N_LINKS-1:0] link_crc_reg;
-  reg  [      N_LINKS-1:0] link_framing_reg;
-  reg  [      N_LINKS-1:0] link_id_reg;
+  // Strobes and their fields. report_reg is our own copy of the regionizer's
+  // report strobe, which comes a cycle ahead of the report.
+  reg                      report_reg;
   reg                      close_reg;
-  reg                      overrun_reg;
   reg                      load_reg;
   reg  [              1:0] load_slot_reg;
   reg  [              1:0] load_slot_next;
@@ -219,7 +215,7 @@ module brm_event_seq (
         ctx_zpv_valid_next[ctx]      = vtx_zpv_valid;
       end
 
-      if (hit_report[ctx] && rpt_valid) begin
+      if (hit_report[ctx] && report_reg) begin
         ctx_overrun_next[ctx] = |rpt_overrun;
         ctx_trunc_next[ctx]   = rpt_truncated;
       end
@@ -301,10 +297,6 @@ module brm_event_seq (
     if (!rst_n) begin
       age_reg           <= AGE_MAX;
       alloc_reg         <= {CTX_W{1'b0}};
-      start_reg         <= 1'b0;
-      win_hdr_reg       <= 1'b0;
-      win_evt_reg       <= 1'b0;
-      deadline_reg      <= 1'b0;
       active_reg        <= {N_CTX{1'b0}};
       timer_reg         <= {N_CTX * TIMER_W{1'b0}};
       ctx_zpv_valid_reg <= {N_CTX{1'b0}};
@@ -315,9 +307,8 @@ module brm_event_seq (
       ctx_overrun_reg   <= {N_CTX{1'b0}};
       ctx_trunc_reg     <= {N_CTX{1'b0}};
       ctx_epoch_reg     <= {N_CTX{1'b0}};
-      link_valid_reg    <= 1'b0;
+      report_reg        <= 1'b0;
       close_reg         <= 1'b0;
-      overrun_reg       <= 1'b0;
       load_reg          <= 1'b0;
       out_reg           <= 1'b0;
       flagged_reg       <= 1'b0;
@@ -327,10 +318,6 @@ module brm_event_seq (
     end else begin
       age_reg           <= age_next;
       alloc_reg         <= accept ? alloc_reg + 1'b1 : alloc_reg;
-      start_reg         <= accept;
-      win_hdr_reg       <= age_next <= AGE_HDR_LAST;
-      win_evt_reg       <= age_next <= AGE_EVT_LAST;
-      deadline_reg      <= age_next == AGE_DEADLINE;
       active_reg        <= active_next;
       timer_reg         <= timer_next;
       ctx_zpv_valid_reg <= ctx_zpv_valid_next;
@@ -341,9 +328,8 @@ module brm_event_seq (
       ctx_overrun_reg   <= ctx_overrun_next;
       ctx_trunc_reg     <= ctx_trunc_next;
       ctx_epoch_reg     <= ctx_epoch_next;
-      link_valid_reg    <= |hit_flags;
+      report_reg        <= rpt_valid;
       close_reg         <= |hit_close;
-      overrun_reg       <= rpt_valid & (|hit_report) & (|rpt_overrun);
       load_reg          <= |hit_load;
       out_reg           <= |hit_out;
       flagged_reg       <= (|hit_out) & out_flags_next[`BRM_FLAG_ERROR];
@@ -363,11 +349,6 @@ module brm_event_seq (
       rx_id_reg   <= s_evt_id;
       rx_slot_reg <= s_evt_slot;
     end
-    if (|hit_flags) begin
-      link_crc_reg     <= {vtx_err_crc, rx_err_crc};
-      link_framing_reg <= {vtx_err_framing, rx_err_framing};
-      link_id_reg      <= {vtx_err_id, rx_err_id};
-    end
     load_slot_reg      <= load_slot_next;
     load_ctx_reg       <= load_ctx_next;
     load_epoch_reg     <= load_epoch_next;
@@ -375,19 +356,22 @@ module brm_event_seq (
     load_zpv_valid_reg <= load_zpv_valid_next;
   end
 
-  assign rx_start        = start_reg;
+  // Next-state strobes, registered by the copies at the receivers and at the
+  // counters. The event id and slot are held for the whole event and go out
+  // as they are.
+  assign rx_start        = accept;
   assign rx_id           = rx_id_reg;
   assign rx_slot         = rx_slot_reg;
-  assign rx_win_hdr      = win_hdr_reg;
-  assign rx_win_evt      = win_evt_reg;
-  assign rx_deadline     = deadline_reg;
-  assign ev_event        = start_reg;
-  assign ev_link_valid   = link_valid_reg;
-  assign ev_link_crc     = link_crc_reg;
-  assign ev_link_framing = link_framing_reg;
-  assign ev_link_id      = link_id_reg;
+  assign rx_win_hdr      = age_next <= AGE_HDR_LAST;
+  assign rx_win_evt      = age_next <= AGE_EVT_LAST;
+  assign rx_deadline     = age_next == AGE_DEADLINE;
+  assign ev_event        = accept;
+  assign ev_link_valid   = |hit_flags;
+  assign ev_link_crc     = {vtx_err_crc, rx_err_crc};
+  assign ev_link_framing = {vtx_err_framing, rx_err_framing};
+  assign ev_link_id      = {vtx_err_id, rx_err_id};
+  assign ev_overrun      = report_reg & (|hit_report) & (|rpt_overrun);
   assign rgn_close       = close_reg;
-  assign ev_overrun      = overrun_reg;
   assign load_start      = load_reg;
   assign load_slot       = load_slot_reg;
   assign load_ctx        = load_ctx_reg;

@@ -9,6 +9,7 @@
 module brm_inst_regs (
     input  wire                                    clk,
     input  wire                                    rst_n,
+    input  wire                                    link_rst_n,
     input  wire                                    presetn,
     input  wire                                    cfg_rst_n,
     input  wire                                    s_reg_wr,
@@ -302,6 +303,8 @@ module brm_inst_regs (
       .count(overruns_count)
   );
 
+  // The 63 link counters take a second copy of the datapath reset, which
+  // splits the reset load of the counters about in half.
   genvar link;
   generate
     for (link = 0; link < `BRM_N_LINKS; link = link + 1) begin : g_link
@@ -315,7 +318,7 @@ module brm_inst_regs (
             .ADD_W(1)
         ) u_count (
             .clk  (clk),
-            .rst_n(rst_n),
+            .rst_n(link_rst_n),
             .clear(cnt_clear),
             .add  (ev_link_valid && link_errors[kind]),
             .count(link_count[32*(3*link+kind)+:32])

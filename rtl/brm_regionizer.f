@@ -1,4 +1,6 @@
 -Irtl
+rtl/brm_reset_copy.v
+rtl/brm_strobe_copy.v
 rtl/brm_region_filter.v
 rtl/brm_ingress.v
 rtl/brm_crosspoint.v

@@ -4,6 +4,9 @@
 // region, and per region and object type a concentrator and truncating store.
 // Track links feed only track crosspoints, and likewise for clusters and muons.
 // The close pulse hands each store's oldest closed bank to the region pipelines.
+// Every ingress queue and region output registers its own copy of the reset
+// request, and every region output its own copy of the close and bank pop
+// strobes, so these inputs come one cycle ahead of the cycle they act in.
 module brm_regionizer (
     input  wire                                               clk,
     input  wire                                               rst_n,
@@ -64,6 +67,14 @@ module brm_regionizer (
           .m_core(core)
       );
 
+      wire ingress_rst_n;
+
+      brm_reset_copy u_reset (
+          .clk    (clk),
+          .s_rst_n(rst_n),
+          .m_rst_n(ingress_rst_n)
+      );
+
       brm_ingress #(
           .LINK     (l),
           .DEPTH    (DEPTH),
@@ -72,7 +83,7 @@ module brm_regionizer (
           .XP_DEPTH (`BRM_XP_DEPTH)
       ) u_ingress (
           .clk        (clk),
-          .rst_n      (rst_n),
+          .rst_n      (ingress_rst_n),
           .s_obj_valid(s_obj_valid[l]),
           .s_obj_data (payload),
           .s_obj_pos  (s_obj_pos[l*`BRM_POS_W+:`BRM_POS_W]),
@@ -87,14 +98,26 @@ module brm_regionizer (
     end
   endgenerate
 
+  // Report strobe, our own copy of the close. It leads the report fields
+  // (overruns and drops) by a cycle, like every strobe of the schedule.
+  wire report_rst_n;
+
+  brm_reset_copy u_report_reset (
+      .clk    (clk),
+      .s_rst_n(rst_n),
+      .m_rst_n(report_rst_n)
+  );
+
+  brm_strobe_copy #(
+      .WIDTH(1)
+  ) u_report (
+      .clk   (clk),
+      .rst_n (report_rst_n),
+      .s_data(close),
+      .m_data(rpt_valid)
+  );
+
   // region outputs
-  reg close_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) close_reg <= 1'b0;
-    else close_reg <= close;
-  end
-
   generate
     for (r = 0; r < NR; r = r + 1) begin : g_region
       wire [NT-1:0] trk_push;
@@ -107,6 +130,15 @@ module brm_regionizer (
       wire [NM*XP_W-1:0] mu_data;
       wire [NM-1:0] mu_pop;
       wire [2:0] overrun;
+      wire trk_rst_n;
+      wire clu_rst_n;
+      wire mu_rst_n;
+      wire trk_close;
+      wire clu_close;
+      wire mu_close;
+      wire trk_bank_pop;
+      wire clu_bank_pop;
+      wire mu_bank_pop;
 
       for (l = 0; l < NL; l = l + 1) begin : g_tap
         wire [XP_W-1:0] tap = {link_data[l*XP_W+W], xp_core[l*NR+r], link_data[l*XP_W+:W-1]};
@@ -125,6 +157,52 @@ module brm_regionizer (
         end
       end
 
+      // One reset and one strobe copy per region output
+      brm_reset_copy u_trk_reset (
+          .clk    (clk),
+          .s_rst_n(rst_n),
+          .m_rst_n(trk_rst_n)
+      );
+
+      brm_reset_copy u_clu_reset (
+          .clk    (clk),
+          .s_rst_n(rst_n),
+          .m_rst_n(clu_rst_n)
+      );
+
+      brm_reset_copy u_mu_reset (
+          .clk    (clk),
+          .s_rst_n(rst_n),
+          .m_rst_n(mu_rst_n)
+      );
+
+      brm_strobe_copy #(
+          .WIDTH(2)
+      ) u_trk_strobes (
+          .clk   (clk),
+          .rst_n (trk_rst_n),
+          .s_data({close, s_bank_pop[r]}),
+          .m_data({trk_close, trk_bank_pop})
+      );
+
+      brm_strobe_copy #(
+          .WIDTH(2)
+      ) u_clu_strobes (
+          .clk   (clk),
+          .rst_n (clu_rst_n),
+          .s_data({close, s_bank_pop[r]}),
+          .m_data({clu_close, clu_bank_pop})
+      );
+
+      brm_strobe_copy #(
+          .WIDTH(2)
+      ) u_mu_strobes (
+          .clk   (clk),
+          .rst_n (mu_rst_n),
+          .s_data({close, s_bank_pop[r]}),
+          .m_data({mu_close, mu_bank_pop})
+      );
+
       brm_region_out #(
           .N_XP (NT),
           .N_SEL(`BRM_CONC_TRK),
@@ -132,12 +210,12 @@ module brm_regionizer (
           .CNT_W(TRK_CNT_W)
       ) u_trk (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (trk_rst_n),
           .s_xp_push   (trk_push),
           .s_xp_data   (trk_data),
           .m_xp_pop    (trk_pop),
-          .s_close     (close),
-          .s_bank_pop  (s_bank_pop[r]),
+          .s_close     (trk_close),
+          .s_bank_pop  (trk_bank_pop),
           .m_bank      (m_bank_trk[r*`BRM_CAP_TRK*W+:`BRM_CAP_TRK*W]),
           .m_bank_cnt  (m_bank_trk_cnt[r*TRK_CNT_W+:TRK_CNT_W]),
           .m_drops     (rpt_drops[(3*r+TYPE_TRK)*DROP_W+:DROP_W]),
@@ -152,12 +230,12 @@ module brm_regionizer (
           .CNT_W(CLU_CNT_W)
       ) u_clu (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (clu_rst_n),
           .s_xp_push   (clu_push),
           .s_xp_data   (clu_data),
           .m_xp_pop    (clu_pop),
-          .s_close     (close),
-          .s_bank_pop  (s_bank_pop[r]),
+          .s_close     (clu_close),
+          .s_bank_pop  (clu_bank_pop),
           .m_bank      (m_bank_clu[r*`BRM_CAP_CLU*W+:`BRM_CAP_CLU*W]),
           .m_bank_cnt  (m_bank_clu_cnt[r*CLU_CNT_W+:CLU_CNT_W]),
           .m_drops     (rpt_drops[(3*r+TYPE_CLU)*DROP_W+:DROP_W]),
@@ -172,12 +250,12 @@ module brm_regionizer (
           .CNT_W(MU_CNT_W)
       ) u_mu (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (mu_rst_n),
           .s_xp_push   (mu_push),
           .s_xp_data   (mu_data),
           .m_xp_pop    (mu_pop),
-          .s_close     (close),
-          .s_bank_pop  (s_bank_pop[r]),
+          .s_close     (mu_close),
+          .s_bank_pop  (mu_bank_pop),
           .m_bank      (m_bank_mu[r*`BRM_CAP_MU*W+:`BRM_CAP_MU*W]),
           .m_bank_cnt  (m_bank_mu_cnt[r*MU_CNT_W+:MU_CNT_W]),
           .m_drops     (rpt_drops[(3*r+TYPE_MU)*DROP_W+:DROP_W]),
@@ -189,6 +267,5 @@ module brm_regionizer (
     end
   endgenerate
 
-  assign rpt_valid = close_reg;
 
 endmodule

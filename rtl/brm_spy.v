@@ -555,9 +555,11 @@ module brm_spy (
     end
   end
 
-  // Played headers carry the recorded id, and the output keeps the live one
+  // Played headers carry the recorded id, and the output keeps the live one.
+  // The flag of the oldest event in flight is shown before its output start,
+  // because the pipelines register it a cycle ahead of our copy of the start.
   assign m_rx_id        = play_event_reg ? recorded_id_reg : rx_id;
-  assign m_out_playback = out_start && played_reg[pop_ptr_reg];
+  assign m_out_playback = (push_ptr_reg != pop_ptr_reg) && played_reg[pop_ptr_reg];
 
   // Register access
   reg [31:0] reg_rdata;

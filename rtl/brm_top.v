@@ -79,16 +79,16 @@ module brm_top (
   wire [                N_INST-1:0] inst_flagged;
 
   // Resets
-  reg  [                N_INST-1:0] inst_rst_n_reg;
+  wire [                N_INST-1:0] inst_rst_n;
   wire                              cfg_rst_n;
 
   // The active configuration loads its defaults only while both resets are
   // asserted, so neither reset alone changes what the instances run.
   assign cfg_rst_n = rst_n | s_apb_presetn;
 
-  always @(posedge clk) begin
-    inst_rst_n_reg <= {N_INST{rst_n}} & ~soft_reset;
-  end
+  // Each instance registers its own copies of this request, one per unit,
+  // so an instance is in reset from the cycle after the request.
+  assign inst_rst_n = {N_INST{rst_n}} & ~soft_reset;
 
   // Time-multiplex distributor
   brm_tm_distributor u_distributor (
@@ -121,7 +121,7 @@ module brm_top (
 
       brm_instance u_instance (
           .clk               (clk),
-          .rst_n             (inst_rst_n_reg[inst]),
+          .rst_n             (inst_rst_n[inst]),
           .cfg_rst_n         (cfg_rst_n),
           .presetn           (s_apb_presetn),
           .s_evt_valid       (evt_valid[inst]),

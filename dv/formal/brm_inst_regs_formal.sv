@@ -39,6 +39,7 @@ module brm_inst_regs_formal (
   brm_inst_regs dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .link_rst_n     (rst_n),
       .presetn        (presetn),
       .cfg_rst_n      (cfg_rst_n),
       .s_reg_wr       (s_reg_wr),

@@ -164,6 +164,7 @@ module tb_csr;
     brm_inst_regs u_regs (
         .clk            (clk),
         .rst_n          (inst_rst_n_reg[i]),
+        .link_rst_n     (inst_rst_n_reg[i]),
         .presetn        (presetn),
         .cfg_rst_n      (cfg_rst_n),
         .s_reg_wr       (reg_wr[i]),

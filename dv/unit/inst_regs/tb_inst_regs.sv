@@ -64,6 +64,7 @@ module tb_inst_regs;
   brm_inst_regs dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .link_rst_n     (rst_n),
       .presetn        (presetn),
       .cfg_rst_n      (cfg_rst_n),
       .s_reg_wr       (reg_wr),
