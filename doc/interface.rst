@@ -355,6 +355,62 @@ same holds for the chip counters, SOFT_RESET and CNT_CLEAR while ``rst_n`` is
 asserted, because they belong to the datapath reset. Configuration registers
 stay accessible during ``rst_n``.
 
+Reset timing
+~~~~~~~~~~~~
+
+A block is in reset in a cycle when its flops take their reset values at the
+end of that cycle. For a reset that is low at a port in cycles ``X`` to
+``Y - 1`` and high again from cycle ``Y``, the blocks are in reset in these
+cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset at the port
+     - Block
+     - In reset
+   * - Chip ``rst_n``
+     - Distributor, collector, chip counters, SOFT_RESET and CNT_CLEAR
+     - ``X`` to ``Y - 1``
+   * - Chip ``rst_n``
+     - Every instance datapath and its counters
+     - ``X + 1`` to ``Y``
+   * - Chip ``s_apb_presetn``
+     - APB slave, shadow configuration, IRQ mask and status, commit state,
+       SOFT_RESET
+     - ``X`` to ``Y - 1``
+   * - Chip ``rst_n`` and ``s_apb_presetn`` together
+     - Active configuration, which loads the defaults, and the epoch parity
+     - Every cycle in which both are low
+   * - SOFT_RESET bit ``i`` set by an access phase beginning in ``A`` and
+       cleared by one beginning in ``B`` (or by ``s_apb_presetn`` low from
+       ``B``)
+     - Instance ``i`` datapath and counters
+     - ``A + 2`` to ``B + 1``
+   * - Instance ``rst_n``
+     - The instance datapath and its counters
+     - ``X + 1`` to ``Y``
+   * - Instance ``presetn``
+     - Shadow registers and commit state
+     - ``X`` to ``Y - 1``
+   * - Instance ``cfg_rst_n``
+     - Active configuration, which loads the defaults, and the epoch parity
+     - ``X`` to ``Y - 1``
+
+The chip top passes ``rst_n`` to each instance without a register, with the
+instance's SOFT_RESET bit removed, and every unit of the instance registers
+its own copy of it. That is why an instance follows its ``rst_n`` port one
+cycle late. For example, with the chip ``rst_n`` low in cycles 100 to 109,
+the distributor accepts words again from cycle 110 and every instance runs
+from cycle 111, well before a word from cycle 110 reaches it three cycles
+later.
+
+At the instance ports an event start, a link beat or an access to the spy
+sent in cycles ``X`` to ``Y`` leaves nothing behind, and the first cycle after
+the reset that takes one is ``Y + 1``. The output streams and
+``m_flagged_event`` are low from cycle ``X + 2`` until the next event leaves.
+Configuration registers answer throughout.
+
 Events around a soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -754,7 +810,8 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``clk``, ``rst_n``
      - in
      - 1
-     - ``rst_n`` is the datapath reset (chip reset or soft reset)
+     - ``rst_n`` is the datapath reset (chip reset or soft reset), which takes
+       effect one cycle late (see Reset timing)
    * - ``cfg_rst_n``
      - in
      - 1

@@ -379,6 +379,131 @@ Instance units
      - 1
      - Spy and playback memory
 
+Strobes and resets
+~~~~~~~~~~~~~~~~~~
+
+No strobe of the schedule crosses from one unit into another without a
+register. The unit that takes a strobe keeps a registered copy of its own
+(``brm_strobe_copy``), and the sender issues the strobe one cycle early, so
+every cycle of the event schedule is still the cycle in which the strobe acts
+at its unit. A copy drives at most about 2,000 pins, where the close alone
+used to reach about 11,700 pins of the 54 stores in one cycle. Now each region
+output's copy of the close drives at most 217 of them. The largest copies are
+a pipeline's load strobe, which enables the bank capture of the load stage
+(2,586 pins before synthesis drops the 440 key bits that the load stage
+overwrites, about 2,150 after), and a track region output's bank pop, which
+moves its closed-bank FIFO (about 1,410 pins).
+
+The sequencer's ports therefore run one cycle ahead of the schedule. In the
+table, times are instance cycles from T0 and ``S`` is the cycle of the
+accepted start (``T0 + s_evt_offset``). Every copy is one register level
+behind the sequencer, so a unit sees each strobe one cycle after the time
+given here. ``rx_start``, ``ev_event``, the three window ports and the
+``ev_link_*`` ports are combinational and follow ``s_evt_valid``,
+``s_evt_offset`` and the receiver flags within the cycle. The other outputs
+leave from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequencer port
+     - Cycle at the sequencer
+     - Copies
+   * - ``rx_start``, ``ev_event``
+     - ``S``, the accepted start itself
+     - One per link receiver (20), one at the vertex receiver, one at the
+       instance registers
+   * - ``rx_win_hdr``
+     - High from ``S`` to 7
+     - One per link receiver
+   * - ``rx_win_evt``
+     - High from ``S`` to 31
+     - One per link receiver, one at the vertex receiver
+   * - ``rx_deadline``
+     - 32
+     - One per link receiver, one at the vertex receiver
+   * - ``rx_id``, ``rx_slot``
+     - From ``S + 1`` until the next start
+     - None, held for the whole event
+   * - ``ev_link_valid``, ``ev_link_crc``, ``ev_link_framing``, ``ev_link_id``
+     - 36, carrying the receiver flags of that cycle
+     - One at the instance registers
+   * - ``rgn_close``
+     - 87
+     - One per region output (54) and the regionizer's report copy
+   * - ``rpt_valid`` (input)
+     - 88, registered inside the sequencer
+     - The sequencer's own
+   * - ``ev_overrun``
+     - 89
+     - One at the instance registers
+   * - ``load_start``, ``load_slot``, ``load_ctx``, ``load_epoch``,
+       ``load_zpv``, ``load_zpv_valid``
+     - ``88 + 20 j`` for region slot ``j``
+     - One per region pipeline (6). The bank pops decoded from ``load_start``
+       and ``load_slot`` get one per region output (54).
+   * - ``out_start``, ``out_ctx``, ``out_id``, ``out_flags``
+     - 246
+     - One per region pipeline (6), and ``out_start`` alone at the spy
+   * - ``ev_flagged``
+     - 246
+     - One at the instance registers, which also drives ``m_flagged_event``
+
+The receiver flags (``rx_err_*``, ``vtx_*``) are still sampled at 36, and
+``rpt_overrun`` and ``rpt_truncated`` at 89. Other unit ports follow from the
+copies. The regionizer takes ``close`` and ``s_bank_pop`` one cycle ahead of
+the cycle they act in, its ``rpt_valid`` leads ``rpt_overrun`` and
+``rpt_drops`` by one cycle, and its ``rst_n`` acts one cycle late, like the
+instance's. The spy's ``m_out_playback`` shows the played flag of the oldest
+event in flight in every cycle (zero with none in flight), so the pipelines can
+register it with their copy of ``out_start``. The instance registers take a
+second copy of the reset on ``link_rst_n`` for the LINK_ERR counters.
+
+The reset request of an instance (its ``rst_n`` port, driven by the chip top
+without a register) is registered once per unit by ``brm_reset_copy``, whose
+flop has no reset. Every unit is in reset one cycle after the request, as it
+was when the chip top registered one copy for the whole instance, and every
+strobe copy is reset by the copy of its unit. Yosys merges flops with equal
+inputs inside one module even when they are marked keep, so every copy is an
+instance of its own, and the full-size synthesis keeps them apart because it
+keeps the hierarchy. Reset pins are the flops with ``rst_n`` as their
+synchronous reset after ``proc`` and ``opt_dff`` in Yosys, counted per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+     - Reset pins per copy
+   * - ``brm_event_seq``
+     - 1
+     - 186
+   * - ``brm_spy``
+     - 1
+     - 156
+   * - ``brm_inst_regs``
+     - 2
+     - 1,902 (drain counter, EVENTS, FLAGGED, OVERRUNS, TRUNC and the strobe
+       copy) and 2,016 (LINK_ERR)
+   * - ``brm_vtx_rx``
+     - 1
+     - 18
+   * - ``brm_link_rx``
+     - 20
+     - 46
+   * - ``brm_ingress``
+     - 20
+     - 90
+   * - ``brm_region_out``
+     - 54
+     - 66 for tracks, 46 for clusters, 30 for muons
+   * - Regionizer report strobe
+     - 1
+     - 1
+   * - ``brm_region_pipe``
+     - 6
+     - 332
+
 Regionized object
 ~~~~~~~~~~~~~~~~~
 
