@@ -562,6 +562,88 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
      - SPY_DATA
      - RW, memory word at SPY_ADDR, with wait states
 
+Counter timing
+~~~~~~~~~~~~~~
+
+Each count lands in one fixed cycle. The table gives, at the chip ports, the
+first cycle in which the counter holds the new value. ``G`` is the event's
+grid point at the input ports and ``n`` the offset of the header that claimed
+the event (0 unless the lane's earliest header is missing). The instance sees
+the event three cycles later than the ports, and its beat 47 leaves at
+``G + 300``. For example, a flagged event with ``G = 1000`` adds to FLAGGED
+in cycle 1251, two cycles before its beat 0 leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds
+     - New value from cycle
+   * - EVENTS
+     - 1 per accepted event start
+     - ``G + n + 5``
+   * - LINK_ERR
+     - 1 per link and error kind flagged in the event
+     - ``G + 41``
+   * - TRUNC
+     - Objects truncated at the cap, from the close report
+     - ``G + 93``
+   * - OVERRUNS
+     - 1 per event with a regionizer overrun
+     - ``G + 94``
+   * - FLAGGED
+     - 1 per event that the instance sends with bit 32
+     - ``G + 251``
+   * - SPY_DISCARDED
+     - Live beats of one cycle ``c`` at the input ports
+     - ``c + 5``
+   * - TM_ERRORS
+     - 1 per time-multiplex error, for a header in cycle ``c``
+     - ``c + 4``
+   * - DISCARDED
+     - Words of one cycle ``c`` at the input ports
+     - ``c + 6``
+   * - SUBSTITUTED
+     - 1 per event, at its first null beat, which leaves in cycle ``c``
+     - ``c + 1``
+   * - ORDER_ERRORS
+     - 1 per order error, seen on a beat that leaves (or would leave) in
+       cycle ``c``
+     - ``c + 1``
+
+TRUNC also counts the objects that reach a force-closed region after its
+close. Those arrive through the elastic part of the regionizer, so their cycle
+is not fixed at the ports. They only occur with input beyond the link limits,
+and the event is then flagged as an overrun. The instance counts FLAGGED for
+its own flag (bit 32 as the instance sends it), so an event that the collector
+substitutes or cuts short still counts as the instance flagged it. When
+TM_ERRORS, SUBSTITUTED or ORDER_ERRORS have counts from more than one lane in
+the same cycle, the extra counts land one per cycle in the cycles that follow.
+
+An APB read with its access phase beginning in cycle ``X`` returns the value
+that a chip counter holds in cycle ``X`` and that an instance counter holds in
+cycle ``X + 1``. A CNT_CLEAR write with its access phase beginning in cycle
+``A`` makes the counters it names read zero in cycle ``A + 2``. A count whose
+new value would first be held in cycle ``A + 2`` or earlier is cleared, and one
+from cycle ``A + 3`` on is kept.
+
+Resets clear counts, and no count of an event is ever made up later:
+
+- A soft reset of instance ``i`` (SOFT_RESET access phase beginning in cycle
+  ``A``, cleared by a write beginning in cycle ``B``) clears every counter of
+  the instance by cycle ``A + 3`` and holds them at zero. Every count due
+  during the reset is lost, and the events in flight never count afterwards.
+  Once the instance runs again, its counters hold only the counts of events
+  whose start reaches it from cycle ``B + 2`` on, which are those with
+  ``G + n >= B - 1``. An event that leaves whole because its beat 47 leaves
+  before ``A + 5`` still loses its counts, because they all landed before
+  the reset. The chip counters are not touched, so SUBSTITUTED and
+  ORDER_ERRORS count the events that the reset cuts short or substitutes.
+- ``rst_n``, first low in cycle ``R``, clears the chip counters from cycle
+  ``R + 1`` and the instance counters from cycle ``R + 2``. The counts of
+  every event in flight are lost, including a SUBSTITUTED or ORDER_ERRORS
+  count still waiting behind another lane's.
+
 Spy memory
 ----------
 
