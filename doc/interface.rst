@@ -268,7 +268,8 @@ Candidate word:
 
 A null word is all zero. A candidate whose weighted pT is zero is not sent.
 
-TUSER is the same on all 48 beats of an event and on all six streams:
+TUSER is the same on all 48 beats of an event and on all six streams, except
+in an event that the collector cuts short (see Collector checks):
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +279,8 @@ TUSER is the same on all 48 beats of an event and on all six streams:
    * - 31:0
      - Event id
    * - 32
-     - Error: OR of bits 33 to 38. All 48 beats of every stream are null words.
+     - Error: OR of bits 33 to 38. An event that the instance flags has null
+       words on all 48 beats of every stream.
    * - 33
      - CRC-32 error on an object link
    * - 34
@@ -290,7 +292,7 @@ TUSER is the same on all 48 beats of an event and on all six streams:
    * - 37
      - Regionizer overrun
    * - 38
-     - Substituted by the collector (the instance did not deliver the event)
+     - Substituted by the collector: a null word in place of the instance's
    * - 39
      - Truncated: some region and type held more than its cap
    * - 40
@@ -392,14 +394,71 @@ instance is still held. With ``B = 2000`` the event with grid point 1999 is
 delivered, and every earlier event whose beat 0 is due at cycle 1005 or later
 is substituted.
 
-When the collector sends any beat of an event as a null word in place of the
-instance's, SUBSTITUTED counts the event once and IRQ_STATUS bit 10 is set.
-Every event that does not leave whole is therefore counted, whether it is
-substituted from beat 0 or cut short. Besides the soft reset cases above, the
-collector substitutes an event when the instance does not show the scheduled id
-on all six streams in the cycle the first beat is due, and it cuts an event
-short when a stream of the instance stops before beat 47. An event that
-``rst_n`` cuts short is not counted, because the counter is reset with it.
+These outcomes follow from the collector checks below, because a held instance
+sends nothing. An event that ``rst_n`` cuts short is not counted, because the
+counter is reset with it.
+
+Collector checks
+----------------
+
+The collector compares every beat that an instance sends with the event that
+is due on its lane, on each of the six streams. A beat leaves the output ports
+two cycles after it appears at the instance ports. Beat 0 decides for the
+whole event, and from beat 1 on each stream is judged on its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Instance stream shows
+     - Output
+   * - 0
+     - TVALID with the scheduled id on all six streams
+     - Forwarded on every stream
+   * - 0
+     - Anything else
+     - Substituted: 48 null beats on every stream, TUSER with the scheduled
+       id and bits 32 and 38 only
+   * - 1 to 47, stream forwarded so far
+     - TVALID with the scheduled id
+     - Forwarded
+   * - 1 to 47, stream forwarded so far
+     - TVALID low, or TVALID with another id
+     - Cut short from this beat on (below)
+   * - 1 to 47, stream already cut
+     - Anything
+     - Null word, as for the beat that cut it
+
+A stream cut at beat ``b`` sends null words on beats ``b`` to 47. Their TUSER
+holds the scheduled id and the flags of the stream's own beat ``b - 1``, plus
+bits 32 and 38. The other streams of the event carry on as before, each
+forwarded until it fails on its own. TVALID and TLAST keep the schedule
+whatever the instance sends, with 48 beats per event on every stream and
+TLAST on beat 47, and the instance's TLAST is ignored.
+
+SUBSTITUTED counts an event once, at its first null beat on any stream, and
+IRQ_STATUS bit 10 is set. Every event that does not leave whole is therefore
+counted, whether it is substituted from beat 0 or cut short. ORDER_ERRORS
+counts, and sets IRQ_STATUS bit 9, in three cases:
+
+- At beat 0, when at least one stream is valid but not all six show the
+  scheduled id.
+- At the first beat of an event from beat 1 on at which a stream that is still
+  forwarded is valid with another id. This counts once per event, however
+  many streams or beats show a wrong id.
+- When a stream of the lane becomes valid after a cycle in which no stream of
+  the lane was valid, in any cycle but that of a beat 0.
+
+A stream that stops is not an order error, because a reset of the instance
+stops it the same way. For example, an instance that starts its output one
+cycle late leaves a substituted event, counted in SUBSTITUTED at beat 0 and in
+ORDER_ERRORS one cycle later. For another, take an event with the scheduled id
+``X``, whose stream 3 shows ``X`` on beats 0 to 16 and ``Y`` on beat 17. Streams
+0 to 2, 4 and 5 are forwarded whole. Stream 3 is forwarded on beats 0 to 16,
+and beats 17 to 47 are null words with id ``X`` and the flags of its beat 16
+plus bits 32 and 38, whatever stream 3 shows on beats 18 to 47. SUBSTITUTED
+and ORDER_ERRORS each count once and hold the new value from the cycle after
+beat 17 leaves.
 
 Registers
 ---------

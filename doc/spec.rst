@@ -573,7 +573,12 @@ stages. It tells the collector about each started event (slot, id, offset).
 The collector schedules the event's first beat at its fixed time, forwards the
 instance's beats when the instance starts the event with the scheduled id, and
 otherwise sends 48 substituted null beats with bits 32 and 38 set. It adds two
-register stages.
+register stages. The id check runs on every beat of every stream. The input
+register stage compares each incoming id twice, with the id of the event due
+next for a beat 0 and with the id of the event in progress for any later beat,
+and the stage after it picks the result, so the check costs no extra stage and
+no compare sits behind a select of the schedule queue. A stream that stops or
+changes its id sends null beats to the end of the event.
 
 ``brm_csr`` is the APB4 slave. It forwards configuration writes to all six
 instances, reads configuration back from instance 0, and reaches each

@@ -11,8 +11,10 @@
 // Chip-level time-multiplex collector. Every started event is queued per
 // output lane with the cycle its first beat is due from the instance. At that
 // cycle we forward the instance's 48 beats if all six streams show the
-// scheduled id, and send 48 flagged null beats otherwise, so the chip output
-// keeps its fixed latency whatever the instance does.
+// scheduled id, and send 48 flagged null beats otherwise. Every later beat is
+// checked again per stream, and a stream that stops or changes its id sends
+// flagged null beats to the end of the event, so the chip output keeps its
+// fixed latency and its ids whatever the instance does.
 module brm_tm_collector (
     input  wire                                               clk,
     input  wire                                               rst_n,
@@ -104,38 +106,49 @@ module brm_tm_collector (
         end
       end
 
-      // Input register with the id compare against the due event
+      // Input register. Every beat is compared with two ids, that of the due
+      // event for a beat 0 and that of the event in progress for any later
+      // beat, and the start picks one of the two results a cycle later.
       reg  [N_STREAMS*DATA_W-1:0] cand_data_reg;
       reg  [N_STREAMS*USER_W-1:0] cand_user_reg;
       reg  [       N_STREAMS-1:0] cand_valid_reg;
       reg  [       N_STREAMS-1:0] match_reg;
+      reg  [       N_STREAMS-1:0] same_reg;
       reg                         due_reg;
       reg  [            ID_W-1:0] due_id_reg;
       reg                         any_valid_reg;
+      reg  [            ID_W-1:0] id_reg;
 
+      wire                        start = due_reg;
+      wire [            ID_W-1:0] event_id = start ? due_id_reg : id_reg;
       wire [       N_STREAMS-1:0] in_valid = s_cand_tvalid[s*N_STREAMS+:N_STREAMS];
       wire [       N_STREAMS-1:0] in_match;
+      wire [       N_STREAMS-1:0] in_same;
 
       for (p = 0; p < N_STREAMS; p = p + 1) begin : g_match
         wire [ID_W-1:0] in_id = s_cand_tuser[(s*N_STREAMS+p)*USER_W+:ID_W];
         assign in_match[p] = in_valid[p] & (in_id == head_id);
+        assign in_same[p]  = in_valid[p] & (in_id == event_id);
       end
 
       always @(posedge clk) begin
         cand_data_reg <= s_cand_tdata[s*N_STREAMS*DATA_W+:N_STREAMS*DATA_W];
         cand_user_reg <= s_cand_tuser[s*N_STREAMS*USER_W+:N_STREAMS*USER_W];
         due_id_reg    <= head_id;
+        id_reg        <= event_id;
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
           cand_valid_reg <= {N_STREAMS{1'b0}};
           match_reg      <= {N_STREAMS{1'b0}};
+          same_reg       <= {N_STREAMS{1'b0}};
           due_reg        <= 1'b0;
           any_valid_reg  <= 1'b0;
         end else begin
           cand_valid_reg <= in_valid;
           match_reg      <= in_match;
+          same_reg       <= in_same;
           due_reg        <= due_now;
           any_valid_reg  <= |cand_valid_reg;
         end
@@ -145,38 +158,40 @@ module brm_tm_collector (
       reg                          busy_reg;
       reg  [           BEAT_W-1:0] beat_reg;
       reg  [        N_STREAMS-1:0] stream_ok_reg;
-      reg  [             ID_W-1:0] id_reg;
+      reg                          order_seen_reg;
       reg  [N_STREAMS*FLAGS_W-1:0] flags_reg;
 
-      wire                         start = due_reg;
       wire                         all_match = &match_reg;
       wire                         active = start | busy_reg;
       wire [           BEAT_W-1:0] beat = start ? {BEAT_W{1'b0}} : beat_reg;
-      wire [        N_STREAMS-1:0] forward = start ? {N_STREAMS{all_match}} : stream_ok_reg;
+      wire [        N_STREAMS-1:0] kept = stream_ok_reg & same_reg;
+      wire [        N_STREAMS-1:0] forward = start ? {N_STREAMS{all_match}} : kept;
       wire [        N_STREAMS-1:0] stream_ok = forward & cand_valid_reg & {N_STREAMS{active}};
-      wire [             ID_W-1:0] event_id = start ? due_id_reg : id_reg;
       wire                         drop = active & ~&stream_ok;
       wire                         rise = (|cand_valid_reg) & ~any_valid_reg;
+      wire [        N_STREAMS-1:0] changed = stream_ok_reg & cand_valid_reg & ~same_reg;
+      wire                         id_change = busy_reg & (|changed);
 
       // An event counts once, at its first null beat, whether it is null from
       // beat 0 or cut short later. Later null beats follow a dropped stream.
+      // A stream that stops is no order error, because a reset of the instance
+      // stops it too, but one that goes on with another id is, once an event.
       assign lane_subst[s] = drop & (start | &stream_ok_reg);
-      assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) : rise;
+      assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) :
+          (rise | (id_change & ~order_seen_reg));
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          busy_reg      <= 1'b0;
-          beat_reg      <= {BEAT_W{1'b0}};
-          stream_ok_reg <= {N_STREAMS{1'b0}};
+          busy_reg       <= 1'b0;
+          beat_reg       <= {BEAT_W{1'b0}};
+          stream_ok_reg  <= {N_STREAMS{1'b0}};
+          order_seen_reg <= 1'b0;
         end else begin
-          busy_reg      <= active & (beat != LAST_BEAT);
-          beat_reg      <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
-          stream_ok_reg <= stream_ok;
+          busy_reg       <= active & (beat != LAST_BEAT);
+          beat_reg       <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
+          stream_ok_reg  <= stream_ok;
+          order_seen_reg <= ~start & (order_seen_reg | id_change);
         end
-      end
-
-      always @(posedge clk) begin
-        id_reg <= event_id;
       end
 
       // Output register per stream

@@ -7,6 +7,10 @@ module brm_tm_collector_chk (
     input wire [                           `BRM_N_SLOTS-1:0] s_sched_valid,
     input wire [                 `BRM_N_SLOTS*`BRM_ID_W-1:0] s_sched_id,
     input wire [             `BRM_N_SLOTS*`BRM_OFFSET_W-1:0] s_sched_offset,
+    input wire [ `BRM_N_INST*`BRM_N_STREAMS*`BRM_DATA_W-1:0] s_cand_tdata,
+    input wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] s_cand_tvalid,
+    input wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] s_cand_tuser,
+    input wire [ `BRM_N_INST*`BRM_N_STREAMS*`BRM_DATA_W-1:0] m_axis_cand_tdata,
     input wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tvalid,
     input wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tlast,
     input wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] m_axis_cand_tuser,
@@ -15,13 +19,18 @@ module brm_tm_collector_chk (
     input wire [                            `BRM_N_INST-1:0] busy,
     input wire [                                        3:0] subst_pending,
     input wire [                                        3:0] order_pending,
+    input wire [                            `BRM_N_INST-1:0] lane_subst,
+    input wire [                            `BRM_N_INST-1:0] lane_order_error,
     input wire                                               ev_order_error
 );
 
   localparam int N_LANES = `BRM_N_INST;
   localparam int N_STREAMS = `BRM_N_STREAMS;
   localparam int USER_W = `BRM_TUSER_W;
+  localparam int DATA_W = `BRM_DATA_W;
+  localparam int FLAGS_W = `BRM_FLAGS_W;
   localparam int DEPTH = 8;
+  localparam logic [FLAGS_W-1:0] SUBST_FLAGS = FLAGS_W'((1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST));
 
   // Beat 0 leaves 250 cycles after the grid point as the schedule gives it
   // (start cycle less offset), the chip's 253 less the distributor's three
@@ -139,15 +148,106 @@ module brm_tm_collector_chk (
       c_collector_reset_in_output :
       cover property (!rst_n && open);
 
+      // Instance beats of two and three cycles ago, the ones behind this
+      // cycle's output beat and the cycle before it
+      logic [N_STREAMS-1:0] in_valid_q1, in_valid_q2, in_valid_q3;
+      logic [N_STREAMS-1:0][USER_W-1:0] in_user_q1, in_user_q2;
+      logic [N_STREAMS-1:0][DATA_W-1:0] in_data_q1, in_data_q2;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          in_valid_q1 <= '0;
+          in_valid_q2 <= '0;
+          in_valid_q3 <= '0;
+        end else begin
+          in_valid_q1 <= s_cand_tvalid[s*N_STREAMS+:N_STREAMS];
+          in_valid_q2 <= in_valid_q1;
+          in_valid_q3 <= in_valid_q2;
+        end
+        for (int i = 0; i < N_STREAMS; i++) begin
+          in_user_q1[i] <= s_cand_tuser[(s*N_STREAMS+i)*USER_W+:USER_W];
+          in_data_q1[i] <= s_cand_tdata[(s*N_STREAMS+i)*DATA_W+:DATA_W];
+        end
+        in_user_q2 <= in_user_q1;
+        in_data_q2 <= in_data_q1;
+      end
+
+      // Reference of the per-beat rule. Beat 0 is forwarded on all streams
+      // only if all six show the scheduled id, and from then on a stream is
+      // forwarded until its first beat that is missing or has another id.
+      wire first_beat = head_beat && (age[0] == 9'(FIRST_BEAT));
+      logic [N_STREAMS-1:0] beat_ok;
+      logic [N_STREAMS-1:0] null_beat;
+      logic [N_STREAMS-1:0] failed;
+      logic [N_STREAMS-1:0][FLAGS_W-1:0] last_flags;
+      logic order_seen;
+      wire id_change = head_beat && !first_beat && |(~failed & in_valid_q2 & ~beat_ok);
+      wire rise = (|in_valid_q2) && !(|in_valid_q3);
+      wire exp_subst = head_beat && (|null_beat) && (first_beat || failed == '0);
+      wire exp_order = first_beat ? ((|in_valid_q2) && !(&beat_ok)) :
+          (rise || (id_change && !order_seen));
+
+      always_comb begin
+        for (int i = 0; i < N_STREAMS; i++)
+        beat_ok[i] = in_valid_q2[i] && (in_user_q2[i][`BRM_TUSER_ID] == event_id[0]);
+        for (int i = 0; i < N_STREAMS; i++)
+        null_beat[i] = head_beat && (first_beat ? !(&beat_ok) : (failed[i] || !beat_ok[i]));
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          failed <= '0;
+          order_seen <= 1'b0;
+        end else begin
+          failed <= (head_beat && !head_last) ? null_beat : '0;
+          order_seen <= !first_beat && (order_seen || id_change);
+        end
+        for (int i = 0; i < N_STREAMS; i++) begin
+          if (head_beat && !null_beat[i]) last_flags[i] <= in_user_q2[i][`BRM_TUSER_FLAGS];
+          else if (first_beat) last_flags[i] <= '0;
+        end
+      end
+
+      // The lane counts a substituted event at its first null beat and an
+      // order error at a wrong beat 0, at the first id change of an event and
+      // where the instance starts a burst outside beat 0. Both are seen one
+      // cycle ahead of the output beat.
+      logic subst_q;
+      logic order_q;
+
+      always @(posedge clk) begin
+        subst_q <= rst_n && lane_subst[s];
+        order_q <= rst_n && lane_order_error[s];
+      end
+
+      a_subst_counted :
+      assert property (disable iff (!rst_n) subst_q == exp_subst);
+      a_order_counted :
+      assert property (disable iff (!rst_n) order_q == exp_order);
+
+      c_collector_id_change :
+      cover property (disable iff (!rst_n) id_change && !order_seen);
+
       // A substituted beat is a flagged null with the same id on all streams
       for (p = 0; p < N_STREAMS; p = p + 1) begin : g_stream
-        wire [USER_W-1:0] user = m_axis_cand_tuser[(s*N_STREAMS+p)*USER_W+:USER_W];
+        wire [ USER_W-1:0] user = m_axis_cand_tuser[(s*N_STREAMS+p)*USER_W+:USER_W];
+        wire [ DATA_W-1:0] data = m_axis_cand_tdata[(s*N_STREAMS+p)*DATA_W+:DATA_W];
+        wire [FLAGS_W-1:0] kept_flags = first_beat ? '0 : last_flags[p];
         a_subst_error :
         assert property (disable iff (!rst_n) valid[p] && user[32+`BRM_FLAG_SUBST] |-> user[32+`BRM_FLAG_ERROR]);
         a_event_id :
         assert property (disable iff (!rst_n) head_beat |-> user[`BRM_TUSER_ID] == event_id[0]);
         a_same_id :
         assert property (disable iff (!rst_n) valid[p] |-> user[`BRM_TUSER_ID] == user0[`BRM_TUSER_ID]);
+
+        // Every beat is the instance's own or a null word that keeps the flags
+        // of the stream's last forwarded beat
+        a_forwarded :
+        assert property (disable iff (!rst_n)
+            head_beat && !null_beat[p] |-> data == in_data_q2[p] && user == in_user_q2[p]);
+        a_null :
+        assert property (disable iff (!rst_n)
+            null_beat[p] |-> data == '0 && user == {kept_flags | SUBST_FLAGS, event_id[0]});
       end
     end
   endgenerate
@@ -160,6 +260,10 @@ bind brm_tm_collector brm_tm_collector_chk u_tm_collector_chk (
     .s_sched_valid(s_sched_valid),
     .s_sched_id(s_sched_id),
     .s_sched_offset(s_sched_offset),
+    .s_cand_tdata(s_cand_tdata),
+    .s_cand_tvalid(s_cand_tvalid),
+    .s_cand_tuser(s_cand_tuser),
+    .m_axis_cand_tdata(m_axis_cand_tdata),
     .m_axis_cand_tvalid(m_axis_cand_tvalid),
     .m_axis_cand_tlast(m_axis_cand_tlast),
     .m_axis_cand_tuser(m_axis_cand_tuser),
@@ -189,5 +293,7 @@ bind brm_tm_collector brm_tm_collector_chk u_tm_collector_chk (
     }),
     .subst_pending(u_subst_pulses.pending_reg),
     .order_pending(u_order_pulses.pending_reg),
+    .lane_subst(lane_subst),
+    .lane_order_error(lane_order_error),
     .ev_order_error(ev_order_error)
 );

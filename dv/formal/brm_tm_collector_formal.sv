@@ -1,4 +1,4 @@
-// Collector proof harness: grid order, ids and the 48-beat output of one lane
+// Collector proof harness: grid order, ids, per-beat forwarding and counts of one lane
 `include "brm_defs.vh"
 
 module brm_tm_collector_formal #(
@@ -100,29 +100,38 @@ module brm_tm_collector_formal #(
     end
   end
 
-  // Previous instance beat of each stream
+  // Previous two instance beats of each stream
+  localparam int DataW = `BRM_DATA_W;
+  localparam int FlagsW = `BRM_FLAGS_W;
+  localparam logic [FlagsW-1:0] SubstFlags = FlagsW'((1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST));
+
   logic [Streams-1:0] in_valid;
   logic [Streams-1:0] prev_valid_reg;
+  logic [Streams-1:0] prev2_valid_reg;
   logic [Streams-1:0][31:0] prev_id_reg;
+  logic [Streams-1:0][UserW-1:0] prev_user_reg;
+  logic [Streams-1:0][DataW-1:0] prev_data_reg;
 
   assign in_valid = cand_tvalid[Lane*Streams+:Streams];
 
   always_ff @(posedge clk) begin
-    prev_valid_reg <= rst_n ? in_valid : '0;
-    for (int p = 0; p < Streams; p++) prev_id_reg[p] <= cand_tuser[(Lane*Streams+p)*UserW+:32];
+    prev_valid_reg  <= rst_n ? in_valid : '0;
+    prev2_valid_reg <= rst_n ? prev_valid_reg : '0;
+    for (int p = 0; p < Streams; p++) begin
+      prev_id_reg[p]   <= cand_tuser[(Lane*Streams+p)*UserW+:32];
+      prev_user_reg[p] <= cand_tuser[(Lane*Streams+p)*UserW+:UserW];
+      prev_data_reg[p] <= cand_tdata[(Lane*Streams+p)*DataW+:DataW];
+    end
   end
 
   // Environment. The first cycle is in reset. The distributor starts a slot
   // at least 8 cycles after a reset, and grid points of one slot are at
-  // least 60 cycles apart whatever the offsets. An instance stream keeps its
-  // TUSER id while its beats are back to back, and is otherwise free, so it
-  // may stop at any beat, start late or early, or show a wrong id.
+  // least 60 cycles apart whatever the offsets. An instance stream is free,
+  // so it may stop at any beat, start late or early, or show any id on any
+  // beat.
   always_comb begin
     if (!started) assume (!rst_n);
     if (push) assume (gap_reg >= 7'(Period) + 7'(offset));
-    for (int p = 0; p < Streams; p++)
-    if (prev_valid_reg[p] && in_valid[p])
-      assume (cand_tuser[(Lane*Streams+p)*UserW+:32] == prev_id_reg[p]);
   end
 
   // Output of the lane against the oldest event
@@ -136,16 +145,82 @@ module brm_tm_collector_formal #(
   assign head_beat  = (count_reg != '0) && (age_reg[0] >= TimeW'(FirstBeat));
   assign head_last  = (count_reg != '0) && (age_reg[0] == TimeW'(LastBeat));
 
+  // Reference of the collector rule, evaluated a cycle ahead of each output
+  // beat from the instance beat of the cycle before. Beat 0 is forwarded on
+  // all streams only if all six show the scheduled id. From beat 1 on, each
+  // stream is forwarded while it stays valid with the scheduled id, and from
+  // its first miss it sends null words whose flags keep those of its last
+  // forwarded beat, plus error and substitution.
+  logic                           proc;
+  logic                           proc_first;
+  logic [Streams-1:0]             beat_ok;
+  logic [Streams-1:0]             null_now;
+  logic [Streams-1:0]             ok_reg;
+  logic [Streams-1:0][FlagsW-1:0] flags_reg;
+  logic [Streams-1:0][FlagsW-1:0] kept_flags;
+  logic [Streams-1:0][ DataW-1:0] exp_data_reg;
+  logic [Streams-1:0][ UserW-1:0] exp_user_reg;
+  logic                           exp_subst;
+  logic                           exp_order;
+  logic                           id_change;
+  logic                           rise;
+  logic                           order_seen_reg;
+
+  assign proc = (count_reg != '0) && (age_reg[0] >= TimeW'(DueAge + 1)) &&
+      (age_reg[0] <= TimeW'(LastBeat - 1));
+  assign proc_first = (count_reg != '0) && (age_reg[0] == TimeW'(DueAge + 1));
+
+  always_comb begin
+    for (int p = 0; p < Streams; p++) begin
+      beat_ok[p] = prev_valid_reg[p] && (prev_id_reg[p] == id_reg[0]);
+      kept_flags[p] = proc_first ? '0 : flags_reg[p];
+    end
+    for (int p = 0; p < Streams; p++)
+    null_now[p] = proc && (proc_first ? !(&beat_ok) : (!ok_reg[p] || !beat_ok[p]));
+    rise = (|prev_valid_reg) && !(|prev2_valid_reg);
+    id_change = proc && !proc_first && (|(ok_reg & prev_valid_reg & ~beat_ok));
+    exp_subst = proc && (|null_now) && (proc_first || (&ok_reg));
+    exp_order = proc_first ? ((|prev_valid_reg) && !(&beat_ok)) :
+        (rise || (id_change && !order_seen_reg));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ok_reg         <= '0;
+      order_seen_reg <= 1'b0;
+    end else begin
+      ok_reg         <= proc ? ~null_now : '0;
+      order_seen_reg <= !proc_first && (order_seen_reg || id_change);
+    end
+    for (int p = 0; p < Streams; p++) begin
+      if (proc) flags_reg[p] <= null_now[p] ? kept_flags[p] : prev_user_reg[p][UserW-1:32];
+      exp_data_reg[p] <= null_now[p] ? '0 : prev_data_reg[p];
+      exp_user_reg[p] <= null_now[p] ? {kept_flags[p] | SubstFlags, id_reg[0]} : prev_user_reg[p];
+    end
+  end
+
   always_comb begin
     if (started) begin
       // Exactly 48 beats per event at the fixed latency, TLAST on beat 47
       assert (lane_valid == {Streams{head_beat}});
       assert (lane_last == {Streams{head_last}});
 
-      // Every beat carries the id of its event on every stream
+      // Every beat carries the id of its event on every stream, and is the
+      // instance's beat or a flagged null word as the rule gives it
       if (head_beat)
-        for (int p = 0; p < Streams; p++)
-        assert (out_tuser[(Lane*Streams+p)*UserW+:32] == id_reg[0]);
+        for (int p = 0; p < Streams; p++) begin
+          assert (out_tuser[(Lane*Streams+p)*UserW+:32] == id_reg[0]);
+          assert (out_tuser[(Lane*Streams+p)*UserW+:UserW] == exp_user_reg[p]);
+          assert (out_tdata[(Lane*Streams+p)*DataW+:DataW] == exp_data_reg[p]);
+        end
+
+      // The lane counts an event substituted once, at its first null beat,
+      // and an order error at a wrong beat 0, at the first id change of an
+      // event, and where the instance starts a burst outside beat 0
+      if (rst_n) begin
+        assert (dut.lane_subst[Lane] == exp_subst);
+        assert (dut.lane_order_error[Lane] == exp_order);
+      end
     end
   end
 
@@ -192,10 +267,19 @@ module brm_tm_collector_formal #(
       end
 
       assert (dut.g_lane[Lane].cand_valid_reg == prev_valid_reg);
+      assert (dut.g_lane[Lane].any_valid_reg == |prev2_valid_reg);
+      assert (dut.g_lane[Lane].stream_ok_reg == ok_reg);
+      assert (dut.g_lane[Lane].order_seen_reg == order_seen_reg);
       for (int p = 0; p < Streams; p++) begin
+        assert (dut.g_lane[Lane].cand_user_reg[p*UserW+:UserW] == prev_user_reg[p]);
         assert (dut.g_lane[Lane].cand_user_reg[p*UserW+:32] == prev_id_reg[p]);
-        if (dut.g_lane[Lane].match_reg[p])
-          assert (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].due_id_reg);
+        assert (dut.g_lane[Lane].cand_data_reg[p*DataW+:DataW] == prev_data_reg[p]);
+        assert (dut.g_lane[Lane].match_reg[p] ==
+                (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].due_id_reg));
+        assert (dut.g_lane[Lane].same_reg[p] ==
+                (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].id_reg));
+        if (dut.g_lane[Lane].busy_reg)
+          assert (dut.g_lane[Lane].flags_reg[p*FlagsW+:FlagsW] == flags_reg[p]);
         if (dut.g_lane[Lane].busy_reg && dut.g_lane[Lane].stream_ok_reg[p])
           assert (dut.g_lane[Lane].out_user_reg[p*UserW+:32] == dut.g_lane[Lane].id_reg);
       end
