@@ -19,6 +19,14 @@ For each feature they name the unit tests, the top-level tests and the cover
 points. A cover point is a ``cover property`` named after its row, and it sits
 in the checker of the unit that sees the condition.
 
+The top-level column is read from each test's own coverage data of ``make
+test``, so it names the tests that hit the row's cover points when they run
+alone. Where a test hits only some of them, the cell says which. "Every test"
+means all 19 tests of ``dv/top_tests.txt``. A cover point that no top-level
+test hits alone is named in the unit column together with the unit tests that
+hit it. ``make coverage`` still counts a point as covered when any test, unit
+or top-level, hits it.
+
 Link reception
 --------------
 
@@ -33,14 +41,18 @@ Link reception
    * - Packets of up to 20 objects (8 on muon links) are forwarded with their
        positions, and a link that is still open at cycle 32 is closed then
      - ``link_rx``
-     - ``inst_random``, ``chip_random``
+     - ``inst_errors``. Every other test but ``inst_corner``, ``inst_config``
+       and ``inst_reset`` hits ``c_link_full_packet`` only.
      - ``c_link_full_packet``, ``c_link_deadline_close``
    * - CRC-32, framing and id errors set sticky flags for the event
      - ``link_rx``
-     - ``inst_errors``, ``chip_errors``
+     - ``inst_errors``. ``chip_errors`` hits ``c_link_crc_error`` and
+       ``c_link_id_error``, and ``chip_reset``, ``chip_soft_window``,
+       ``chip_soft_output``, ``chip_commit_soft``, ``chip_spy_reset`` and
+       ``chip_soft_apb_reset`` hit ``c_link_framing_error``.
      - ``c_link_crc_error``, ``c_link_framing_error``, ``c_link_id_error``
    * - A late header that carries TLAST closes the link at once
-     - ``link_rx``
+     - ``link_rx``, the only test that hits ``c_link_late_header_last``
      -
      - ``c_link_late_header_last``
    * - Vertex word checks (TLAST, CRC-8, id, missing, repeated or late word)
@@ -49,11 +61,13 @@ Link reception
      - ``c_event_flag_vertex``
    * - Receiver flags reach TUSER of the event, which leaves as null words
      - ``event_seq``, ``link_rx``
-     - ``inst_errors``, ``chip_errors``
+     - ``inst_errors``. ``chip_errors`` hits ``c_event_flag_crc`` and
+       ``c_event_flag_id``.
      - ``c_event_flag_crc``, ``c_event_flag_framing``, ``c_event_flag_id``
    * - Event starts from a header up to 7 cycles after the grid point
-     - ``event_seq``
-     - ``inst_random``, ``chip_random``
+     - ``event_seq`` and ``link_rx``, the only tests that hit
+       ``c_event_latest_offset``
+     -
      - ``c_event_latest_offset``
 
 The link receiver test checks the close marker of every event against the
@@ -74,26 +88,29 @@ Regionizer and truncation
      - Cover points
    * - Duplication into up to four regions, including the phi wrap
      - ``regionizer``, ``pf_front``
-     - ``inst_corner``
+     - Every test
      - ``c_object_four_regions``, ``c_object_corner_phi_wrap``
    * - Crosspoint buffers with credit backpressure, never negative or above
        depth
-     - ``regionizer``
-     - ``inst_one_region``
+     - ``regionizer``, the only test that hits ``c_ingress_backlog``
+     - ``inst_one_region`` hits all but ``c_ingress_backlog``. Every other test
+       hits ``c_crosspoint_push_pop`` only.
      - ``c_crosspoint_full``, ``c_crosspoint_push_pop``,
        ``c_credit_exhausted``, ``c_ingress_backlog``
    * - Concentrator takes four objects a cycle from the waiting crosspoints
      - ``regionizer``
-     - ``inst_random``
+     - Every test
      - ``c_concentrator_all_outputs``, ``c_concentrator_contention``
    * - Truncation at the cap drops only the lowest pT and counts it
      - ``regionizer``
-     - ``inst_one_region``
+     - Every test
      - ``c_store_at_cap``, ``c_store_truncated``,
        ``c_event_flag_truncated``, ``c_packer_truncated``
    * - Force-close of a late region, with later objects counted as dropped
-     - ``regionizer``
-     - ``inst_one_region``
+     - ``regionizer``, the only test that hits ``c_store_force_close`` and
+       ``c_store_late_object``, and ``event_seq``, the only one that hits
+       ``c_event_flag_overrun``
+     - Every test hits ``c_store_two_banks`` only.
      - ``c_store_force_close``, ``c_store_late_object``,
        ``c_store_two_banks``, ``c_event_flag_overrun``
 
@@ -114,51 +131,57 @@ Region pipelines
    * - Vertex association by dz cut, and every track primary when the vertex
        word is not valid
      - ``pf_front``
-     - ``accuracy_low``, ``accuracy_high``
+     - Every test but ``inst_one_region``, which hits ``c_vertex_primary`` and
+       ``c_vertex_pileup`` only
      - ``c_vertex_primary``, ``c_vertex_pileup``, ``c_vertex_invalid``
    * - Track-cluster linking inside the cone, with clusters shared by tracks
      - ``linker``, ``pf_front``
-     - ``accuracy_low``, ``accuracy_high``
+     - Every test
      - ``c_linker_cluster_link``, ``c_linker_cluster_shared``,
        ``c_linker_full_region``
    * - Muon-track linking
      - ``linker``, ``pf_front``
-     - ``inst_random``
+     - Every test
      - ``c_linker_muon_link``
    * - Tie-breaking of equal distances and pairs exactly on the cone
      - ``linker``
-     - ``accuracy_low``, ``accuracy_high``
+     -
      -
    * - Particle-flow candidates of every type
      - ``pf_front``
-     - ``accuracy_low``, ``accuracy_high``
+     - Every test
      - ``c_pf_electron``, ``c_pf_muon``, ``c_pf_neutral``, ``c_pf_photon``
    * - Pile-up weights of neutrals with and without primary neighbours, over
        the whole weight range, and zero weight for pile-up charged
      - ``pu_weight``, ``sorter``
-     - ``accuracy_low``, ``accuracy_high``
+     - Every test but ``inst_corner``, which hits all but ``c_weight_zero`` and
+       ``c_weight_partial``
      - ``c_weight_lone_neutral``, ``c_weight_neighbours``,
        ``c_weight_zero``, ``c_weight_partial``, ``c_weight_one``,
        ``c_weight_pileup_charged``
    * - Weight tables of both configuration epochs
      - ``pu_weight``
-     - ``inst_config``
+     - ``inst_config``, ``inst_corner``, ``inst_reset``, ``chip_config``,
+       ``chip_reset``, ``chip_commit_soft``, ``chip_soft_apb_reset``
      - ``c_weight_odd_epoch``
    * - Top-16 sort by weighted pT, ties by lower index
      - ``sorter``
-     - ``inst_random``
+     - Every test but ``inst_one_region``, which hits all but
+       ``c_sort_exactly_16``
      - ``c_sort_empty``, ``c_sort_exactly_16``, ``c_sort_over_16``,
        ``c_sort_tie``
    * - Packing of three regions into 48 beats, back to back events, null
        words for flagged events
      - ``packer``, ``sorter``
-     - ``inst_random``, ``inst_errors``
+     - ``inst_errors``, ``chip_errors``. Every other test hits
+       ``c_packer_ring_full`` and ``c_packer_back_to_back`` only.
      - ``c_packer_ring_full``, ``c_packer_back_to_back``,
        ``c_packer_flagged``
 
 The linker checker sees only the link results, not the distances, so ties
-have no cover point. The linker test drives equal-distance ties and pairs
-exactly on the cone in its directed cases and prints how many it checked.
+have no cover point, and no top-level test is named for them. The linker test
+drives equal-distance ties and pairs exactly on the cone in its directed cases
+and prints how many it checked.
 
 Time multiplexing
 -----------------
@@ -173,18 +196,24 @@ Time multiplexing
      - Cover points
    * - Slot lock, event starts after a missing earliest header, unlock after
        three off-grid headers and relock
-     - ``tm_distributor``
-     - ``chip_random``, ``chip_errors``
+     - ``tm_distributor``, the only test that hits these points
+     -
      - ``c_tm_start_late_header``, ``c_tm_slot_unlock``,
        ``c_tm_slot_relock``
    * - Time-multiplex errors and words outside every window
      - ``tm_distributor``
-     - ``chip_errors``
+     - ``chip_errors``, ``chip_reset``, ``chip_reset_first``,
+       ``chip_spy_reset``
      - ``c_tm_error``, ``c_tm_discard``
    * - Collector returns events in order at fixed latency and substitutes
        missing or cut events
-     - ``tm_collector``
-     - ``chip_random``, ``chip_soft_output``
+     - ``tm_collector``, the only test that hits ``c_collector_order_error``
+     - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
+       ``chip_spy_reset`` and ``chip_soft_apb_reset`` hit all but
+       ``c_collector_order_error``. ``chip_reset`` and ``chip_commit_soft`` hit
+       ``c_collector_substituted`` and ``c_collector_queue_deep``, and
+       ``chip_random``, ``chip_config``, ``chip_errors`` and ``chip_spy`` hit
+       ``c_collector_queue_deep`` only.
      - ``c_collector_substituted``, ``c_collector_cut_in_output``,
        ``c_collector_order_error``, ``c_collector_queue_deep``
 
@@ -202,40 +231,55 @@ Configuration, counters and resets
    * - COMMIT copies the shadow once the previous epoch has drained, and
        events carry the epoch parity
      - ``inst_regs``, ``csr``, ``event_seq``
-     - ``inst_config``, ``chip_config``, ``chip_commit_soft``
+     - ``chip_config``, ``chip_reset``, ``chip_commit_soft``.
+       ``chip_soft_apb_reset`` hits all but ``c_commit_waits_drain``, and
+       ``inst_config``, ``inst_corner`` and ``inst_reset`` hit
+       ``c_commit_copy`` and ``c_event_epoch_odd``.
      - ``c_commit_copy``, ``c_commit_waits_drain``, ``c_commit_done``,
        ``c_event_epoch_odd``
    * - APB writes during events, held while COMMIT is pending, byte strobes
        and PSLVERR
      - ``csr``
-     - ``inst_config``, ``chip_config``
+     - ``chip_config`` hits all but ``c_apb_error``. ``chip_reset``,
+       ``chip_commit_soft`` and ``chip_soft_apb_reset`` hit
+       ``c_config_broadcast`` and ``c_apb_error``, ``chip_spy`` hits
+       ``c_apb_partial_strobe`` and ``c_apb_error``, ``chip_reset_first`` hits
+       ``c_config_broadcast``, and ``chip_spy_reset`` hits ``c_apb_error``.
      - ``c_config_broadcast``, ``c_apb_wait_commit``,
        ``c_apb_partial_strobe``, ``c_apb_error``
    * - Saturating counters and CNT_CLEAR
-     - ``inst_regs``, ``csr``
-     - every ``inst_*`` test reads the counters at its end
+     - ``inst_regs``, the only test that hits ``c_counter_saturated``, and
+       ``csr``
+     - Every ``inst_*`` and ``accuracy_*`` test hits ``c_counter_cleared``.
      - ``c_counter_saturated``, ``c_counter_cleared``
    * - ``rst_n`` inside a window and in the output window, with resync at the
        next header
      - ``link_rx``, ``event_seq``, ``tm_collector``, ``linker``,
        ``pf_front``, ``pu_weight``, ``sorter``
-     - ``inst_reset``, ``chip_reset``
+     - ``chip_reset``, ``chip_reset_first``, ``chip_spy_reset``. Every
+       ``inst_*`` and ``accuracy_*`` test, ``chip_soft_output``,
+       ``chip_commit_soft`` and ``chip_soft_apb_reset`` hit
+       ``c_link_reset_open`` and ``c_event_reset_in_window``, and
+       ``chip_soft_window`` hits ``c_event_reset_in_window``.
      - ``c_link_reset_open``, ``c_event_reset_in_window``,
        ``c_collector_reset_in_output``
    * - ``s_apb_presetn`` alone abandons COMMIT, and both resets together load
        the defaults
      - ``csr``, ``inst_regs``
-     - ``inst_reset``, ``chip_reset``
+     - ``chip_reset``. Every other test hits ``c_config_defaults`` only.
      - ``c_commit_abandoned``, ``c_config_defaults``
    * - Soft reset of one instance, in a header window and during output,
        and its release by ``s_apb_presetn``
      - ``csr``
      - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
-       ``chip_soft_apb_reset``
+       ``chip_spy_reset``, ``chip_soft_apb_reset``
      - ``c_collector_cut_in_output``
    * - Spy capture, playback, clear and STOP, and reset during them
-     - ``spy``, ``ram_sp``
-     - ``chip_spy``, ``chip_spy_reset``
+     - ``spy``, the only test that hits ``c_spy_capture_late`` and
+       ``c_spy_play_late_start``, and ``ram_sp``
+     - ``chip_spy`` hits ``c_spy_play_rearmed``, ``c_spy_stop_armed``,
+       ``c_spy_clear_done`` and ``c_spy_window_write``, and ``chip_spy_reset``
+       hits ``c_spy_window_write`` and ``c_spy_reset_in_window``.
      - ``c_spy_capture_late``, ``c_spy_play_late_start``,
        ``c_spy_play_rearmed``, ``c_spy_stop_armed``, ``c_spy_clear_done``,
        ``c_spy_window_write``, ``c_spy_reset_in_window``
