@@ -205,8 +205,8 @@ Time multiplexing
      - ``chip_errors``, ``chip_reset``, ``chip_reset_first``,
        ``chip_spy_reset``
      - ``c_tm_error``, ``c_tm_discard``
-   * - Collector returns events in order at fixed latency and substitutes
-       missing or cut events
+   * - Collector returns events in order at fixed latency, substitutes
+       missing events and cuts short a stream that stops or changes its id
      - ``tm_collector``, the only test that hits ``c_collector_order_error``
      - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
        ``chip_spy_reset`` and ``chip_soft_apb_reset`` hit all but

@@ -115,6 +115,34 @@ module tb_tm_collector;
     end
   endfunction
 
+  // Expected output of the event due at cycle due, from the instance beats
+  // already written. Beat 0 decides for every stream, and from beat 1 on a
+  // stream is cut at its first beat that is missing or shows another id.
+  function automatic void expect_event(int lane, int due, int id, int reset_at = MAXC);
+    bit start_ok = 1'b1;
+    for (int q = 0; q < streams; q++) begin
+      int oq = lane * N_STREAMS + q;
+      start_ok &= inst_valid[due][oq] && inst_user[due][oq][31:0] == id[31:0];
+    end
+    for (int p = 0; p < streams; p++) begin
+      int o = lane * N_STREAMS + p;
+      bit forward = start_ok;
+      logic [15:0] cut_flags = 16'd0;
+      for (int b = 0; b < beats; b++) begin
+        int c = due + D_OUT + b;
+        if (c >= reset_at || c >= MAXC) break;
+        if (forward && !(inst_valid[due+b][o] && inst_user[due+b][o][31:0] == id[31:0])) begin
+          forward   = 1'b0;
+          cut_flags = inst_user[due+b-1][o][47:32];
+        end
+        exp_valid[c][o] = 1'b1;
+        exp_last[c][o]  = (b == BEATS - 1);
+        exp_data[c][o]  = forward ? inst_data[due+b][o] : 64'd0;
+        exp_user[c][o]  = forward ? inst_user[due+b][o] : {cut_flags | SUBST_FLAGS, id[31:0]};
+      end
+    end
+  endfunction
+
   // One scheduled event: schedule, instance behaviour and the expected output
   // written from the rules of the collector
   function automatic void add_event(int lane, int cycle, int id, int offset, int mode,
@@ -135,24 +163,7 @@ module tb_tm_collector;
       MODE_LATE: instance_event(lane, due + other, id, flags);
       default: ;
     endcase
-    for (int p = 0; p < streams; p++) begin
-      int o = lane * N_STREAMS + p;
-      bit forward = 1'b1;
-      for (int q = 0; q < streams; q++) begin
-        int oq = lane * N_STREAMS + q;
-        forward &= inst_valid[due][oq] && inst_user[due][oq][31:0] == id[31:0];
-      end
-      for (int b = 0; b < beats; b++) begin
-        int c = due + D_OUT + b;
-        if (c >= reset_at || c >= MAXC) break;
-        forward &= inst_valid[due+b][o];
-        exp_valid[c][o] = 1'b1;
-        exp_last[c][o] = (b == BEATS - 1);
-        exp_data[c][o] = forward ? inst_data[due+b][o] : 64'd0;
-        exp_user[c][o]  = forward ? inst_user[due+b][o] :
-            {((mode == MODE_DROP) ? flags : 16'd0) | SUBST_FLAGS, id[31:0]};
-      end
-    end
+    expect_event(lane, due, id, reset_at);
   endfunction
 
   function automatic void reset_cycles(int first, int last);
@@ -164,6 +175,7 @@ module tb_tm_collector;
     int order = 0;
     int events = 0;
     int exp_events = 0;
+    int mismatches = 0;
     for (int c = 0; c < MAXC; c++) begin
       for (int s = 0; s < lanes; s++) exp_events += exp_last[c][s*N_STREAMS];
     end
@@ -187,18 +199,31 @@ module tb_tm_collector;
             (exp_valid[c][o] && (m_tdata[o*64+:64] !== exp_data[c][o] ||
                                  m_tuser[o*48+:48] !== exp_user[c][o] ||
                                  m_tlast[o] !== exp_last[c][o]))) begin
-          $fatal(
-              1,
-              "%s: cycle %0d lane %0d stream %0d: expected valid %0b data %h user %h last %0b, got valid %0b data %h user %h last %0b",
-              case_name, c, o / N_STREAMS, o % N_STREAMS, exp_valid[c][o], exp_data[c][o],
-              exp_user[c][o], exp_last[c][o], m_tvalid[o], m_tdata[o*64+:64], m_tuser[o*48+:48],
-              m_tlast[o]);
+          // Every mismatch of the case is counted and the first few are listed
+          mismatches++;
+          if (mismatches <= 12)
+            $display(
+                "%s: cycle %0d lane %0d stream %0d: expected valid %0b data %h user %h last %0b, got valid %0b data %h user %h last %0b",
+                case_name,
+                c,
+                o / N_STREAMS,
+                o % N_STREAMS,
+                exp_valid[c][o],
+                exp_data[c][o],
+                exp_user[c][o],
+                exp_last[c][o],
+                m_tvalid[o],
+                m_tdata[o*64+:64],
+                m_tuser[o*48+:48],
+                m_tlast[o]
+            );
         end
         if (o % N_STREAMS == 0 && m_tvalid[o] && m_tlast[o]) events++;
       end
       subst += ev_subst;
       order += ev_order_error;
     end
+    if (mismatches != 0) $fatal(1, "%s: %0d output beats differ", case_name, mismatches);
     if (subst != exp_subst || order != exp_order || events != exp_events) begin
       $fatal(1, "%s: expected %0d events, %0d substituted, %0d order errors, got %0d, %0d, %0d",
              case_name, exp_events, exp_subst, exp_order, events, subst, order);
@@ -292,6 +317,91 @@ module tb_tm_collector;
     run_case(grid(5, 7) + DUE + 60, 5, 0);
   endtask
 
+  // Stream p of the lane, or all six for N_STREAMS, shows id on beats first to last
+  function automatic void change_id(int lane, int stream, int due, int first, int last, int id);
+    for (int p = 0; p < streams; p++) begin
+      if (stream != N_STREAMS && p != stream) continue;
+      for (int b = first; b <= last; b++) inst_user[due+b][lane*N_STREAMS+p][31:0] = id[31:0];
+    end
+  endfunction
+
+  function automatic int lane_id(int lane, int n);
+    return 400 + lane + 6 * n;
+  endfunction
+
+  // Events 0 to 5 on every lane, beat 0 of event 3 due at due[lane]
+  function automatic void id_change_background(ref int due[N_LANES]);
+    for (int n = 0; n < 6; n++) begin
+      for (int s = 0; s < lanes; s++) add_event(s, grid(s, n) + 2, lane_id(s, n), 2, MODE_DELIVER);
+    end
+    for (int s = 0; s < lanes; s++) due[s] = grid(s, 3) + DUE;
+  endfunction
+
+  task automatic case_id_one_stream();
+    int due[N_LANES];
+    int o;
+    case_name = "event id changed mid-event on one stream";
+    clear_case();
+    reset_cycles(0, 4);
+    id_change_background(due);
+
+    // Lane 0 stream 2 shows the next event's id from beat 1 on
+    change_id(0, 2, due[0], 1, BEATS - 1, lane_id(0, 4));
+
+    // Lane 1 stream 5 shows another id on beat 24 alone and stays cut
+    change_id(1, 5, due[1], 24, 24, 32'h8000_0001);
+
+    // Lane 2 stream 0 shows another id on beat 47 alone
+    change_id(2, 0, due[2], BEATS - 1, BEATS - 1, 0);
+
+    // Lane 3 stream 3 changes its flags on beat 16 and its id from beat 17
+    // on, so the null beats must carry the flags of beat 16
+    o = 3 * N_STREAMS + 3;
+    inst_user[due[3]+16][o][32+`BRM_FLAG_PLAYBACK] = ~inst_user[due[3]+16][o][32+`BRM_FLAG_PLAYBACK];
+    change_id(3, 3, due[3], 17, BEATS - 1, lane_id(3, 2));
+
+    // Lane 4 stream 1 stops at beat 10 and comes back at beat 12 with
+    // another id. It was cut at beat 10, so the id is no order error.
+    o = 4 * N_STREAMS + 1;
+    inst_valid[due[4]+10][o] = 1'b0;
+    inst_valid[due[4]+11][o] = 1'b0;
+    change_id(4, 1, due[4], 12, BEATS - 1, 32'h0000_0777);
+
+    // Lanes 0 to 4 expect the changed beats, lane 5 is delivered whole
+    for (int s = 0; s < lanes - 1; s++) expect_event(s, due[s], lane_id(s, 3));
+    run_case(grid(5, 6) + DUE + 60, 5, 4);
+  endtask
+
+  task automatic case_id_all_streams();
+    int due[N_LANES];
+    case_name = "event id changed mid-event on all six streams";
+    clear_case();
+    reset_cycles(0, 4);
+    id_change_background(due);
+
+    // Lanes 0 to 2 change the id on every stream at beat 1, 24 and 47
+    change_id(0, N_STREAMS, due[0], 1, BEATS - 1, lane_id(0, 4));
+    change_id(1, N_STREAMS, due[1], 24, BEATS - 1, 32'hFFFF_FFFF);
+    change_id(2, N_STREAMS, due[2], BEATS - 1, BEATS - 1, lane_id(2, 2));
+
+    // Lane 3 changes stream 0 at beat 5, streams 1 and 2 at beat 20 and
+    // streams 3 to 5 at beat 40, which is one order error for the event
+    change_id(3, 0, due[3], 5, BEATS - 1, 1);
+    for (int p = 1; p <= 2; p++) change_id(3, p, due[3], 20, BEATS - 1, 2);
+    for (int p = 3; p < N_STREAMS; p++) change_id(3, p, due[3], 40, BEATS - 1, 3);
+
+    // Lane 4 stream 2 stops at beat 8 and stream 5 changes its id at beat 33
+    for (int b = 8; b < beats; b++) inst_valid[due[4]+b][4*N_STREAMS+2] = 1'b0;
+    change_id(4, 5, due[4], 33, BEATS - 1, lane_id(4, 4));
+
+    // Lane 5 shows another id on beat 0 alone, so the event is substituted
+    // whole and the correct ids of beats 1 to 47 change nothing
+    change_id(5, N_STREAMS, due[5], 0, 0, lane_id(5, 2));
+
+    for (int s = 0; s < lanes; s++) expect_event(s, due[s], lane_id(s, 3));
+    run_case(grid(5, 6) + DUE + 60, 6, 6);
+  endtask
+
   task automatic case_reset();
     int reset_first = grid(0, 6) + DUE + 20;
     int reset_last = reset_first + 6;
@@ -341,6 +451,8 @@ module tb_tm_collector;
     case_forward();
     case_errors();
     case_cut();
+    case_id_one_stream();
+    case_id_all_streams();
     case_reset();
     $display("TEST PASSED tm_collector: %0d cases, %0d events, %0d substituted", n_cases, n_events,
              n_subst);
