@@ -6,14 +6,17 @@ module tb_event_seq;
   localparam int Seed = 20261220;
   localparam int Watchdog = 600000;
 
-  // Schedule, in instance cycles from T0
+  // Port cycles from T0. Every unit registers its own copy of a strobe, so
+  // the sequencer sends it one cycle ahead of the schedule.
   localparam int TFlags = `BRM_T_FLAGS;
-  localparam int TLink = `BRM_T_FLAGS + 1;
-  localparam int TClose = `BRM_T_CLOSE;
+  localparam int TLink = `BRM_T_FLAGS;
+  localparam int TClose = `BRM_T_CLOSE - 1;
+  localparam int TReportValid = `BRM_T_REPORT - 1;
   localparam int TReport = `BRM_T_REPORT;
-  localparam int TLoad = `BRM_T_LOAD;
+  localparam int TOverrun = `BRM_T_REPORT;
+  localparam int TLoad = `BRM_T_LOAD - 1;
   localparam int SlotPeriod = `BRM_SLOT_PERIOD;
-  localparam int TOut = `BRM_T_OUT_FIRST - 1;
+  localparam int TOut = `BRM_T_OUT_FIRST - 2;
   localparam int OutBeats = `BRM_OUT_BEATS;
   localparam int Period = `BRM_EVENT_PERIOD;
   localparam int HdrLast = `BRM_HDR_WINDOW - 1;
@@ -35,6 +38,7 @@ module tb_event_seq;
     bit        overrun;
     bit        trunc;
     int        ctx           = -1;
+    bit        loaded;
     bit        out_seen;
 
     function bit [15:0] flags();
@@ -91,6 +95,7 @@ module tb_event_seq;
   logic [ 9:0] load_zpv;
   logic        load_zpv_valid;
   logic        out_start;
+  logic [ 2:0] out_ctx;
   logic [31:0] out_id;
   logic [15:0] out_flags;
   logic        ev_flagged;
@@ -134,6 +139,7 @@ module tb_event_seq;
       .load_zpv       (load_zpv),
       .load_zpv_valid (load_zpv_valid),
       .out_start      (out_start),
+      .out_ctx        (out_ctx),
       .out_id         (out_id),
       .out_flags      (out_flags),
       .ev_flagged     (ev_flagged)
@@ -194,10 +200,10 @@ module tb_event_seq;
     bit exp_load = 0;
     bit exp_out = 0;
     event_rec latest = null;
+    event_rec window_ev = null;
     event_rec link_ev = null;
     event_rec load_ev = null;
     event_rec out_ev = null;
-    event_rec hold_ev = null;
     int load_index = 0;
     int beat_time;
     bit exp_hdr = 0;
@@ -207,14 +213,15 @@ module tb_event_seq;
 
     foreach (events[i]) begin
       event_rec e = events[i];
-      if (e.start + 1 == n) exp_start = 1;
+      if (e.start == n) exp_start = 1;
+      if (e.start <= n) window_ev = e;
       if (e.start + 1 <= n) latest = e;
       if (e.t0 + TLink == n) begin
         exp_link = 1;
         link_ev  = e;
       end
       if (e.t0 + TClose == n) exp_close = 1;
-      if (e.t0 + TReport + 1 == n && e.overrun) exp_overrun = 1;
+      if (e.t0 + TOverrun == n && e.overrun) exp_overrun = 1;
       for (int j = 0; j < 3; j++) begin
         if (e.t0 + TLoad + SlotPeriod * j == n) begin
           exp_load   = 1;
@@ -226,14 +233,16 @@ module tb_event_seq;
         exp_out = 1;
         out_ev  = e;
       end
-      if (n >= e.t0 + TOut && n < e.t0 + TOut + OutBeats) hold_ev = e;
     end
 
-    if (latest != null) begin
-      beat_time    = n - 1 - latest.t0;
+    // The windows open with the start itself, and rx_id follows a cycle later
+    if (window_ev != null) begin
+      beat_time    = n - window_ev.t0;
       exp_hdr      = beat_time <= HdrLast;
       exp_evt      = beat_time <= EvtLast;
       exp_deadline = beat_time == Deadline;
+    end
+    if (latest != null) begin
       if (rx_id !== latest.id || rx_slot !== latest.slot)
         fail("rx_id/rx_slot", $sformatf(
              "expected %08x/%0d, observed %08x/%0d (start cycle %0d)",
@@ -294,6 +303,7 @@ module tb_event_seq;
              ));
       if (load_index == 0) begin
         load_ev.ctx = int'(load_ctx);
+        load_ev.loaded = 1;
         foreach (events[i]) begin
           if (events[i] != load_ev && events[i].ctx == load_ev.ctx &&
               events[i].t0 + TOut >= load_ev.start)
@@ -310,22 +320,28 @@ module tb_event_seq;
       end
     end
 
+    // The pipelines copy the output fields with out_start, so they are
+    // checked in that cycle, and the context must be the one of the load
     if (out_start !== exp_out) fail("out_start", $sformatf("expected %0b", exp_out));
     if (exp_out) begin
       out_ev.out_seen = 1;
       out_error = out_ev.flags();
       n_outputs++;
       if (out_error[`BRM_FLAG_ERROR]) n_flagged++;
+      if (out_id !== out_ev.id || out_flags !== out_error)
+        fail("out_id/out_flags", $sformatf(
+             "T0 %0d expected %08x/%04x, observed %08x/%04x",
+             out_ev.t0,
+             out_ev.id,
+             out_error,
+             out_id,
+             out_flags
+             ));
+      if (!out_ev.loaded || int'(out_ctx) != out_ev.ctx)
+        fail("out_ctx", $sformatf(
+             "T0 %0d expected context %0d of its load, observed %0d", out_ev.t0, out_ev.ctx, out_ctx
+             ));
     end
-    if (hold_ev != null && (out_id !== hold_ev.id || out_flags !== hold_ev.flags()))
-      fail("out_id/out_flags", $sformatf(
-           "T0 %0d expected %08x/%04x, observed %08x/%04x",
-           hold_ev.t0,
-           hold_ev.id,
-           hold_ev.flags(),
-           out_id,
-           out_flags
-           ));
     if (ev_flagged !== (exp_out && out_error[`BRM_FLAG_ERROR]))
       fail("ev_flagged", $sformatf("observed %0b", ev_flagged));
   endtask
@@ -401,10 +417,11 @@ module tb_event_seq;
         e.zpv          = zpv;
         e.zpv_valid    = zpv_valid;
       end
+      // The report strobe leads its overrun and truncation fields by a cycle
+      if (e.t0 + TReportValid == n) rpt_valid <= 1'b1;
       if (e.t0 + TReport == n) begin
         bit [17:0] overrun = 18'(sparse(18, 128));
         bit        trunc = 1'($urandom);
-        rpt_valid     <= 1'b1;
         rpt_overrun   <= overrun;
         rpt_truncated <= trunc;
         e.overrun = |overrun;

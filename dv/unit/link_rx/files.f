@@ -1,5 +1,7 @@
 -Irtl
 -Idv/checkers
+rtl/brm_reset_copy.v
+rtl/brm_strobe_copy.v
 rtl/brm_event_seq.v
 rtl/brm_link_rx.v
 rtl/brm_vtx_rx.v

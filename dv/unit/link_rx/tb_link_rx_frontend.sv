@@ -16,8 +16,9 @@ module tb_link_rx_frontend (
   localparam int LastBeat = `BRM_EVT_WINDOW - 1;
   localparam int HdrLast = `BRM_HDR_WINDOW - 1;
   localparam int CloseAtDeadline = `BRM_T_DEADLINE + 2;
-  localparam int TLink = `BRM_T_FLAGS + 1;
-  localparam int TLoad = `BRM_T_LOAD;
+  // Sequencer port cycles, one ahead of the schedule for the registered copies
+  localparam int TLink = `BRM_T_FLAGS;
+  localparam int TLoad = `BRM_T_LOAD - 1;
   localparam int NCases = 11;
   localparam int NVtxCases = 7;
 
@@ -53,6 +54,7 @@ module tb_link_rx_frontend (
   logic [  NLinks:0]       link_tvalid;
   logic [  NLinks:0]       link_tlast;
 
+  logic                    seq_rst_n;
   logic                    rx_start;
   logic [      31:0]       rx_id;
   logic [       2:0]       rx_slot;
@@ -82,9 +84,17 @@ module tb_link_rx_frontend (
   logic [       9:0]       load_zpv;
   logic                    load_zpv_valid;
 
+  // Reset and strobe copies as the instance places them: every unit registers
+  // its own reset, and every receiver its own copy of the strobes
+  brm_reset_copy u_seq_reset (
+      .clk    (clk),
+      .s_rst_n(rst_n),
+      .m_rst_n(seq_rst_n)
+  );
+
   brm_event_seq u_event_seq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (seq_rst_n),
       .s_evt_valid    (s_evt_valid),
       .s_evt_id       (s_evt_id),
       .s_evt_slot     (s_evt_slot),
@@ -127,20 +137,38 @@ module tb_link_rx_frontend (
   );
 
   for (genvar link = 0; link < NLinks; link++) begin : g_link
+    logic       link_rst_n;
+    logic [3:0] strobes;
+
+    brm_reset_copy u_reset (
+        .clk    (clk),
+        .s_rst_n(rst_n),
+        .m_rst_n(link_rst_n)
+    );
+
+    brm_strobe_copy #(
+        .WIDTH(4)
+    ) u_strobes (
+        .clk   (clk),
+        .rst_n (link_rst_n),
+        .s_data({rx_start, rx_win_hdr, rx_win_evt, rx_deadline}),
+        .m_data(strobes)
+    );
+
     brm_link_rx #(
         .MAX_OBJ(MaxObj[link])
     ) u_link_rx (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (link_rst_n),
         .s_axis_tdata (link_tdata[link]),
         .s_axis_tvalid(link_tvalid[link]),
         .s_axis_tlast (link_tlast[link]),
-        .rx_start     (rx_start),
+        .rx_start     (strobes[3]),
         .rx_id        (rx_id),
         .rx_slot      (rx_slot),
-        .rx_win_hdr   (rx_win_hdr),
-        .rx_win_evt   (rx_win_evt),
-        .rx_deadline  (rx_deadline),
+        .rx_win_hdr   (strobes[2]),
+        .rx_win_evt   (strobes[1]),
+        .rx_deadline  (strobes[0]),
         .m_obj_valid  (obj_valid[link]),
         .m_obj_data   (obj_data[link]),
         .m_obj_pos    (obj_pos[link]),
@@ -151,16 +179,34 @@ module tb_link_rx_frontend (
     );
   end
 
+  logic       vtx_rst_n;
+  logic [2:0] vtx_strobes;
+
+  brm_reset_copy u_vtx_reset (
+      .clk    (clk),
+      .s_rst_n(rst_n),
+      .m_rst_n(vtx_rst_n)
+  );
+
+  brm_strobe_copy #(
+      .WIDTH(3)
+  ) u_vtx_strobes (
+      .clk   (clk),
+      .rst_n (vtx_rst_n),
+      .s_data({rx_start, rx_win_evt, rx_deadline}),
+      .m_data(vtx_strobes)
+  );
+
   brm_vtx_rx u_vtx_rx (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (vtx_rst_n),
       .s_axis_tdata (link_tdata[VtxLink]),
       .s_axis_tvalid(link_tvalid[VtxLink]),
       .s_axis_tlast (link_tlast[VtxLink]),
-      .rx_start     (rx_start),
+      .rx_start     (vtx_strobes[2]),
       .rx_id        (rx_id),
-      .rx_win_evt   (rx_win_evt),
-      .rx_deadline  (rx_deadline),
+      .rx_win_evt   (vtx_strobes[1]),
+      .rx_deadline  (vtx_strobes[0]),
       .m_err_crc    (vtx_err_crc),
       .m_err_framing(vtx_err_framing),
       .m_err_id     (vtx_err_id),
@@ -170,8 +216,23 @@ module tb_link_rx_frontend (
 
   always #5 if (start) clk = ~clk;
 
-  // The regionizer reports one cycle after the close
-  always @(posedge clk) rpt_valid <= rst_n && rgn_close;
+  // The regionizer's report strobe is its own copy of the close
+  logic report_rst_n;
+
+  brm_reset_copy u_report_reset (
+      .clk    (clk),
+      .s_rst_n(rst_n),
+      .m_rst_n(report_rst_n)
+  );
+
+  brm_strobe_copy #(
+      .WIDTH(1)
+  ) u_report (
+      .clk   (clk),
+      .rst_n (report_rst_n),
+      .s_data(rgn_close),
+      .m_data(rpt_valid)
+  );
 
   // Reference CRCs, one bit at a time
   function automatic logic [31:0] crc32_step(logic [31:0] crc, logic [63:0] word);
@@ -404,12 +465,13 @@ module tb_link_rx_frontend (
         int reset_cycle = t0 + offset + 1 + int'($urandom % (LastBeat - offset));
         int reset_len = 1 + int'($urandom % 3);
         for (int c = reset_cycle; c < reset_cycle + reset_len; c++) reset_low[c] = 1'b1;
-        reset_window[reset_cycle+1] = t0 + Period;
+        reset_window[reset_cycle+2] = t0 + Period;
         n_resets++;
       end
     end
 
-    // Outputs from the first reset cycle on are lost until the next event
+    // The units follow rst_n a cycle late, so outputs from the second reset
+    // cycle on are lost until the next event
     foreach (reset_window[first]) begin
       for (int c = first; c < reset_window[first]; c++) begin
         for (int link = 0; link < NLinks; link++) begin
@@ -501,13 +563,23 @@ module tb_link_rx_frontend (
   initial begin
     done = 1'b0;
     wait (start);
+
+    // Checkers off until the reset copies have seen the reset
+    $assertoff;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        $asserton;
+      end
+    join_none
     void'($urandom(Seed));
     build_events();
     drive_cycle(0);
     while (cur < Watchdog) begin
       @(posedge clk);
-      // Outputs hold their random initial state until the first reset edge
-      if (cur > 0) check_cycle(cur);
+      // Outputs hold their random initial state until the reset has passed
+      // the reset copies
+      if (cur > 1) check_cycle(cur);
       cur++;
       drive_cycle(cur);
     end
