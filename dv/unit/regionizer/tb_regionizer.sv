@@ -389,8 +389,11 @@ module tb_regionizer;
     ok = 1;
     why = "";
     if (reset_event > 0) begin
+      // The unit follows rst_n one cycle late, so the reset ends a cycle
+      // before the next event and its items at t = 1 meet the first cycle
+      // that the unit takes again
       reset_at = first_t0 + reset_event * Period + 45;
-      reset_end = first_t0 + (reset_event + 1) * Period;
+      reset_end = first_t0 + (reset_event + 1) * Period - 1;
       foreach (events[e]) begin
         int t0 = first_t0 + e * Period;
         killed[e] = (t0 < reset_end) && (t0 + close_t + 1 + 2 * SlotPeriod >= reset_at);
@@ -409,19 +412,25 @@ module tb_regionizer;
         bit rpt_unknown = 0;
         foreach (events[e]) begin
           int t = c - first_t0 - e * Period;
-          if (t == close_t + 1) begin
+          if (t == close_t) begin
             if (killed[e]) rpt_unknown = 1;
-            else begin
-              string s;
-              rpt_expected = 1;
-              rpt_drops_seen[e%4] = rpt_drops;
-              if (rpt_valid !== 1'b1) s = "\n  rpt_valid low at the report cycle";
-              else s = check_report(events[e]);
-              if (s != "") begin
-                ok = 0;
-                why = $sformatf("event %0d (%s) report at t=%0d:%s", e, events[e].label, t, s);
-              end else if (strict) checked_events++;
-            end
+            else rpt_expected = 1;
+          end
+          if (t == close_t && !killed[e] && rpt_valid !== 1'b1) begin
+            ok  = 0;
+            why = $sformatf("event %0d (%s): rpt_valid low at t=%0d, the cycle of the close",
+                            e, events[e].label, t);
+          end
+
+          // Overruns and drops follow the report strobe by a cycle
+          if (t == close_t + 1 && !killed[e] && ok) begin
+            string s;
+            rpt_drops_seen[e%4] = rpt_drops;
+            s = check_report(events[e]);
+            if (s != "") begin
+              ok = 0;
+              why = $sformatf("event %0d (%s) report at t=%0d:%s", e, events[e].label, t, s);
+            end else if (strict) checked_events++;
           end
           for (int j = 0; j < `BRM_N_BANDS && ok; j++)
             if (t == close_t + 1 + SlotPeriod * j && !killed[e])
@@ -474,9 +483,10 @@ module tb_regionizer;
               end
               if (events[e].item[k][t] == ItemClose) s_eoe[k] = 1'b1;
             end
-          if (t == close_t && live) close = 1'b1;
+          // Close and bank pops come a cycle ahead of the cycle they act in
+          if (t == close_t - 1 && live) close = 1'b1;
           for (int j = 0; j < `BRM_N_BANDS; j++)
-            if (t == close_t + 1 + SlotPeriod * j && live)
+            if (t == close_t + SlotPeriod * j && live)
               for (int r = j; r < NumRegions; r += `BRM_N_BANDS) s_bank_pop[r] = 1'b1;
         end
     end
@@ -503,6 +513,7 @@ module tb_regionizer;
     int kept[NumRegions][NumTypes];
     int counted[NumRegions][NumTypes];
     string s = "";
+    bit report_fields = 0;
     overruns = 0;
     late = 0;
     foreach (entered[r, kind]) begin
@@ -524,9 +535,10 @@ module tb_regionizer;
           int n = int'(rpt_late_drops[(3*r+kind)*LateW+:LateW]);
           counted[r][kind] += n;
           late += n;
-          if (rpt_valid) counted[r][kind] += int'(rpt_drops[(3*r+kind)*DropW+:DropW]);
+          if (report_fields) counted[r][kind] += int'(rpt_drops[(3*r+kind)*DropW+:DropW]);
         end
-        if (rpt_valid) overruns += $countones(rpt_overrun);
+        if (report_fields) overruns += $countones(rpt_overrun);
+        report_fields = rpt_valid;
         foreach (events[e]) begin
           int t = c - first_t0 - e * Period;
           for (int j = 0; j < `BRM_N_BANDS; j++)
@@ -556,9 +568,9 @@ module tb_regionizer;
               end
               if (events[e].item[k][t] == ItemClose) s_eoe[k] = 1'b1;
             end
-          if (t == close_t) close = 1'b1;
+          if (t == close_t - 1) close = 1'b1;
           for (int j = 0; j < `BRM_N_BANDS; j++)
-          if (t == close_t + 1 + SlotPeriod * j)
+          if (t == close_t + SlotPeriod * j)
             for (int r = j; r < NumRegions; r += `BRM_N_BANDS) s_bank_pop[r] = 1'b1;
         end
     end
@@ -611,6 +623,15 @@ module tb_regionizer;
     int best;
     int seed;
     worst = 0;
+    // The reset copies inside the unit hold random levels until the first
+    // edge, so the bound checkers stay off until the reset has reached them
+    $assertoff;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        $asserton;
+      end
+    join_none
     if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
     void'($urandom(seed));
     make_pools();

@@ -289,10 +289,11 @@ module tb_regionizer_load (
         if (eoe_time[e][l] == t) s_eoe[l] <= 1'b1;
       end
     end
+    // Close and bank pops come a cycle ahead of the cycle they act in
     for (int ev = 0; ev < NE; ev++) begin
-      if (cyc == t0(ev) + close_time[ev]) close <= 1'b1;
+      if (cyc == t0(ev) + close_time[ev] - 1) close <= 1'b1;
       for (int r = 0; r < NR; r++) begin
-        if (cyc == t0(ev) + 89 + 20 * (r % 3)) s_bank_pop[r] <= 1'b1;
+        if (cyc == t0(ev) + 88 + 20 * (r % 3)) s_bank_pop[r] <= 1'b1;
       end
     end
   end
@@ -338,10 +339,13 @@ module tb_regionizer_load (
   always @(posedge clk) begin
     if (rst_n) begin
       for (int ev = 0; ev < NE; ev++) begin
+        // The report strobe comes in the cycle of the close, its fields a cycle later
+        if (cyc == t0(ev) + close_time[ev] && !rpt_valid)
+          fail($sformatf("event %0d: no report strobe with the close", ev));
         if (cyc == t0(ev) + close_time[ev] + 1) begin
           logic [NR-1:0] want_overrun;
           want_overrun = forced[ev] ? NR'(1) << FORCED_REGION : '0;
-          if (!rpt_valid) fail($sformatf("event %0d: no report after the close", ev));
+          if (rpt_valid) fail($sformatf("event %0d: report strobe a cycle after the close", ev));
           if (rpt_overrun != want_overrun)
             fail($sformatf("event %0d: overrun %h, expected %h", ev, rpt_overrun, want_overrun));
           for (int r = 0; r < NR; r++) begin
@@ -414,6 +418,9 @@ module tb_regionizer_load (
     int worst_late, worst, worst_random, worst_complete;
     done = 1'b0;
     wait (start);
+
+    // Checkers off until the reset copies of this instance have seen the reset
+    $assertoff;
     for (int e = 0; e < NE; e++) begin
       last_write[e] = -1;
       last_complete[e] = -1;
@@ -434,6 +441,7 @@ module tb_regionizer_load (
       end
     end
     repeat (5) @(posedge clk);
+    $asserton;
     #1 rst_n = 1;
     wait (cyc == t0(NE - 1) + 89 + 60);
     worst_late = 0;
