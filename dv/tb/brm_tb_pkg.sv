@@ -1669,7 +1669,7 @@ package brm_tb_pkg;
     longint request_cycle[$];
     longint copy_cycle[$];
 
-    // Datapath reset at the instance ports, first and last cycle low
+    // Datapath reset of the instance, first and last cycle in reset
     longint reset_first[$];
     longint reset_last[$];
     bit in_reset;
@@ -1699,7 +1699,7 @@ package brm_tb_pkg;
       copy_cycle.push_back(cycle);
     endfunction
 
-    // Datapath reset level at the instance from this cycle on
+    // Datapath reset of the instance from this cycle on
     function void datapath_reset(bit active, longint cycle);
       if (active && !in_reset) begin
         reset_first.push_back(cycle);
@@ -1911,7 +1911,7 @@ package brm_tb_pkg;
       commit_pending = 0;
     endfunction
 
-    // Datapath reset level in this cycle
+    // Instance in reset or running from this cycle on
     function void on_datapath_reset(bit active, longint cycle);
       epochs.datapath_reset(active, cycle);
     endfunction
@@ -1966,14 +1966,14 @@ package brm_tb_pkg;
 
     // One output cycle
     function void sample (longint cycle, bit [NStreams*64-1:0] tdata, bit [NStreams-1:0] tvalid,
-                          bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit rst_n_last);
+                          bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit ran_last);
       bit [47:0] tu;
       int e;
       now = cycle;
-      if (!rst_n_last) begin
+      if (!ran_last) begin
         if (tvalid != 0)
-          fail($sformatf("TVALID %b at cycle %0d, one cycle after rst_n low", tvalid, cycle), -1, 0,
-               0, 0, 0);
+          fail($sformatf("TVALID %b at cycle %0d, instance in reset in the cycle before", tvalid,
+                         cycle), -1, 0, 0, 0, 0);
         return;
       end
 

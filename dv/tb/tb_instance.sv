@@ -70,6 +70,9 @@ module tb_instance;
       .m_flagged_event   (m_flagged_event)
   );
 
+  localparam bit [11:0] SpyAddr = 12'hC14;
+  localparam bit [31:0] SpyAddrMask = 32'h0000_3F3F;
+
   // Test state
   string                 test;
   int                    seed;
@@ -96,13 +99,21 @@ module tb_instance;
   bit             [ 3:0] stage_strb;
   bit                    stage_cnt_clear;
 
+  // Reset at the ports one and two cycles back. The instance is in reset in
+  // the cycle after its rst_n port is low.
+  bit                    rst_n_last;
+  bit                    rst_n_last2;
+
   // Observed
   bit             [31:0] rdata;
+  bit                    reg_ready;
+  bit                    reg_error;
   bit                    req_prev;
   int                    commit_phase;
   int                    commits_done;
   int                    flagged_pulses;
   int                    reg_checks;
+  int                    starts_in_reset;
 
   // Traffic
   int                    traffic_left;
@@ -111,6 +122,7 @@ module tb_instance;
   string                 error_kinds     [$];
   int                    error_index;
   int                    dump_fd;
+  bit                    keep_traffic;
 
   function automatic brm_event next_event(longint t0);
     brm_event ev;
@@ -131,20 +143,20 @@ module tb_instance;
 
   // One clock cycle: inputs are applied at the falling edge, outputs sampled just after
   task automatic tick();
-    bit rst_n_last;
     bit rst_fall;
     @(negedge clk);
     cycle++;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles in test %s", cycle, test);
 
     // Resets
+    rst_n_last2 = rst_n_last;
     rst_n_last = rst_n;
-    rst_fall   = rst_n && !stage_rst_n;
+    rst_fall = rst_n && !stage_rst_n;
     if (presetn && !stage_presetn) sb.on_presetn();
     if (cfg_rst_n && !stage_cfg_rst_n) sb.cfg_reset();
     sb.presetn_low = !stage_presetn;
     rst_n = stage_rst_n;
-    sb.on_datapath_reset(!rst_n, cycle);
+    sb.on_datapath_reset(!rst_n, cycle + 1);
     presetn   = stage_presetn;
     cfg_rst_n = stage_cfg_rst_n;
 
@@ -170,7 +182,7 @@ module tb_instance;
     stage_strb = 4'($urandom);
 
     // Link traffic
-    if (stage_rst_n && traffic_left > 0 && cycle + 10 >= traffic_t0) begin
+    if ((stage_rst_n || keep_traffic) && traffic_left > 0 && cycle + 10 >= traffic_t0) begin
       begin
         brm_event ev;
         ev = next_event(traffic_t0);
@@ -201,14 +213,34 @@ module tb_instance;
       commit_phase = 2;
       commits_done++;
     end
-    if (drv.started != null) sb.on_start(drv.started, cycle);
-    sb.sample(cycle, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tlast, m_axis_cand_tuser,
-              rst_n_last);
     rdata = m_reg_rdata;
-    if (rst_n_last && m_flagged_event === 1'b1) flagged_pulses++;
-    if (rst_fall) begin
+    reg_ready = m_reg_ready === 1'b1;
+    reg_error = m_reg_error === 1'b1;
+
+    // A start in a cycle that the instance spends in reset, or in the cycle
+    // before it, leaves nothing
+    if (drv.started != null) begin
+      if (rst_n && rst_n_last) sb.on_start(drv.started, cycle);
+      else starts_in_reset++;
+    end
+
+    // The outputs are known from the third cycle, once the reset of power-up
+    // has reached every unit
+    if (cycle >= 3) begin
+      sb.sample(cycle, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tlast, m_axis_cand_tuser,
+                rst_n_last2);
+      if (!rst_n_last2 && m_flagged_event !== 1'b0)
+        $fatal(1, "m_flagged_event %b at cycle %0d, instance in reset in the cycle before",
+               m_flagged_event, cycle);
+      if (m_flagged_event === 1'b1) flagged_pulses++;
+    end
+
+    // Nothing sent from the cycle rst_n falls is kept, and the events in
+    // flight end once the instance is in reset, after this cycle's beats
+    if (rst_fall && !keep_traffic) drv.flush();
+    if (!rst_n_last && rst_n_last2) begin
       sb.on_rst();
-      drv.flush();
+      flagged_pulses = 0;
     end
   endtask
 
@@ -256,9 +288,13 @@ module tb_instance;
     commit_phase = 0;
   endtask
 
+  // The answer must come in the cycle after the strobe, without an error
   task automatic check_reg(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what);
     bit [31:0] value;
     reg_read(addr, value);
+    if (!reg_ready || reg_error)
+      $fatal(1, "register %s at %03h: m_reg_ready %0b m_reg_error %0b in the cycle after the read",
+             what, addr, reg_ready, reg_error);
     if ((value & mask) != (expected & mask))
       $fatal(
           1,
@@ -372,11 +408,16 @@ module tb_instance;
     check_reg(12'hA00, 0, 32'hFFFF_FFFF, "TRUNC after clear");
   endtask
 
+  // The bound checkers stay off until the resets have reached every unit,
+  // because each unit registers its own copy of rst_n and so starts from a
+  // random reset level and state before the first edge
   task automatic power_on();
+    $assertoff;
     stage_rst_n = 0;
     stage_presetn = 0;
     stage_cfg_rst_n = 0;
     ticks(10);
+    $asserton;
     stage_rst_n = 1;
     stage_presetn = 1;
     stage_cfg_rst_n = 1;
@@ -573,25 +614,57 @@ module tb_instance;
     check_counters();
   endtask
 
-  task automatic run_reset();
-    longint t0;
-    bit [31:0] value;
+  // Cycle of the traffic grid, 0 at the T0 of an event
+  function automatic int grid_phase();
+    return int'(((cycle - traffic_t0) % EventPeriod + EventPeriod) % EventPeriod);
+  endfunction
 
-    // Short reset inside an event window
+  task automatic run_reset();
+    bit [31:0] value;
+    int        lost;
+
+    // Short reset inside an event window. A spy write in its last cycle is
+    // lost, and a read in the first cycle after it is answered.
     start_traffic(1000, "physics", cycle + 10);
     ticks(5 * EventPeriod);
-    while (((cycle - traffic_t0) % EventPeriod + EventPeriod) % EventPeriod != 12) tick();
+    reg_write(SpyAddr, 32'h0000_2A15);
+    check_reg(SpyAddr, 32'h0000_2A15, SpyAddrMask, "SPY_ADDR before rst_n");
+    while (grid_phase() != 12) tick();
     stage_rst_n = 0;
     ticks($urandom_range(3, 1));
     stage_rst_n = 1;
+    reg_write(SpyAddr, 32'h0000_0107);
+    check_reg(SpyAddr, 0, SpyAddrMask, "SPY_ADDR read after rst_n, written in its last cycle");
     ticks(6 * EventPeriod);
 
-    // Long reset, next event starts in the first cycle after it
-    while (((cycle - traffic_t0) % EventPeriod + EventPeriod) % EventPeriod != 20) tick();
+    // Long reset. Configuration reads are answered during it, and an event
+    // start and a spy write in the first cycle after it are taken.
+    while (grid_phase() != 20) tick();
     stage_rst_n = 0;
-    ticks(45);
+    ticks(20);
+    check_reg(12'h100, sb.shadow.read(12'h100), 32'h000F_FFFF, "LINK_CONE during rst_n");
+    ticks(23);
     stage_rst_n = 1;
-    traffic_t0  = cycle + 1 - gen.min_off;
+    traffic_t0  = cycle + 2 - gen.min_off;
+    tick();
+    reg_write(SpyAddr, 32'h0000_3F01);
+    check_reg(SpyAddr, 32'h0000_3F01, SpyAddrMask, "SPY_ADDR written in the first cycle after rst_n");
+    ticks(6 * EventPeriod);
+
+    // Traffic goes on through a reset that is low from one event start to
+    // the next, so both starts meet the edges of the reset and are lost
+    keep_traffic = 1;
+    while (!(drv.starts.size() != 0 && drv.starts[0].t0 + drv.starts[0].start_off == cycle + 1))
+      tick();
+    lost = starts_in_reset;
+    stage_rst_n = 0;
+    ticks(EventPeriod);
+    stage_rst_n = 1;
+    tick();
+    keep_traffic = 0;
+    if (starts_in_reset - lost != 2)
+      $fatal(1, "%0d event starts met the reset from one start to the next, expected 2",
+             starts_in_reset - lost);
     ticks(6 * EventPeriod);
 
     // Reset while an event is on the output streams
@@ -602,28 +675,52 @@ module tb_instance;
     stage_rst_n = 1;
     ticks(8 * EventPeriod);
 
-    // Shadow reset alone: writes before it are lost, a write in the first cycle after it is kept
+    // Shadow reset alone: writes before it and in it are lost, a write in
+    // the first cycle after it is kept
     reg_write(12'h100, 32'd50);
     reg_write(12'h108, 32'h0000_3004);
     ticks(30);
     stage_presetn = 0;
+    reg_write(12'h120, 32'd6000);
     tick();
     reg_write(12'h104, 32'd5);
-    ticks(3);
+    ticks(2);
     stage_presetn = 1;
     reg_write(12'h140, 32'd77);
     check_reg(12'h100, 32'(`BRM_DEF_LINK_CONE), 32'h000F_FFFF, "LINK_CONE after presetn");
     check_reg(12'h104, 32'(`BRM_DEF_MUON_CONE), 32'h000F_FFFF, "MUON_CONE after presetn");
+    check_reg(12'h120, sb.shadow.read(12'h120), 32'h000F_FFFF, "PU_R0 after presetn");
     check_reg(12'h140, 32'd77, 32'h0000_3FFF, "RES_THR0 written after presetn");
     commit();
     ticks(8 * EventPeriod);
 
-    // Non-default active configuration, then both resets together load the defaults
+    // Configuration reset alone. Events that spanned it would run with two
+    // configurations, so it comes with no event in flight. The event that
+    // starts in the first cycle after it runs on the defaults, and a COMMIT
+    // requested in that cycle is copied at once and used from the next event.
     reg_write(12'h100, 32'd3000);
     reg_write(12'h148, 32'd0);
     commit();
     ticks(8 * EventPeriod);
-    while (((cycle - traffic_t0) % EventPeriod + EventPeriod) % EventPeriod != 25) tick();
+    traffic_left = 0;
+    drain();
+    ticks(`BRM_COMMIT_DRAIN);
+    stage_cfg_rst_n = 0;
+    ticks(3);
+    stage_cfg_rst_n = 1;
+    start_traffic(6, "physics", cycle + 1 - gen.min_off);
+    commit();
+    drain();
+    check_reg(12'h80C, 32'((sb.parity0 ^ sb.acks) & 1), 32'h3, "STATUS after the configuration reset");
+    start_traffic(1000, "physics", cycle + 10);
+    ticks(8 * EventPeriod);
+
+    // Non-default active configuration, then all three resets together load the defaults
+    reg_write(12'h100, 32'd3000);
+    reg_write(12'h148, 32'd0);
+    commit();
+    ticks(8 * EventPeriod);
+    while (grid_phase() != 25) tick();
     stage_rst_n = 0;
     stage_presetn = 0;
     stage_cfg_rst_n = 0;
@@ -631,7 +728,7 @@ module tb_instance;
     stage_rst_n = 1;
     stage_presetn = 1;
     stage_cfg_rst_n = 1;
-    traffic_t0 = cycle + 1 - gen.min_off;
+    traffic_t0 = cycle + 2 - gen.min_off;
     reg_read(12'h100, value);
     if (value[19:0] != `BRM_DEF_LINK_CONE) $fatal(1, "LINK_CONE %0d after full reset", value[19:0]);
     ticks(8 * EventPeriod);
