@@ -681,11 +681,12 @@ module tb_regionizer;
     run_events(stream, CloseTime, 1'b1, -1, ok, why);
     $display("main stream: %0d events passed", stream.size());
 
-    // Datapath reset in mid-traffic, then resync at the next event
+    // Datapath reset in mid-traffic, then resync at the next event, which
+    // sends its first objects in the first cycle that the unit takes again
     part.delete();
     for (int i = 0; i < 8; i++)
-      part.push_back(make_event($sformatf("reset stream %0d", i), timing_e'(i % 3), GEO_RANDOM, 0,
-                                1, 0));
+      part.push_back(make_event($sformatf("reset stream %0d", i), (i == 4) ? TIME_EARLY :
+                                timing_e'(i % 3), GEO_RANDOM, 0, 1, 0));
     run_events(part, CloseTime, 1'b1, 3, ok, why);
     $display("reset in mid-traffic: stream after reset passed");
 
