@@ -38,6 +38,8 @@ module tb_inst_regs;
   logic                         rst_n;
   logic                         presetn;
   wire                          cfg_rst_n = rst_n | presetn;
+  logic                         link_reset_alone = 1'b0;
+  wire                          link_rst_n = rst_n && !link_reset_alone;
   logic                         reg_wr;
   logic                         reg_rd;
   logic [                 11:0] reg_addr;
@@ -64,7 +66,7 @@ module tb_inst_regs;
   brm_inst_regs dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .link_rst_n     (rst_n),
+      .link_rst_n     (link_rst_n),
       .presetn        (presetn),
       .cfg_rst_n      (cfg_rst_n),
       .s_reg_wr       (reg_wr),
@@ -106,6 +108,7 @@ module tb_inst_regs;
   longint             drop_m       [N_DROP_CNT];
   int                 reads;
   int                 writes;
+  int                 link_resets;
   int                 copies;
   longint             last_copy;
   longint             copy_gap;
@@ -304,22 +307,25 @@ module tb_inst_regs;
     if (!rst_n) drain_free = cycle + 1;
     else if (copy) drain_free = cycle + DRAIN;
 
+    // Read from its inputs, because the wire may not have settled yet
+    if (!rst_n || link_reset_alone || cnt_clear) begin
+      foreach (link_m[i]) link_m[i] = 0;
+    end else if (ev_link_valid) begin
+      for (int k = 0; k < N_LINKS; k++) begin
+        link_m[3*k]   = sat_add(link_m[3*k], ev_link_crc[k]);
+        link_m[3*k+1] = sat_add(link_m[3*k+1], ev_link_framing[k]);
+        link_m[3*k+2] = sat_add(link_m[3*k+2], ev_link_id[k]);
+      end
+    end
     if (!rst_n || cnt_clear) begin
       events_m   = 0;
       flagged_m  = 0;
       overruns_m = 0;
-      foreach (link_m[i]) link_m[i] = 0;
       foreach (drop_m[i]) drop_m[i] = 0;
     end else begin
       events_m   = sat_add(events_m, ev_event);
       flagged_m  = sat_add(flagged_m, ev_flagged);
       overruns_m = sat_add(overruns_m, ev_overrun);
-      if (ev_link_valid)
-        for (int k = 0; k < N_LINKS; k++) begin
-          link_m[3*k]   = sat_add(link_m[3*k], ev_link_crc[k]);
-          link_m[3*k+1] = sat_add(link_m[3*k+1], ev_link_framing[k]);
-          link_m[3*k+2] = sat_add(link_m[3*k+2], ev_link_id[k]);
-        end
       for (int i = 0; i < N_DROP_CNT; i++) begin
         longint add = ev_late_drops[LATE_W*i+:LATE_W];
         if (ev_drops_valid) add += ev_drops[DROP_W*i+:DROP_W];
@@ -452,6 +458,7 @@ module tb_inst_regs;
     reg_wdata = '0;
     reg_strb = '0;
     reads = 0;
+    link_resets = 0;
     writes = 0;
     copies = 0;
     cycle = 0;
@@ -633,6 +640,13 @@ module tb_inst_regs;
       end
       if (rst_n && ($urandom % 2500 == 0)) rst_n = 1'b0;
       else if (!rst_n && ($urandom % 3 == 0)) rst_n = 1'b1;
+
+      // The link counters' own reset copy, low alone for a cycle or two
+      if (link_reset_alone && ($urandom % 2 == 0)) link_reset_alone = 1'b0;
+      else if (rst_n && ($urandom % 2500 == 0)) begin
+        link_reset_alone = 1'b1;
+        link_resets++;
+      end
       if (presetn && ($urandom % 4000 == 0)) begin
         presetn = 1'b0;
         commit_req = 1'b0;
@@ -644,8 +658,10 @@ module tb_inst_regs;
       step();
     end
 
-    $display("TEST PASSED %0d cycles, %0d reads, %0d config writes, %0d commits", cycle, reads,
-             writes, copies);
+    if (link_resets == 0) $fatal(1, "no reset of the link counters alone");
+    $display(
+        "TEST PASSED %0d cycles, %0d reads, %0d config writes, %0d commits, %0d link counter resets",
+        cycle, reads, writes, copies, link_resets);
     $finish;
   end
 
