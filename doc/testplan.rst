@@ -263,6 +263,16 @@ Configuration, counters and resets
        ``chip_soft_window`` hits ``c_event_reset_in_window``.
      - ``c_link_reset_open``, ``c_event_reset_in_window``,
        ``c_collector_reset_in_output``
+   * - Each reset of the instance alone, ``rst_n`` and ``presetn`` in
+       mid-traffic and ``cfg_rst_n`` between events, with an event start, a
+       spy access, a COMMIT request or a configuration write in the first
+       cycle that takes one. Event starts in the first cycle of ``rst_n`` low
+       and in the last cycle that the instance spends in reset are lost, and
+       configuration reads are answered during the reset.
+     - ``event_seq``, ``link_rx``, ``regionizer``, and ``inst_regs``, which
+       also resets the link counters alone through their own reset copy
+     - ``inst_reset``
+     - None. The test checks each case itself.
    * - ``s_apb_presetn`` alone abandons COMMIT, and both resets together load
        the defaults
      - ``csr``, ``inst_regs``
