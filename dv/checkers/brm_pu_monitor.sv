@@ -37,6 +37,11 @@ module brm_pu_monitor #(
   int outs = 0;
   int ctx_event [N_CTX];
 
+  // The pipeline's reset copy holds a random level until the first clock
+  // edge, so nothing is written before the reset has been seen
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   initial begin
     string dir;
     for (int c = 0; c < N_CTX; c++) ctx_event[c] = -1;
@@ -62,7 +67,7 @@ module brm_pu_monitor #(
   // Events are loaded in start order, so the load count names the event.
   // The out_id order lets the reader check that numbering against the event ids.
   always @(posedge clk) begin
-    if (fd != 0 && rst_n) begin
+    if (fd != 0 && rst_n && reset_seen) begin
       if (load_start && load_slot == 2'd0) begin
         ctx_event[load_ctx] = loads;
         $fwrite(fd, "E,%0d,%0d\n", loads, load_ctx);
@@ -77,7 +82,7 @@ module brm_pu_monitor #(
 
   // Link decisions
   always @(posedge clk) begin
-    if (fd != 0 && rst_n && link_start) begin
+    if (fd != 0 && rst_n && reset_seen && link_start) begin
       int event_index;
       int region;
       int eta;
@@ -108,7 +113,7 @@ module brm_pu_monitor #(
 
   // Weighted candidates
   always @(posedge clk) begin
-    if (fd != 0 && rst_n && weight_start) begin
+    if (fd != 0 && rst_n && reset_seen && weight_start) begin
       int event_index;
       int region;
       int eta;
