@@ -393,7 +393,7 @@ cycles:
      - The instance datapath and its counters
      - ``X + 1`` to ``Y``
    * - Instance ``presetn``
-     - Shadow registers and commit state
+     - Shadow registers, commit state and the answer of the instance registers
      - ``X`` to ``Y - 1``
    * - Instance ``cfg_rst_n``
      - Active configuration, which loads the defaults, and the epoch parity
@@ -411,7 +411,13 @@ At the instance ports an event start, a link beat or an access to the spy
 sent in cycles ``X`` to ``Y`` leaves nothing behind, and the first cycle after
 the reset that takes one is ``Y + 1``. The output streams and
 ``m_flagged_event`` are low from cycle ``X + 2`` until the next event leaves.
-Configuration registers answer throughout.
+Configuration registers answer throughout, but the spy answers no access sent
+in cycles ``X + 1`` to ``Y``, so a master of the instance bus must not wait for
+one. In the chip the CSR ends such a transfer with PSLVERR. ``presetn`` also
+resets the answer of the instance registers, so a strobe sent while it is low
+gets no ``m_reg_ready``. In the chip ``cfg_rst_n`` is low only while ``rst_n``
+is low, so no event runs across a configuration reset, and what an event in
+flight sees when ``cfg_rst_n`` alone is low is not defined.
 
 Events around a soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
