@@ -208,14 +208,17 @@ Time multiplexing
    * - Collector returns events in order at fixed latency, substitutes
        missing events and cuts short a stream that stops or changes its id
      - ``tm_collector``, the only test that hits ``c_collector_order_error``
+       and ``c_collector_id_change``
      - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
        ``chip_spy_reset`` and ``chip_soft_apb_reset`` hit all but
-       ``c_collector_order_error``. ``chip_reset`` and ``chip_commit_soft`` hit
+       ``c_collector_order_error`` and ``c_collector_id_change``.
+       ``chip_reset`` and ``chip_commit_soft`` hit
        ``c_collector_substituted`` and ``c_collector_queue_deep``, and
        ``chip_random``, ``chip_config``, ``chip_errors`` and ``chip_spy`` hit
        ``c_collector_queue_deep`` only.
      - ``c_collector_substituted``, ``c_collector_cut_in_output``,
-       ``c_collector_order_error``, ``c_collector_queue_deep``
+       ``c_collector_order_error``, ``c_collector_queue_deep``,
+       ``c_collector_id_change``
 
 Configuration, counters and resets
 ----------------------------------

@@ -168,11 +168,9 @@ known weakness. None of them corrupts data or hangs the block.
 | Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
 | The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
-| The test plan's top-level column names more cover points than the top-level tests hit | The merged coverage counts a point hit by any test. Run alone, the top-level tests miss 15 points that the plan lists under them (for example `c_tm_slot_unlock` under `chip_errors` and `c_store_force_close` under `inst_one_region`), which their unit tests hit. |
 | `make lint test elab` takes longer than ten minutes, and `.ci/run` on two cores probably takes more than 100 minutes | The instance and chip testbench builds alone take about 21 and 26 CPU-minutes with coverage built in. The whole `.ci/run` takes 228 CPU-minutes, which is at least 114 minutes on two cores. A two-core run of the tree before the mutants were built without coverage was stopped after 65 minutes with 19 of 34 tests and 20 of 58 mutants done. The two-core time of this tree was not measured. |
 | Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
-| The collector compares an instance's event id on beat 0 only | The interface requires TUSER to stay the same over the 48 beats of an event, and the collector proof assumes it. A stream that changed its id later in an event would be passed through. |
 | The chip scoreboard adds an event's TRUNC and FLAGGED counts at its last beat | The instance adds TRUNC a few cycles earlier, so a soft reset written up to 4 cycles before a delivered event's beat 47 would make the predicted counters differ. The soft reset modes place their writes clear of that window. `chip_soft_apb_reset` runs on one seed and does not check IRQ_STATUS after the APB reset. |
 | The instance reset is random for the first cycle after power-up | `brm_top` registers each instance's reset, so before the first clock edge an instance can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the chip testbench turns its assertions on after the reset. |
 | A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
