@@ -631,6 +631,15 @@ keeps the events in flight with their age and id and no counter of the unit.
      - ``brm_tm_collector.v``: the event id at the start is taken from the
        queue head after the pop. Induction fails at the id assertion
        (``lane4``).
+   * - Every beat is the instance's own beat or, from the first beat whose id
+       differs from the schedule, a null word with the stream's last flags
+       and the substitution flags, and an event counts at most one
+       substitution and one order error
+     - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
+     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - ``brm_tm_collector_chk``: ``a_forwarded``, ``a_null``,
+       ``a_subst_counted``, ``a_order_counted``
+     - Not run
 
 A failed induction leaves sby with the status UNKNOWN, which ``make formal``
 reports as a failure. The bugs were applied to copies of the units outside the
