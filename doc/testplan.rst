@@ -208,14 +208,17 @@ Time multiplexing
    * - Collector returns events in order at fixed latency, substitutes
        missing events and cuts short a stream that stops or changes its id
      - ``tm_collector``, the only test that hits ``c_collector_order_error``
+       and ``c_collector_id_change``
      - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
        ``chip_spy_reset`` and ``chip_soft_apb_reset`` hit all but
-       ``c_collector_order_error``. ``chip_reset`` and ``chip_commit_soft`` hit
+       ``c_collector_order_error`` and ``c_collector_id_change``.
+       ``chip_reset`` and ``chip_commit_soft`` hit
        ``c_collector_substituted`` and ``c_collector_queue_deep``, and
        ``chip_random``, ``chip_config``, ``chip_errors`` and ``chip_spy`` hit
        ``c_collector_queue_deep`` only.
      - ``c_collector_substituted``, ``c_collector_cut_in_output``,
-       ``c_collector_order_error``, ``c_collector_queue_deep``
+       ``c_collector_order_error``, ``c_collector_queue_deep``,
+       ``c_collector_id_change``
 
 Configuration, counters and resets
 ----------------------------------
@@ -638,6 +641,15 @@ keeps the events in flight with their age and id and no counter of the unit.
      - ``brm_tm_collector.v``: the event id at the start is taken from the
        queue head after the pop. Induction fails at the id assertion
        (``lane4``).
+   * - Every beat is the instance's own beat or, from the first beat whose id
+       differs from the schedule, a null word with the stream's last flags
+       and the substitution flags, and an event counts at most one
+       substitution and one order error
+     - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
+     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - ``brm_tm_collector_chk``: ``a_forwarded``, ``a_null``,
+       ``a_subst_counted``, ``a_order_counted``
+     - Not run
 
 A failed induction leaves sby with the status UNKNOWN, which ``make formal``
 reports as a failure. The bugs were applied to copies of the units outside the
