@@ -172,7 +172,7 @@ known weakness. None of them corrupts data or hangs the block.
 | Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The chip scoreboard adds an event's TRUNC and FLAGGED counts at its last beat | The instance adds TRUNC a few cycles earlier, so a soft reset written up to 4 cycles before a delivered event's beat 47 would make the predicted counters differ. The soft reset modes place their writes clear of that window. `chip_soft_apb_reset` runs on one seed and does not check IRQ_STATUS after the APB reset. |
-| The instance reset is random for the first cycle after power-up | `brm_top` registers each instance's reset, so before the first clock edge an instance can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the chip testbench turns its assertions on after the reset. |
+| The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
 | A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
 | `brm_spy` keeps rows 1 to 7 in 9,702 flops per instance | A playback into a late start must send row `n` in the start cycle, before the macro could be read. Predicting the start from the previous grid point would cost almost nothing but loses the row of the first event after a reset. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
