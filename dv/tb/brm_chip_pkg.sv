@@ -79,6 +79,30 @@ package brm_chip_pkg;
     return 16'(16'h1000 * (inst + 1)) + 16'(offset);
   endfunction
 
+  function automatic bit [11:0] link_err_reg(int link, int kind);
+    return InstLinkErr + 12'(4 * (3 * link + kind));
+  endfunction
+
+  function automatic bit [11:0] trunc_reg(int region, int kind);
+    return InstTrunc + 12'(4 * (3 * region + kind));
+  endfunction
+
+  // First cycle with the new value of each counter, from the grid point of
+  // the event at the chip inputs (EVENTS from the claiming header), from the
+  // input cycle of a discarded live beat, and from the first null beat for
+  // SUBSTITUTED
+  localparam int CountEventsAt = 5;
+  localparam int CountLinkErrAt = 41;
+  localparam int CountTruncAt = 93;
+  localparam int CountOverrunsAt = 94;
+  localparam int CountFlaggedAt = 251;
+  localparam int CountSpyDiscardedAt = 5;
+  localparam int CountSubstAt = 1;
+
+  // Reset sources of a counter log
+  localparam int SourceRst = 0;
+  localparam int SourceSoft = 1;
+
   // Word of a spy memory row holding the beats of an event, one row per cycle from T0
   function automatic bit [31:0] spy_word(brm_event ev, int row, int word);
     bit [31:0] w;
@@ -114,6 +138,56 @@ package brm_chip_pkg;
     t[`BRM_TUSER_FLAGS] = flags;
     return t;
   endfunction
+
+  // Counter increments of one instance, or of the chip, each with the first
+  // cycle in which its register holds it. An increment stands only while no
+  // reset has met it since the cycle its event reached the instance (for the
+  // chip counters, since it landed).
+  class brm_count_log;
+    longint at[int][$];
+    longint since[int][$];
+    longint amount[int][$];
+    longint reset_from[$];
+    longint reset_to[$];
+    int reset_source[$];
+
+    function void add(int counter, longint cycle, longint from, longint n);
+      if (n == 0) return;
+      at[counter].push_back(cycle);
+      since[counter].push_back(from);
+      amount[counter].push_back(n);
+    endfunction
+
+    // In reset from this cycle on, until reset_end of the same source
+    function void reset_begin(int source, longint cycle);
+      reset_from.push_back(cycle);
+      reset_to.push_back(-1);
+      reset_source.push_back(source);
+    endfunction
+
+    // First cycle out of the reset
+    function void reset_end(int source, longint cycle);
+      foreach (reset_to[i]) if (reset_source[i] == source && reset_to[i] < 0) reset_to[i] = cycle;
+    endfunction
+
+    function bit kept(longint from, longint cycle);
+      foreach (reset_from[i]) begin
+        if (from >= reset_from[i] && (reset_to[i] < 0 || from < reset_to[i])) return 0;
+        if (reset_from[i] > from && reset_from[i] <= cycle) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Value that the register holds in a cycle, saturated
+    function longint value(int counter, longint cycle);
+      longint v;
+      v = 0;
+      if (!at.exists(counter)) return 0;
+      foreach (at[counter][i])
+      if (at[counter][i] <= cycle && kept(since[counter][i], cycle)) v += amount[counter][i];
+      return (v > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : v;
+    endfunction
+  endclass
 
   // APB4 master, stepped once per cycle by the testbench
   class brm_apb_driver;
@@ -320,7 +394,7 @@ package brm_chip_pkg;
     bit must_subst;
     bit optional;
     bit must_clean;
-    bit counted;
+    bit counts_late;
     longint cut_cycle;
     int cut_beat;
     bit delivered;
@@ -376,7 +450,6 @@ package brm_chip_pkg;
     bit [31:0] play_id[NLanes];
     int play_left[NLanes];
     bit play_ending[NLanes];
-    longint spy_discarded[NLanes];
     int events_played;
 
     // Results
@@ -385,18 +458,27 @@ package brm_chip_pkg;
     int events_subst;
     int events_trunc;
     int events_cut;
-    longint cnt_subst;
+    longint null_starts[$];
     int lane_out[NLanes];
     int parity_seen[2];
     longint latency_min;
     longint latency_max;
     int tvalid_in_reset;
 
-    // Counter images per instance
-    longint cnt_events[NLanes];
-    longint cnt_flagged[NLanes];
-    longint cnt_link_err[NLanes][NLinks][3];
-    longint cnt_trunc[NLanes][NRegions][3];
+    int lane_flagged[NLanes];
+    longint now;
+
+    // Counter increments per instance and of the chip
+    brm_count_log counts[NLanes];
+    brm_count_log chip_counts;
+    longint subst_landing;
+
+    // Soft reset writes that set a bit, and those with their access phase in
+    // the four cycles before beat 47 of an event that still leaves whole
+    int soft_sets;
+    int soft_sets_late;
+    int soft_sets_late_counted;
+    brm_chip_expect last_whole[NLanes];
 
     function new();
       model = new();
@@ -405,17 +487,11 @@ package brm_chip_pkg;
       parity0 = 0;
       latency_min = 1 << 30;
       latency_max = -1;
+      chip_counts = new();
       for (int s = 0; s < NLanes; s++) begin
-        clear_counters(s);
+        counts[s] = new();
         epochs[s] = new();
       end
-    endfunction
-
-    function void clear_counters(int lane);
-      cnt_events[lane]  = 0;
-      cnt_flagged[lane] = 0;
-      for (int k = 0; k < NLinks; k++) for (int e = 0; e < 3; e++) cnt_link_err[lane][k][e] = 0;
-      for (int r = 0; r < NRegions; r++) for (int t = 0; t < 3; t++) cnt_trunc[lane][r][t] = 0;
     endfunction
 
     function void fail(int lane, string what);
@@ -448,10 +524,6 @@ package brm_chip_pkg;
       x.must_subst = soft_active[lane];
       spy_mark(lane, x, cycle);
       queue[lane].push_back(x);
-      if (!soft_active[lane]) begin
-        cnt_events[lane]++;
-        x.counted = 1;
-      end
       if (clean_left[lane] > 0 && cycle >= clean_from[lane]) begin
         x.must_clean = 1;
         clean_left[lane]--;
@@ -484,7 +556,9 @@ package brm_chip_pkg;
         play_ending[lane] = (play_left[lane] == 0);
         for (int k = 0; k < NLinks; k++)
         foreach (x.ev.beats[k][i])
-        if (x.ev.beats[k][i].t >= x.ev.start_off && x.ev.beats[k][i].t < SpyWindow) spy_discarded[lane]++;
+        if (x.ev.beats[k][i].t >= x.ev.start_off && x.ev.beats[k][i].t < SpyWindow)
+          counts[lane].add(InstSpyDiscarded, x.ev.t0 + x.ev.beats[k][i].t + CountSpyDiscardedAt,
+                           cycle + DistStages, 1);
         return;
       end
 
@@ -495,12 +569,11 @@ package brm_chip_pkg;
       end
     endfunction
 
-    // A reset of the instance returns the spy to idle with its counter at zero
+    // A reset of the instance returns the spy to idle
     function void spy_reset(int lane);
       capture_armed[lane] = 0;
       play_left[lane] = 0;
       play_ending[lane] = 0;
-      spy_discarded[lane] = 0;
     endfunction
 
     function void arm_capture(int lane, longint cycle);
@@ -570,19 +643,27 @@ package brm_chip_pkg;
       commit_written = 0;
     endfunction
 
-    // rst_n: every event in flight is lost, counters clear
+    // rst_n: every event in flight is lost
     function void on_rst();
-      cnt_subst = 0;
       for (int s = 0; s < NLanes; s++) begin
         queue[s].delete();
         current[s] = null;
-        clear_counters(s);
       end
     endfunction
 
-    // Datapath reset levels seen by the commit rule. The instances take rst_n
-    // through a register, so they see this cycle's level in the next one.
+    // Datapath reset levels seen by the commit rule and the counters. The
+    // instances take rst_n through a register, so they see this cycle's level
+    // in the next one.
     function void reset_level(bit rst_low, longint cycle);
+      now = cycle;
+      if (rst_low && !rst_active) begin
+        chip_counts.reset_begin(SourceRst, cycle + 1);
+        for (int s = 0; s < NLanes; s++) counts[s].reset_begin(SourceRst, cycle + 1);
+      end
+      if (!rst_low && rst_active) begin
+        chip_counts.reset_end(SourceRst, cycle + 1);
+        for (int s = 0; s < NLanes; s++) counts[s].reset_end(SourceRst, cycle + 1);
+      end
       rst_active = rst_low;
       for (int s = 0; s < NLanes; s++)
       epochs[s].datapath_reset(rst_active || soft_active[s], cycle + 1);
@@ -593,16 +674,27 @@ package brm_chip_pkg;
     // output beats from three cycles later on are null words.
     function void soft_begin(int lane, longint cycle);
       longint null_from;
+      brm_chip_expect closest;
       null_from = cycle + 4;
       soft_active[lane] = 1;
       epochs[lane].datapath_reset(1, cycle + 1);
+      counts[lane].reset_begin(SourceSoft, cycle + 1);
+
+      closest = last_whole[lane];
+      if (current[lane] != null && current[lane].cut_cycle < 0 && current[lane].grid + Latency < null_from)
+        closest = current[lane];
+      soft_sets++;
+      if (closest != null && cycle - 1 >= closest.grid + Latency - 4 && cycle - 1 < closest.grid + Latency) begin
+        soft_sets_late++;
+        if (closest.counts_late) soft_sets_late_counted++;
+      end
+
       if (current[lane] != null && current[lane].grid + Latency >= null_from)
         current[lane].cut_cycle = null_from;
       foreach (queue[lane][i]) begin
         if (queue[lane][i].due() >= null_from) queue[lane][i].must_subst = 1;
         else if (queue[lane][i].grid + Latency >= null_from) queue[lane][i].cut_cycle = null_from;
       end
-      clear_counters(lane);
     endfunction
 
     // End of the write that clears the bit. An event whose grid point is one
@@ -610,12 +702,36 @@ package brm_chip_pkg;
     function void soft_end(int lane, longint cycle);
       soft_active[lane] = 0;
       epochs[lane].datapath_reset(rst_active, cycle + 1);
+      counts[lane].reset_end(SourceSoft, cycle + 1);
       foreach (queue[lane][i]) if (queue[lane][i].grid >= cycle - 2) queue[lane][i].must_subst = 0;
     endfunction
 
     function bit idle();
       for (int s = 0; s < NLanes; s++) if (queue[s].size() != 0 || current[s] != null) return 0;
       return 1;
+    endfunction
+
+    // Cycle of the lane's next null beat in place of the instance's
+    function longint first_null_beat(int lane);
+      if (current[lane] != null && current[lane].cut_cycle >= 0 && expected[lane] != null)
+        return current[lane].cut_cycle;
+      foreach (queue[lane][i]) begin
+        if (queue[lane][i].must_subst) return queue[lane][i].due();
+        if (queue[lane][i].cut_cycle >= 0) return queue[lane][i].cut_cycle;
+      end
+      return -1;
+    endfunction
+
+    // Beat 47 of the lane's first event that is due to leave whole at or after a cycle
+    function longint next_last_beat(int lane, longint from);
+      if (current[lane] != null && current[lane].cut_cycle < 0 && !current[lane].must_subst &&
+          current[lane].grid + Latency >= from)
+        return current[lane].grid + Latency;
+      foreach (queue[lane][i])
+      if (!queue[lane][i].must_subst && queue[lane][i].cut_cycle < 0 &&
+          queue[lane][i].grid + Latency >= from)
+        return queue[lane][i].grid + Latency;
+      return -1;
     endfunction
 
     // Copy of the instance that the event uses, from its start at the instance
@@ -642,15 +758,11 @@ package brm_chip_pkg;
       if (!tu[TuserSubst] && x.must_subst)
         fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tu));
 
-      if (!tu[TuserSubst]) begin
-        x.delivered = 1;
-        if (!x.counted) begin
-          cnt_events[lane]++;
-          x.counted = 1;
-        end
-      end
+      if (!tu[TuserSubst]) x.delivered = 1;
 
       if (tu[TuserSubst]) begin
+        null_starts.push_back(cycle);
+        count_substituted(cycle);
         expected[lane] = null;
         flags = '0;
         flags[`BRM_FLAG_ERROR] = 1;
@@ -685,6 +797,32 @@ package brm_chip_pkg;
       tuser_mask[lane] = '1;
       if (x.must_clean && expected[lane].flags[`BRM_FLAG_ERROR])
         fail(lane, "stimulus of an event that must leave clean is flagged by the model");
+      count_event(lane, x, expected[lane]);
+    endfunction
+
+    // Increments of an event that the instance runs, each in its own cycle.
+    // A reset of the instance after the increment clears it, and one before
+    // it means the increment never happens, so an event cut short or about to
+    // be cut counts nothing.
+    local function void count_event(int lane, brm_chip_expect x, brm_result res);
+      longint start;
+      start = x.grid + x.ev.start_off + DistStages;
+      counts[lane].add(InstEvents, x.grid + x.ev.start_off + CountEventsAt, start, 1);
+      if (res.flags[`BRM_FLAG_ERROR]) counts[lane].add(InstFlagged, x.grid + CountFlaggedAt, start, 1);
+      if (res.flags[`BRM_FLAG_OVERRUN])
+        counts[lane].add(InstOverruns, x.grid + CountOverrunsAt, start, 1);
+      x.counts_late = res.flags[`BRM_FLAG_ERROR];
+      for (int k = 0; k < NLinks; k++) begin
+        counts[lane].add(link_err_reg(k, ErrCrc), x.grid + CountLinkErrAt, start, res.link_crc[k]);
+        counts[lane].add(link_err_reg(k, ErrFraming), x.grid + CountLinkErrAt, start,
+                         res.link_framing[k]);
+        counts[lane].add(link_err_reg(k, ErrId), x.grid + CountLinkErrAt, start, res.link_id[k]);
+      end
+      for (int r = 0; r < NRegions; r++)
+      for (int t = 0; t < 3; t++) begin
+        counts[lane].add(trunc_reg(r, t), x.grid + CountTruncAt, start, res.drops[r][t]);
+        if (res.drops[r][t] != 0) x.counts_late = 1;
+      end
     endfunction
 
     local function void end_event(int lane, longint cycle);
@@ -699,24 +837,17 @@ package brm_chip_pkg;
       events_out++;
       lane_out[lane]++;
       if (x.must_clean && res != null && x.cut_beat < 0) clean_seen[lane]++;
-      if (x.cut_beat >= 0 || res == null) cnt_subst++;
       if (x.cut_beat >= 0) begin
         events_cut++;
       end else if (res == null) begin
         events_subst++;
       end else begin
+        last_whole[lane] = x;
         if (res.flags[`BRM_FLAG_ERROR]) begin
           events_flagged++;
-          cnt_flagged[lane]++;
+          lane_flagged[lane]++;
         end
         if (res.flags[`BRM_FLAG_TRUNC]) events_trunc++;
-        for (int k = 0; k < NLinks; k++) begin
-          if (res.link_crc[k]) cnt_link_err[lane][k][ErrCrc]++;
-          if (res.link_framing[k]) cnt_link_err[lane][k][ErrFraming]++;
-          if (res.link_id[k]) cnt_link_err[lane][k][ErrId]++;
-        end
-        for (int r = 0; r < NRegions; r++)
-        for (int t = 0; t < 3; t++) cnt_trunc[lane][r][t] += res.drops[r][t];
       end
       current[lane] = null;
     endfunction
@@ -753,6 +884,8 @@ package brm_chip_pkg;
         fail(lane, $sformatf("streams not aligned, TVALID %b at cycle %0d beat %0d", tvalid, cycle, beat[lane]));
       if (cycle == current[lane].cut_cycle && expected[lane] != null) begin
         current[lane].cut_beat = beat[lane];
+        null_starts.push_back(cycle);
+        count_substituted(cycle);
         $display("lane %0d event %08h cut short at beat %0d, cycle %0d", lane,
                  current[lane].ev.start_id, beat[lane], cycle);
       end
@@ -815,17 +948,32 @@ package brm_chip_pkg;
       if (beat[lane] == OutBeats) end_event(lane, cycle);
     endfunction
 
-    function bit [31:0] counter_value(int lane, bit [11:0] addr);
-      longint v;
-      v = 0;
-      if (addr == InstEvents) v = cnt_events[lane];
-      else if (addr == InstFlagged) v = cnt_flagged[lane];
-      else if (addr >= InstLinkErr && addr < InstLinkErr + 4 * 3 * NLinks)
-        v = cnt_link_err[lane][((addr-InstLinkErr)>>2)/3][((addr-InstLinkErr)>>2)%3];
-      else if (addr >= InstTrunc && addr < InstTrunc + 4 * 3 * NRegions)
-        v = cnt_trunc[lane][((addr-InstTrunc)>>2)/3][((addr-InstTrunc)>>2)%3];
-      if (v > 64'hFFFF_FFFF) v = 64'hFFFF_FFFF;
-      return 32'(v);
+    // SUBSTITUTED takes one count a cycle, so counts of lanes that meet wait
+    // for the cycles that follow
+    local function void count_substituted(longint cycle);
+      longint landing;
+      landing = cycle + CountSubstAt;
+      if (landing <= subst_landing) landing = subst_landing + 1;
+      subst_landing = landing;
+      chip_counts.add(RegSubstituted, landing, landing, 1);
+    endfunction
+
+    // Null beats that start a substitution or a cut in cycles first to last
+    function int null_starts_in(longint first, longint last);
+      int n;
+      n = 0;
+      foreach (null_starts[i]) if (null_starts[i] >= first && null_starts[i] <= last) n++;
+      return n;
+    endfunction
+
+    // Counter values as a read returns them. An instance counter is read one
+    // cycle later than a chip counter.
+    function bit [31:0] counter_value(int lane, bit [11:0] addr, longint access = -1);
+      return 32'(counts[lane].value(addr, (access < 0) ? now : access + 1));
+    endfunction
+
+    function bit [31:0] chip_counter(bit [15:0] addr, longint access = -1);
+      return 32'(chip_counts.value(addr, (access < 0) ? now : access));
     endfunction
   endclass
 

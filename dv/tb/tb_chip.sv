@@ -55,6 +55,7 @@ module tb_chip;
   );
 
   string              test;
+  string              mode;
   int                 seed;
   int                 n_events;
   int                 pileup;
@@ -79,6 +80,7 @@ module tb_chip;
   logic [LaneLinks-1:0] tready_at_release;
   int                 findings;
   int                 write_waits = 0;
+  bit                 write_timed = 0;
 
   // One clock cycle: drive at the falling edge, sample what the DUT shows before the next rise
   task automatic tick();
@@ -162,7 +164,10 @@ module tb_chip;
                             output bit [31:0] rdata, output bit slverr);
     if (!apb.busy()) apb.start(write, addr, wdata, strb);
     do tick(); while (!apb.done);
-    if (write && apb.waits < 4) write_waits = apb.waits;
+    if (write && apb.waits < 4) begin
+      write_waits = apb.waits;
+      write_timed = 1;
+    end
     rdata  = apb.rdata;
     slverr = apb.slverr;
     if (write && !slverr && s_apb_presetn) sb.on_write(addr, wdata, strb);
@@ -192,10 +197,31 @@ module tb_chip;
     return after + (EventPeriod - lanes.phase(lane, after)) % EventPeriod;
   endfunction
 
+  // Cycle after the first cycle of the access phase of the last transfer
+  function automatic longint access_next();
+    return apb.setup_cycle + 2;
+  endfunction
+
+  // SOFT_RESET write on a drawn cycle. Half the writes that set the bit put
+  // their access phase into the four cycles before beat 47 of an event of
+  // the lane, which still leaves whole while the reset clears its counts.
   task automatic soft_reset(int lane, bit hold);
-    apb_write(RegSoftReset, hold ? 32'(1 << lane) : 32'h0);
-    if (hold) sb.soft_begin(lane, apb.end_cycle);
-    else sb.soft_end(lane, apb.end_cycle);
+    longint when;
+    longint last_beat;
+    bit [31:0] held;
+    if (!write_timed) begin
+      held = 0;
+      for (int s = 0; s < NLanes; s++) held[s] = sb.soft_active[s];
+      apb_write(RegSoftReset, held);
+    end
+    when = cycle + 3 + write_waits + $urandom_range(EventPeriod - 1, 0);
+    if (hold && $urandom_range(1, 0) == 1) begin
+      last_beat = sb.next_last_beat(lane, cycle + 6 + write_waits);
+      if (last_beat >= 0) when = last_beat + 1 - $urandom_range(4, 1);
+    end
+    apb_write_at(when, RegSoftReset, hold ? 32'(1 << lane) : 32'h0);
+    if (hold) sb.soft_begin(lane, access_next());
+    else sb.soft_end(lane, access_next());
   endtask
 
   task automatic apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
@@ -273,20 +299,101 @@ module tb_chip;
     ticks(20);
   endtask
 
+  // Counter reads against the model in the cycle of their access phase
+  task automatic check_counter(int inst, bit [11:0] offset, string what);
+    bit [31:0] value;
+    bit [31:0] expected;
+    bit slverr;
+    apb_access(0, inst_reg(inst, offset), 0, 0, value, slverr);
+    expected = sb.counter_value(inst, offset, apb.setup_cycle + 1);
+    if (slverr || value != expected)
+      $fatal(1, "register %s at %04h, read at cycle %0d: expected %08h, observed %08h PSLVERR %0d",
+             what, inst_reg(inst, offset), cycle, expected, value, slverr);
+    reg_checks++;
+  endtask
+
+  task automatic check_chip_counter(bit [15:0] addr, string what);
+    bit [31:0] value;
+    bit [31:0] expected;
+    bit slverr;
+    apb_access(0, addr, 0, 0, value, slverr);
+    expected = sb.chip_counter(addr, apb.setup_cycle + 1);
+    if (slverr || value != expected)
+      $fatal(1, "register %s at %04h, read at cycle %0d: expected %08h, observed %08h PSLVERR %0d",
+             what, addr, cycle, expected, value, slverr);
+    reg_checks++;
+  endtask
+
+  // Counter reads placed next to a count, judged after the drain, when the
+  // model has predicted every event that counts by then. Lane -1 is a chip
+  // counter.
+  typedef struct {
+    int lane;
+    bit [15:0] addr;
+    longint access;
+    bit [31:0] value;
+    string what;
+  } edge_read_t;
+  edge_read_t edge_reads[$];
+
+  task automatic counter_read_at(int lane, bit [15:0] addr, longint access, string what);
+    edge_read_t r;
+    bit slverr;
+    if (access < cycle + 2) $fatal(1, "read of %s planned for cycle %0d, now %0d", what, access, cycle);
+    while (cycle < access - 2) tick();
+    r.addr = addr;
+    r.lane = lane;
+    r.access = access;
+    r.what = what;
+    apb.start(0, (lane < 0) ? addr : inst_reg(lane, addr[11:0]), 0, 0);
+    apb_access(0, apb.paddr, 0, 0, r.value, slverr);
+    if (slverr || apb.setup_cycle + 1 != access)
+      $fatal(1, "read of %s: access phase at %0d, planned %0d, PSLVERR %0d", what, apb.setup_cycle + 1,
+             access, slverr);
+    edge_reads.push_back(r);
+  endtask
+
+  // A read whose access phase begins in cycle X sees an instance count that
+  // lands in X + 1 and a chip count that lands in X. Reads at one cycle
+  // either side of a landing alternate with the parity of n.
+  task automatic counter_edge(int lane, bit [11:0] offset, longint landing, int n, string what);
+    counter_read_at(lane, 16'(offset), landing - 1 - (n % 2), $sformatf(
+                    "%s of instance %0d, count due in cycle %0d", what, lane, landing));
+  endtask
+
+  function automatic void check_edge_reads();
+    bit [31:0] expected;
+    foreach (edge_reads[i]) begin
+      expected = (edge_reads[i].lane < 0) ? sb.chip_counter(edge_reads[i].addr, edge_reads[i].access) :
+          sb.counter_value(edge_reads[i].lane, edge_reads[i].addr[11:0], edge_reads[i].access);
+      if (edge_reads[i].value != expected)
+        finding($sformatf("%s, read with its access phase at cycle %0d: expected %0d, observed %0d",
+                          edge_reads[i].what, edge_reads[i].access, expected, edge_reads[i].value));
+    end
+    $display("%0d counter reads next to a count checked", edge_reads.size());
+  endfunction
+
+  // Next cycle from a given one in which a counter of the lane takes the
+  // count of an event, for a count due at offset at from the grid point
+  function automatic longint next_landing(int lane, longint from, int at);
+    longint c;
+    c = from;
+    while (lanes.phase(lane, c) != at % EventPeriod) c++;
+    return c;
+  endfunction
+
   task automatic check_instance_counters(bit all_links);
     for (int i = 0; i < NLanes; i++) begin
-      apb_check(inst_reg(i, InstEvents), sb.counter_value(i, InstEvents), '1,
-                $sformatf("EVENTS of instance %0d", i));
-      apb_check(inst_reg(i, InstFlagged), sb.counter_value(i, InstFlagged), '1,
-                $sformatf("FLAGGED of instance %0d", i));
-      apb_check(inst_reg(i, InstOverruns), 0, '1, $sformatf("OVERRUNS of instance %0d", i));
+      check_counter(i, InstEvents, $sformatf("EVENTS of instance %0d", i));
+      check_counter(i, InstFlagged, $sformatf("FLAGGED of instance %0d", i));
+      check_counter(i, InstOverruns, $sformatf("OVERRUNS of instance %0d", i));
       if (!all_links) continue;
       for (int a = 0; a < 3 * NLinks; a++)
-      apb_check(inst_reg(i, InstLinkErr + 12'(4 * a)), sb.counter_value(i, InstLinkErr + 12'(4 * a)),
-                '1, $sformatf("LINK_ERR of instance %0d link %0d kind %0d", i, a / 3, a % 3));
+      check_counter(i, InstLinkErr + 12'(4 * a),
+                    $sformatf("LINK_ERR of instance %0d link %0d kind %0d", i, a / 3, a % 3));
       for (int a = 0; a < 3 * NRegions; a++)
-      apb_check(inst_reg(i, InstTrunc + 12'(4 * a)), sb.counter_value(i, InstTrunc + 12'(4 * a)),
-                '1, $sformatf("TRUNC of instance %0d region %0d type %0d", i, a / 3, a % 3));
+      check_counter(i, InstTrunc + 12'(4 * a),
+                    $sformatf("TRUNC of instance %0d region %0d type %0d", i, a / 3, a % 3));
     end
   endtask
 
@@ -297,8 +404,26 @@ module tb_chip;
   // Mode 1: random full-occupancy traffic on all lanes
   task automatic run_random();
     bit [31:0] value;
+    int lane;
+    int region;
     start_traffic(n_events);
+    ticks(400);
+
+    // EVENTS and TRUNC read one cycle either side of the cycle they count in
+    for (int n = 0; n < 4 * NLanes; n++) begin
+      lane = n % NLanes;
+      if ((n / NLanes) % 2 == 0) begin
+        counter_edge(lane, InstEvents, next_landing(lane, cycle + 8, CountEventsAt), n / NLanes / 2,
+                     "EVENTS");
+      end else begin
+        region = $urandom_range(NRegions - 1, 0);
+        counter_edge(lane, trunc_reg(region, KindTrk), next_landing(lane, cycle + 8, CountTruncAt),
+                     n / NLanes / 2, $sformatf("TRUNC region %0d tracks", region));
+      end
+    end
+
     drain();
+    check_edge_reads();
     check_instance_counters(1);
     apb_check(RegTmErrors, 0, '1, "TM_ERRORS");
     apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
@@ -409,17 +534,17 @@ module tb_chip;
     victim = 3;
     wait_phase(victim, 4);
     apb_write(RegSoftReset, 32'(1 << victim));
-    sb.soft_begin(victim, apb.end_cycle);
+    sb.soft_begin(victim, access_next());
     apb_check(inst_reg(victim, InstEvents), 0, 0, "EVENTS of the instance in soft reset", 1);
     apb_check(inst_reg(victim - 1, InstEvents), 0, 0, "EVENTS of a running instance", 0);
     ticks(250);
     wait_phase(victim, 4);
     apb_write(RegSoftReset, 32'h0);
-    sb.soft_end(victim, apb.end_cycle);
+    sb.soft_end(victim, access_next());
     apb_check(inst_reg(victim, InstEvents), 0, '1, "EVENTS right after the soft reset");
     drain();
     if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
 
     // A slot that is not locked has no header window, so the headers it skips count once each
@@ -430,9 +555,40 @@ module tb_chip;
   task automatic run_errors();
     bit [31:0] value;
     bit [31:0] irq_expected;
+    longint grid;
+    edge_read_t plan[$];
+    edge_read_t r;
+    int n;
     brm_chip_sequence::link_errors(lanes, n_events / NLanes, 9);
     start_traffic(n_events);
+
+    // FLAGGED of every injected event, and LINK_ERR of the earliest header's
+    // link for a corrupt id, read next to the cycle they count in
+    for (int s = 0; s < NLanes; s++)
+    foreach (lanes.inject[s][e]) begin
+      if (lanes.inject[s][e] == "tm_stray") continue;
+      grid = lanes.grid_base[s] + EventPeriod * e;
+      r.lane = s;
+      r.addr = 16'(InstFlagged);
+      r.access = grid + CountFlaggedAt;
+      r.what = "FLAGGED";
+      plan.push_back(r);
+      if (lanes.inject[s][e] != "hdr_id") continue;
+      r.addr = 16'(link_err_reg(lanes.first_link(s), ErrId));
+      r.access = grid + CountLinkErrAt;
+      r.what = $sformatf("LINK_ERR id of link %0d", lanes.first_link(s));
+      plan.push_back(r);
+    end
+    plan.sort() with (item.access);
+    n = 0;
+    foreach (plan[i]) begin
+      if (plan[i].access - 2 < cycle + 2) continue;
+      counter_edge(plan[i].lane, plan[i].addr[11:0], plan[i].access, n, plan[i].what);
+      n++;
+    end
+
     drain();
+    check_edge_reads();
     check_instance_counters(1);
     apb_check(RegTmErrors, lanes.tm_stray, '1, "TM_ERRORS");
     apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
@@ -441,7 +597,7 @@ module tb_chip;
     $display("DISCARDED reads %0d after %0d stray packets", value, lanes.tm_stray);
 
     irq_expected = (lanes.tm_stray != 0) ? 32'h100 : 32'h0;
-    for (int i = 0; i < NLanes; i++) if (sb.cnt_flagged[i] != 0) irq_expected[i] = 1;
+    for (int i = 0; i < NLanes; i++) if (sb.lane_flagged[i] != 0) irq_expected[i] = 1;
     apb_check(RegIrqStatus, irq_expected, 32'hFFF, "IRQ_STATUS");
     if (irq) $fatal(1, "irq high with IRQ_MASK zero");
     apb_write(RegIrqMask, 32'hFFF);
@@ -471,7 +627,7 @@ module tb_chip;
       soft_reset(lane, 1);
       grid = next_grid(lane, cycle + EventPeriod + 10);
       apb_write_at(grid + k, RegSoftReset, 32'h0);
-      sb.soft_end(lane, grid + k);
+      sb.soft_end(lane, access_next());
       sb.require_clean(lane, grid + EventPeriod, 10);
       while (cycle <= grid) tick();
       foreach (sb.queue[lane][i])
@@ -493,8 +649,8 @@ module tb_chip;
     for (int s = 0; s < NLanes; s++)
       if (sb.clean_seen[s] < 10)
         $fatal(1, "lane %0d: %0d clean events after the release", s, sb.clean_seen[s]);
-    check_instance_counters(0);
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    check_instance_counters(1);
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
   endtask
@@ -508,6 +664,7 @@ module tb_chip;
     int first_cut;
     int middle_cut;
     int last_cut;
+    longint first_null;
     offsets = '{-6, -5, -4, -3, -2, -1, 0, 1, 23, 41, 42, 43, 44, 45, 46, 47};
     start_traffic(n_events);
     ticks(400);
@@ -525,8 +682,14 @@ module tb_chip;
         if (target == null) tick();
       end
       apb_write_at(target.due() + offsets[n], RegSoftReset, 32'(1 << lane));
-      sb.soft_begin(lane, apb.end_cycle);
+      sb.soft_begin(lane, access_next());
       cases.push_back(target);
+
+      // SUBSTITUTED read in the cycle its count lands or the one before
+      first_null = sb.first_null_beat(lane);
+      if (first_null < 0) $fatal(1, "soft reset at output beat %0d leaves no null beat", offsets[n]);
+      counter_read_at(-1, RegSubstituted, first_null + n % 2, $sformatf(
+                      "SUBSTITUTED, first null beat in cycle %0d", first_null));
       ticks(20);
       soft_reset(lane, 0);
     end
@@ -553,13 +716,14 @@ module tb_chip;
           middle_cut,
           last_cut
       );
-    check_instance_counters(0);
+    check_edge_reads();
+    check_instance_counters(1);
 
     // Substituted and cut events count alike
     $display("%0d events substituted, %0d cut short", sb.events_subst, sb.events_cut);
-    if (sb.cnt_subst != sb.events_subst + sb.events_cut)
-      $fatal(1, "scoreboard SUBSTITUTED image %0d", sb.cnt_subst);
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    if (sb.chip_counter(RegSubstituted) != sb.events_subst + sb.events_cut)
+      $fatal(1, "scoreboard SUBSTITUTED image %0d", sb.chip_counter(RegSubstituted));
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
   endtask
 
@@ -573,7 +737,6 @@ module tb_chip;
     apb_write(RegLinkCone, 32'd700);
     commit(0);
 
-    wait_phase(victim, 4);
     soft_reset(victim, 1);
     ticks(30);
 
@@ -606,15 +769,14 @@ module tb_chip;
       $fatal(1, "RES_THR write after COMMIT cleared waited %0d cycles", apb.waits);
     ticks(200);
 
-    wait_phase(victim, 4);
     soft_reset(victim, 0);
     sb.require_clean(victim, cycle, 10);
     check_status("after the soft reset");
     while (sb.clean_left[victim] > 0 || sb.clean_seen[victim] < 10) tick();
     lanes.events_left = 0;
     drain();
-    check_instance_counters(0);
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    check_instance_counters(1);
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
   endtask
 
@@ -694,7 +856,7 @@ module tb_chip;
     ticks(150);
     grid = next_grid(lane, cycle + 10);
     apb_write_at(grid - 1, RegSoftReset, 32'h0);
-    sb.soft_end(lane, grid - 1);
+    sb.soft_end(lane, access_next());
     sb.require_clean(lane, grid, 10);
     apb.start(0, inst_reg(lane, InstEvents), 0, 0);
     apb_access(0, inst_reg(lane, InstEvents), 0, 0, value, slverr);
@@ -712,8 +874,8 @@ module tb_chip;
       while (sb.clean_left[checked_lanes[n]] > 0 || sb.clean_seen[checked_lanes[n]] < 10) tick();
     lanes.events_left = 0;
     drain();
-    check_instance_counters(0);
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    check_instance_counters(1);
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
   endtask
@@ -886,8 +1048,7 @@ module tb_chip;
     end while (value[2:0] != SpyIdle);
     if (!value[SpyDone]) $fatal(1, "SPY_STATUS %08h after playback: done bit clear", value);
     apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after playback");
-    apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1,
-              "SPY_DISCARDED after playback");
+    check_counter(inst, InstSpyDiscarded, "SPY_DISCARDED after playback");
     apb_check(spy_reg(inst, InstSpyRecordedId), recorded_id, '1, "RECORDED_ID after playback");
     if (sb.play_left[inst] != 0)
       $fatal(1, "playback done with %0d events not seen", sb.play_left[inst]);
@@ -1021,8 +1182,7 @@ module tb_chip;
     spy_command(inst, SpyStop, 0, "STOP during playback");
     spy_wait_idle(inst, 1, "STOP during playback");
     apb_check(spy_reg(inst, InstSpyPlayLeft), 0, '1, "PLAY_LEFT after STOP");
-    apb_check(spy_reg(inst, InstSpyDiscarded), 32'(sb.spy_discarded[inst]), '1,
-              "SPY_DISCARDED after STOP");
+    check_counter(inst, InstSpyDiscarded, "SPY_DISCARDED after STOP");
     ticks(200);
 
     // An event written over APB and played
@@ -1041,7 +1201,7 @@ module tb_chip;
     apb_check(RegDiscarded, 0, '1, "DISCARDED");
     check_instance_counters(0);
     $display("spy: %0d played events checked, %0d live words discarded", sb.events_played,
-             sb.spy_discarded[inst]);
+             sb.counter_value(inst, InstSpyDiscarded));
   endtask
 
   // Mode 10: rst_n during a capture and a memory write, soft reset during a playback
@@ -1155,16 +1315,15 @@ module tb_chip;
     spy_command(inst, SpyPlay | (32'd3 << SpyCountLsb), 0, "playback before soft reset");
     spy_wait_state(inst, SpyPlaying, "playback before soft reset");
     apb_write(RegSoftReset, 32'(1 << inst));
-    sb.soft_begin(inst, apb.end_cycle);
+    sb.soft_begin(inst, access_next());
     sb.spy_reset(inst);
     apb_check(spy_reg(inst, InstSpyStatus), 0, 0, "SPY_STATUS in soft reset", 1);
     spy_command(inst, SpyStop, 1, "STOP in soft reset");
     apb_check(spy_reg(inst, InstSpyData), 0, 0, "SPY_DATA in soft reset", 1);
-    ticks(250);
-    wait_phase(inst, 4);
+    ticks(250 + $urandom_range(EventPeriod - 1, 0));
     apb_write(RegSoftReset, 32'h0);
     soft_end_cycle = apb.end_cycle;
-    sb.soft_end(inst, soft_end_cycle);
+    sb.soft_end(inst, access_next());
     apb.start(0, spy_reg(inst, InstSpyStatus), 0, 0);
     apb_check(spy_reg(inst, InstSpyStatus), 0, '1,
               "SPY_STATUS in the first cycle after the soft reset");
@@ -1189,14 +1348,16 @@ module tb_chip;
     if (sb.events_played != 2) $fatal(1, "%0d played events checked, expected 2", sb.events_played);
 
     // An event that the soft reset cuts short in its output window counts too
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
-    check_instance_counters(0);
+    check_instance_counters(1);
     $display("spy reset: %0d played events checked, %0d substituted", sb.events_played,
              sb.events_subst);
   endtask
 
   // Mode 11: instances held in soft reset under traffic, released by s_apb_presetn
+  localparam int SoftRepeats = 8;
+
   task automatic run_soft_apb_reset();
     int lane;
     int other;
@@ -1204,6 +1365,9 @@ module tb_chip;
     longint low_cycle;
     brm_chip_expect target;
     bit [31:0] value;
+    bit [31:0] irq_value;
+    bit [31:0] irq_expected;
+    longint irq_access;
     bit slverr;
     lane  = 1;
     other = 4;
@@ -1228,8 +1392,8 @@ module tb_chip;
       if (target == null) tick();
     end
     apb_write_at(target.due() + 20, RegSoftReset, 32'((1 << lane) | (1 << other)));
-    sb.soft_begin(lane, apb.end_cycle);
-    sb.soft_begin(other, apb.end_cycle);
+    sb.soft_begin(lane, access_next());
+    sb.soft_begin(other, access_next());
     apb_check(RegSoftReset, 32'((1 << lane) | (1 << other)), '1, "SOFT_RESET while held");
     apb_check(inst_reg(lane, InstEvents), 0, 0, "EVENTS of an instance in soft reset", 1);
     ticks(200);
@@ -1264,6 +1428,12 @@ module tb_chip;
     sb.require_clean(other, low_cycle - 1, 10);
     reg_checks++;
 
+    // IRQ_STATUS starts from zero. Substitutions set bit 10 again from their
+    // first null beat, so the read is judged once the drain has shown them.
+    apb_access(0, RegIrqStatus, 0, 0, irq_value, slverr);
+    irq_access = apb.setup_cycle + 1;
+    if (slverr) finding("IRQ_STATUS read after s_apb_presetn: PSLVERR");
+
     // The APB domain is back at its reset values, SOFT_RESET included
     apb_check(RegSoftReset, 0, '1, "SOFT_RESET after s_apb_presetn");
     apb_check(RegIrqMask, 0, '1, "IRQ_MASK after s_apb_presetn");
@@ -1273,23 +1443,47 @@ module tb_chip;
            sb.clean_left[other] > 0 || sb.clean_seen[other] < 10)
       tick();
 
-    // SOFT_RESET still holds and releases by writes afterwards. Both writes
-    // fall between two output events, as in chip_reset, so every TRUNC count
-    // belongs to one side of the reset.
-    wait_phase(other, 4);
-    soft_reset(other, 1);
-    ticks(150);
-    wait_phase(other, 4);
-    soft_reset(other, 0);
-    ticks(400);
+    // SOFT_RESET still holds and releases by writes afterwards, on drawn
+    // cycles. Each release is followed by delivered events before the next hold.
+    for (int n = 0; n < SoftRepeats; n++) begin
+      soft_reset(other, 1);
+      ticks($urandom_range(150, 20));
+      soft_reset(other, 0);
+      ticks(Latency + $urandom_range(EventPeriod, 0));
+    end
+    ticks(100);
 
     lanes.events_left = 0;
     drain();
     if (sb.events_subst == 0 || sb.events_cut == 0)
       $fatal(1, "%0d events substituted and %0d cut short, expected both", sb.events_subst,
              sb.events_cut);
+    if (sb.soft_sets_late == 0)
+      $fatal(1, "none of %0d soft resets began in the four cycles before a delivered beat 47",
+             sb.soft_sets);
+
+    // A null beat next to the reset or to the read could count on either side
+    if (sb.null_starts_in(low_cycle - 2, presetn_release_cycle + 1) != 0 ||
+        sb.null_starts_in(irq_access - 1, irq_access + 1) != 0)
+      $fatal(1, "a substitution starts within a cycle of s_apb_presetn (%0d to %0d) or of the IRQ_STATUS read at %0d",
+             low_cycle, presetn_release_cycle, irq_access);
+    irq_expected = (sb.null_starts_in(presetn_release_cycle + 2, irq_access - 2) != 0) ? 32'h400 : 32'h0;
+    if ((irq_value & 32'hFFF) != irq_expected)
+      finding($sformatf(
+              "IRQ_STATUS read at cycle %0d after s_apb_presetn: %03h, expected %03h",
+              irq_access,
+              irq_value & 32'hFFF,
+              irq_expected
+              ));
+    $display("IRQ_STATUS %03h in the first read after s_apb_presetn, %0d substitutions between",
+             irq_value & 32'hFFF, sb.null_starts_in(presetn_release_cycle + 2, irq_access - 2));
+
+    // Only substitutions have set a bit since, and IRQ_MASK is back at zero
+    irq_expected = (sb.null_starts_in(presetn_release_cycle + 2, cycle) != 0) ? 32'h400 : 32'h0;
+    apb_check(RegIrqStatus, irq_expected, 32'hFFF, "IRQ_STATUS at the end");
+    if (irq) finding("irq high with IRQ_MASK cleared by s_apb_presetn");
     check_instance_counters(1);
-    apb_check(RegSubstituted, 32'(sb.cnt_subst), '1, "SUBSTITUTED");
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
     apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
     apb_check(RegDiscarded, 0, '1, "DISCARDED");
@@ -1297,15 +1491,29 @@ module tb_chip;
              sb.events_subst, sb.events_cut);
   endtask
 
+  // A test name may end in a seed suffix (chip_soft_apb_reset_s2), so that runs
+  // of one mode on several seeds write logs of their own
+  function automatic string mode_of(string name);
+    int n;
+    n = name.len();
+    for (int i = n - 1; i > 1; i--) begin
+      if (name.getc(i) >= 8'h30 && name.getc(i) <= 8'h39) continue;
+      if (i < n - 1 && name.getc(i) == 8'h73 && name.getc(i - 1) == 8'h5F) return name.substr(0, i - 2);
+      break;
+    end
+    return name;
+  endfunction
+
   initial begin
     bit [31:0] value;
     $assertoff;
     if (!$value$plusargs("test=%s", test)) test = "chip_random";
+    mode = mode_of(test);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
     if (!$value$plusargs("events=%d", n_events))
-      n_events = (test == "chip_reset") ? 480 : (test == "chip_random" || test == "chip_config" ||
-                                                  test == "chip_errors") ? 360 : 3000;
+      n_events = (mode == "chip_reset") ? 480 : (mode == "chip_random" || mode == "chip_config" ||
+                                                  mode == "chip_errors") ? 360 : 3000;
     full = !$test$plusargs("nofull");
     process::self().srandom(seed);
     max_cycles = 40000 + 20 * longint'(n_events);
@@ -1323,8 +1531,8 @@ module tb_chip;
       $display("lane %0d header offsets %p", s, lanes.gen[s].hdr_off);
 
     // Both resets together load the default configuration. The instance
-    // checkers stay off until then, because brm_top registers the instance
-    // reset, so they see a random reset level and state before the first edge.
+    // checkers stay off until then, because the instance reset passes through
+    // a register, so they see a random reset level and state before the first edge.
     ticks(10);
     $asserton;
     stage_rst_n   = 1;
@@ -1337,7 +1545,7 @@ module tb_chip;
     apb_check(RegLinkCone, 32'(`BRM_DEF_LINK_CONE), '1, "LINK_CONE default");
     apb_check(RegResThr + 16'd60, 32'd68, '1, "RES_THR 15 default");
 
-    case (test)
+    case (mode)
       "chip_random": run_random();
       "chip_config": run_config();
       "chip_reset": run_reset();
@@ -1362,6 +1570,9 @@ module tb_chip;
              sb.parity_seen[0], sb.parity_seen[1]);
     $display("headers skipped by the lock rule %0d, commits %0d (longest %0d cycles), APB max wait %0d, TVALID in the first reset cycle %0d",
              skipped_headers, commits_done, commit_wait_max, apb.max_waits, tvalid_first_reset_cycle);
+    if (sb.soft_sets != 0)
+      $display("soft resets %0d, %0d of them in the four cycles before a delivered beat 47, %0d of those with counts of that event",
+               sb.soft_sets, sb.soft_sets_late, sb.soft_sets_late_counted);
     $display("TEST PASSED %s: %0d events checked on %0d lanes, latency %0d..%0d, %0d register checks, %0d cycles",
              test, sb.events_out, NLanes, sb.latency_min, sb.latency_max, reg_checks, cycle);
     $finish;
