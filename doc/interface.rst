@@ -422,8 +422,11 @@ clears the bit, with its access phase beginning in cycle ``B``, lets the
 instance run again from cycle ``B + 2``. ``s_apb_presetn`` releases every held
 instance in the same way, with ``B`` the first cycle in which it is low. The
 collector keeps the lane's output going the whole time. Each event of the lane
-leaves in one of three ways, decided by its grid point ``G`` and by the cycles
-of its output beats, which are ``G + 253`` to ``G + 300`` at the output ports:
+leaves in one of three ways, decided by the cycles of its output beats, which
+are ``G + 253`` to ``G + 300`` at the output ports for grid point ``G``, and by
+the cycle ``G + n + 3`` in which its start reaches the instance, where ``n`` is
+the offset of the header that claimed it (0 unless the lane's earliest header
+is missing):
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +434,7 @@ of its output beats, which are ``G + 253`` to ``G + 300`` at the output ports:
    * - Event
      - Output
      - SUBSTITUTED
-   * - Beat 47 leaves before cycle ``A + 5``, or ``G >= B - 1``
+   * - Beat 47 leaves before cycle ``A + 5``, or ``G + n >= B - 1``
      - Delivered as usual
      - Not counted
    * - Beat 0 leaves before cycle ``A + 5`` and beat 47 at or after it
@@ -439,7 +442,7 @@ of its output beats, which are ``G + 253`` to ``G + 300`` at the output ports:
        TUSER. The rest are null words whose TUSER adds bits 32 and 38, with
        TLAST on beat 47.
      - Counted once
-   * - ``G < B - 1`` and beat 0 leaves at or after cycle ``A + 5``
+   * - ``G + n < B - 1`` and beat 0 leaves at or after cycle ``A + 5``
      - Substituted: 48 null beats on every stream, TUSER with the event id
        and bits 32 and 38
      - Counted once
@@ -745,9 +748,10 @@ from cycle ``A + 3`` on is kept.
 Resets clear counts, and no count of an event is ever made up later:
 
 - A soft reset of instance ``i`` (SOFT_RESET access phase beginning in cycle
-  ``A``, cleared by a write beginning in cycle ``B``) clears every counter of
-  the instance by cycle ``A + 3`` and holds them at zero. Every count due
-  during the reset is lost, and the events in flight never count afterwards.
+  ``A``, cleared by a write beginning in cycle ``B``) makes every counter of
+  the instance read zero from cycle ``A + 3`` and holds them at zero. A count
+  that lands in cycle ``A + 2`` or earlier is seen until then. Every count due
+  later is lost, and the events in flight never count afterwards.
   Once the instance runs again, its counters hold only the counts of events
   whose start reaches it from cycle ``B + 2`` on, which are those with
   ``G + n >= B - 1``. An event that leaves whole because its beat 47 leaves
