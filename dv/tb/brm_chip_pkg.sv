@@ -139,16 +139,20 @@ package brm_chip_pkg;
     return t;
   endfunction
 
-  // Counter increments of one instance, or of the chip, each with the first
-  // cycle in which its register holds it. An increment stands only while no
-  // reset has met it since the cycle its event reached the instance (for the
-  // chip counters, since it landed).
+  // Counter increments of one instance or of the chip. Each carries the first
+  // cycle in which its register holds it and the cycle that a reset judges it
+  // by: the start of its event at the instance, or for a chip counter the
+  // landing cycle itself.
   class brm_count_log;
     longint at[int][$];
     longint since[int][$];
     longint amount[int][$];
-    longint reset_from[$];
-    longint reset_to[$];
+
+    // A reset loses every increment judged by a cycle from lost_from to
+    // lost_to - 1, and one judged by an earlier cycle reads zero from zero_from
+    longint lost_from[$];
+    longint lost_to[$];
+    longint zero_from[$];
     int reset_source[$];
 
     function void add(int counter, longint cycle, longint from, longint n);
@@ -158,22 +162,21 @@ package brm_chip_pkg;
       amount[counter].push_back(n);
     endfunction
 
-    // In reset from this cycle on, until reset_end of the same source
-    function void reset_begin(int source, longint cycle);
-      reset_from.push_back(cycle);
-      reset_to.push_back(-1);
+    function void reset_begin(int source, longint lost, longint zero);
+      lost_from.push_back(lost);
+      lost_to.push_back(-1);
+      zero_from.push_back(zero);
       reset_source.push_back(source);
     endfunction
 
-    // First cycle out of the reset
     function void reset_end(int source, longint cycle);
-      foreach (reset_to[i]) if (reset_source[i] == source && reset_to[i] < 0) reset_to[i] = cycle;
+      foreach (lost_to[i]) if (reset_source[i] == source && lost_to[i] < 0) lost_to[i] = cycle;
     endfunction
 
     function bit kept(longint from, longint cycle);
-      foreach (reset_from[i]) begin
-        if (from >= reset_from[i] && (reset_to[i] < 0 || from < reset_to[i])) return 0;
-        if (reset_from[i] > from && reset_from[i] <= cycle) return 0;
+      foreach (lost_from[i]) begin
+        if (from >= lost_from[i] && (lost_to[i] < 0 || from < lost_to[i])) return 0;
+        if (from < lost_from[i] && zero_from[i] <= cycle) return 0;
       end
       return 1;
     endfunction
@@ -458,7 +461,8 @@ package brm_chip_pkg;
     int events_subst;
     int events_trunc;
     int events_cut;
-    longint null_starts[$];
+    longint subst_landings[$];
+    longint flagged_landings[NLanes][$];
     int lane_out[NLanes];
     int parity_seen[2];
     longint latency_min;
@@ -473,8 +477,9 @@ package brm_chip_pkg;
     brm_count_log chip_counts;
     longint subst_landing;
 
-    // Soft reset writes that set a bit, and those with their access phase in
-    // the four cycles before beat 47 of an event that still leaves whole
+    // SOFT_RESET writes that set a bit, those with their access phase in the
+    // four cycles before beat 47 of an event that still leaves whole, and
+    // those of them whose event had TRUNC or FLAGGED counts
     int soft_sets;
     int soft_sets_late;
     int soft_sets_late_counted;
@@ -643,22 +648,26 @@ package brm_chip_pkg;
       commit_written = 0;
     endfunction
 
-    // rst_n: every event in flight is lost
+    // rst_n: every event in flight is lost. Those that had started still
+    // counted until the reset, so their counts go to the log, where the
+    // reset clears them.
     function void on_rst();
       for (int s = 0; s < NLanes; s++) begin
+        foreach (queue[s][i]) count_event(s, queue[s][i], predict_counts(s, queue[s][i]));
         queue[s].delete();
         current[s] = null;
       end
+      subst_landing = 0;
     endfunction
 
-    // Datapath reset levels seen by the commit rule and the counters. The
-    // instances take rst_n through a register, so they see this cycle's level
-    // in the next one.
+    // Datapath reset levels seen by the commit rule and the counters. Every
+    // unit of an instance registers its own copy of the reset, so the
+    // instances are in reset one cycle after the chip counters.
     function void reset_level(bit rst_low, longint cycle);
       now = cycle;
       if (rst_low && !rst_active) begin
-        chip_counts.reset_begin(SourceRst, cycle + 1);
-        for (int s = 0; s < NLanes; s++) counts[s].reset_begin(SourceRst, cycle + 1);
+        chip_counts.reset_begin(SourceRst, cycle + 1, cycle + 1);
+        for (int s = 0; s < NLanes; s++) counts[s].reset_begin(SourceRst, cycle + 1, cycle + 2);
       end
       if (!rst_low && rst_active) begin
         chip_counts.reset_end(SourceRst, cycle + 1);
@@ -669,16 +678,17 @@ package brm_chip_pkg;
       epochs[s].datapath_reset(rst_active || soft_active[s], cycle + 1);
     endfunction
 
-    // End of a SOFT_RESET write that sets the lane's bit, one cycle after its
-    // access phase began. The instance is in reset from the next cycle, and
-    // output beats from three cycles later on are null words.
+    // Cycle after the first cycle of the access phase of a SOFT_RESET write
+    // that sets the lane's bit. The instance is in reset from the next cycle,
+    // its counters read zero from the one after, and output beats from three
+    // cycles later on are null words.
     function void soft_begin(int lane, longint cycle);
       longint null_from;
       brm_chip_expect closest;
       null_from = cycle + 4;
       soft_active[lane] = 1;
       epochs[lane].datapath_reset(1, cycle + 1);
-      counts[lane].reset_begin(SourceSoft, cycle + 1);
+      counts[lane].reset_begin(SourceSoft, cycle + 1, cycle + 2);
 
       closest = last_whole[lane];
       if (current[lane] != null && current[lane].cut_cycle < 0 && current[lane].grid + Latency < null_from)
@@ -697,13 +707,15 @@ package brm_chip_pkg;
       end
     endfunction
 
-    // End of the write that clears the bit. An event whose grid point is one
-    // cycle before its access phase or later reaches the running instance.
+    // Same for the write that clears the bit. An event whose start reaches the
+    // instance from the cycle after next on, so whose claiming header came one
+    // cycle before the access phase or later, is taken.
     function void soft_end(int lane, longint cycle);
       soft_active[lane] = 0;
       epochs[lane].datapath_reset(rst_active, cycle + 1);
       counts[lane].reset_end(SourceSoft, cycle + 1);
-      foreach (queue[lane][i]) if (queue[lane][i].grid >= cycle - 2) queue[lane][i].must_subst = 0;
+      foreach (queue[lane][i])
+      if (queue[lane][i].grid + queue[lane][i].ev.start_off >= cycle - 2) queue[lane][i].must_subst = 0;
     endfunction
 
     function bit idle();
@@ -761,8 +773,8 @@ package brm_chip_pkg;
       if (!tu[TuserSubst]) x.delivered = 1;
 
       if (tu[TuserSubst]) begin
-        null_starts.push_back(cycle);
         count_substituted(cycle);
+        count_event(lane, x, predict_counts(lane, x));
         expected[lane] = null;
         flags = '0;
         flags[`BRM_FLAG_ERROR] = 1;
@@ -798,6 +810,13 @@ package brm_chip_pkg;
       if (x.must_clean && expected[lane].flags[`BRM_FLAG_ERROR])
         fail(lane, "stimulus of an event that must leave clean is flagged by the model");
       count_event(lane, x, expected[lane]);
+      if (expected[lane].flags[`BRM_FLAG_ERROR]) flagged_landings[lane].push_back(x.grid + CountFlaggedAt);
+    endfunction
+
+    // Counts of an event that never shows its words at the output. Its flags,
+    // truncation and link errors do not depend on the configuration epoch.
+    local function brm_result predict_counts(int lane, brm_chip_expect x);
+      return model.predict((x.played != null) ? x.played : x.ev, epoch_cfg[last_epoch[lane]], 0);
     endfunction
 
     // Increments of an event that the instance runs, each in its own cycle.
@@ -884,7 +903,6 @@ package brm_chip_pkg;
         fail(lane, $sformatf("streams not aligned, TVALID %b at cycle %0d beat %0d", tvalid, cycle, beat[lane]));
       if (cycle == current[lane].cut_cycle && expected[lane] != null) begin
         current[lane].cut_beat = beat[lane];
-        null_starts.push_back(cycle);
         count_substituted(cycle);
         $display("lane %0d event %08h cut short at beat %0d, cycle %0d", lane,
                  current[lane].ev.start_id, beat[lane], cycle);
@@ -955,14 +973,14 @@ package brm_chip_pkg;
       landing = cycle + CountSubstAt;
       if (landing <= subst_landing) landing = subst_landing + 1;
       subst_landing = landing;
+      subst_landings.push_back(landing);
       chip_counts.add(RegSubstituted, landing, landing, 1);
     endfunction
 
-    // Null beats that start a substitution or a cut in cycles first to last
-    function int null_starts_in(longint first, longint last);
+    function int count_in(longint cycles[$], longint first, longint last);
       int n;
       n = 0;
-      foreach (null_starts[i]) if (null_starts[i] >= first && null_starts[i] <= last) n++;
+      foreach (cycles[i]) if (cycles[i] >= first && cycles[i] <= last) n++;
       return n;
     endfunction
 

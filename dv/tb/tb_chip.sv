@@ -202,22 +202,26 @@ module tb_chip;
     return apb.setup_cycle + 2;
   endfunction
 
-  // SOFT_RESET write on a drawn cycle. Half the writes that set the bit put
-  // their access phase into the four cycles before beat 47 of an event of
-  // the lane, which still leaves whole while the reset clears its counts.
-  task automatic soft_reset(int lane, bit hold);
+  // SOFT_RESET write with its access phase on a cycle drawn from the next 60.
+  // A write that sets the bit goes, on a coin toss or when late is set, into
+  // the four cycles before beat 47 of an event of the lane, which still
+  // leaves whole while the reset clears its counts.
+  task automatic soft_reset(int lane, bit hold, bit late = 0);
     longint when;
     longint last_beat;
     bit [31:0] held;
+
+    // A first write of the value SOFT_RESET holds gives the wait-state count
     if (!write_timed) begin
       held = 0;
       for (int s = 0; s < NLanes; s++) held[s] = sb.soft_active[s];
       apb_write(RegSoftReset, held);
     end
+
     when = cycle + 3 + write_waits + $urandom_range(EventPeriod - 1, 0);
-    if (hold && $urandom_range(1, 0) == 1) begin
-      last_beat = sb.next_last_beat(lane, cycle + 6 + write_waits);
-      if (last_beat >= 0) when = last_beat + 1 - $urandom_range(4, 1);
+    if (hold && (late || $urandom_range(1, 0) == 1)) begin
+      last_beat = sb.next_last_beat(lane, cycle + 6);
+      if (last_beat >= 0) when = last_beat - $urandom_range(4, 1) + write_waits;
     end
     apb_write_at(when, RegSoftReset, hold ? 32'(1 << lane) : 32'h0);
     if (hold) sb.soft_begin(lane, access_next());
@@ -530,18 +534,14 @@ module tb_chip;
     check_status("after the dropped COMMIT");
     ticks(300);
 
-    // Soft reset of one instance, switched in the gap between its output events
+    // Soft reset of one instance
     victim = 3;
-    wait_phase(victim, 4);
-    apb_write(RegSoftReset, 32'(1 << victim));
-    sb.soft_begin(victim, access_next());
+    soft_reset(victim, 1);
     apb_check(inst_reg(victim, InstEvents), 0, 0, "EVENTS of the instance in soft reset", 1);
     apb_check(inst_reg(victim - 1, InstEvents), 0, 0, "EVENTS of a running instance", 0);
     ticks(250);
-    wait_phase(victim, 4);
-    apb_write(RegSoftReset, 32'h0);
-    sb.soft_end(victim, access_next());
-    apb_check(inst_reg(victim, InstEvents), 0, '1, "EVENTS right after the soft reset");
+    soft_reset(victim, 0);
+    check_counter(victim, InstEvents, "EVENTS right after the soft reset");
     drain();
     if (sb.events_subst == 0) $fatal(1, "soft reset produced no substituted event");
     check_chip_counter(RegSubstituted, "SUBSTITUTED");
@@ -716,6 +716,9 @@ module tb_chip;
           middle_cut,
           last_cut
       );
+    if (sb.soft_sets_late == 0)
+      $fatal(1, "none of %0d soft resets began in the four cycles before a delivered beat 47",
+             sb.soft_sets);
     check_edge_reads();
     check_instance_counters(1);
 
@@ -1314,6 +1317,7 @@ module tb_chip;
     sb.arm_play(inst, cycle, captured, captured.start_id, 3);
     spy_command(inst, SpyPlay | (32'd3 << SpyCountLsb), 0, "playback before soft reset");
     spy_wait_state(inst, SpyPlaying, "playback before soft reset");
+    ticks($urandom_range(EventPeriod / 3, 0));
     apb_write(RegSoftReset, 32'(1 << inst));
     sb.soft_begin(inst, access_next());
     sb.spy_reset(inst);
@@ -1358,6 +1362,23 @@ module tb_chip;
   // Mode 11: instances held in soft reset under traffic, released by s_apb_presetn
   localparam int SoftRepeats = 8;
 
+  // IRQ_STATUS bits that flagged and substituted events set from cycle first
+  // to the access phase of a read. A bit is set in the cycle its count lands.
+  function automatic bit [31:0] irq_since(longint first, longint access);
+    bit [31:0] bits;
+    bits = 0;
+    bits[10] = (sb.count_in(sb.subst_landings, first, access) != 0);
+    for (int s = 0; s < NLanes; s++) bits[s] = (sb.count_in(sb.flagged_landings[s], first, access) != 0);
+    return bits;
+  endfunction
+
+  function automatic bit irq_unclear(longint around);
+    if (sb.count_in(sb.subst_landings, around - 1, around + 1) != 0) return 1;
+    for (int s = 0; s < NLanes; s++)
+      if (sb.count_in(sb.flagged_landings[s], around - 1, around + 1) != 0) return 1;
+    return 0;
+  endfunction
+
   task automatic run_soft_apb_reset();
     int lane;
     int other;
@@ -1368,6 +1389,7 @@ module tb_chip;
     bit [31:0] irq_value;
     bit [31:0] irq_expected;
     longint irq_access;
+    int cut_beat;
     bit slverr;
     lane  = 1;
     other = 4;
@@ -1381,17 +1403,18 @@ module tb_chip;
     apb_write(RegIrqMask, 32'h0000_0FFF);
     ticks(100);
 
-    // Hold two instances. The write ends on beat 20 of an event of the first,
-    // which is cut short from beat 24 on.
+    // Hold two instances. The write ends on a drawn beat of an event of the
+    // first, which is cut short a few beats later.
     apb_write(RegSoftReset, 32'h0);
+    cut_beat = $urandom_range(OutBeats - 6, 0);
     target = null;
     while (target == null) begin
       foreach (sb.queue[lane][i])
-      if (target == null && !sb.queue[lane][i].must_subst && sb.queue[lane][i].due() + 20 >= cycle + 8)
+      if (target == null && !sb.queue[lane][i].must_subst && sb.queue[lane][i].due() + cut_beat >= cycle + 8)
         target = sb.queue[lane][i];
       if (target == null) tick();
     end
-    apb_write_at(target.due() + 20, RegSoftReset, 32'((1 << lane) | (1 << other)));
+    apb_write_at(target.due() + cut_beat, RegSoftReset, 32'((1 << lane) | (1 << other)));
     sb.soft_begin(lane, access_next());
     sb.soft_begin(other, access_next());
     apb_check(RegSoftReset, 32'((1 << lane) | (1 << other)), '1, "SOFT_RESET while held");
@@ -1428,8 +1451,9 @@ module tb_chip;
     sb.require_clean(other, low_cycle - 1, 10);
     reg_checks++;
 
-    // IRQ_STATUS starts from zero. Substitutions set bit 10 again from their
-    // first null beat, so the read is judged once the drain has shown them.
+    // IRQ_STATUS starts from zero. A flagged or substituted event can set a
+    // bit again before the read, and the model knows that only at its
+    // beat 0, so the read is judged after the drain.
     apb_access(0, RegIrqStatus, 0, 0, irq_value, slverr);
     irq_access = apb.setup_cycle + 1;
     if (slverr) finding("IRQ_STATUS read after s_apb_presetn: PSLVERR");
@@ -1446,7 +1470,7 @@ module tb_chip;
     // SOFT_RESET still holds and releases by writes afterwards, on drawn
     // cycles. Each release is followed by delivered events before the next hold.
     for (int n = 0; n < SoftRepeats; n++) begin
-      soft_reset(other, 1);
+      soft_reset(other, 1, n == 0);
       ticks($urandom_range(150, 20));
       soft_reset(other, 0);
       ticks(Latency + $urandom_range(EventPeriod, 0));
@@ -1462,12 +1486,11 @@ module tb_chip;
       $fatal(1, "none of %0d soft resets began in the four cycles before a delivered beat 47",
              sb.soft_sets);
 
-    // A null beat next to the reset or to the read could count on either side
-    if (sb.null_starts_in(low_cycle - 2, presetn_release_cycle + 1) != 0 ||
-        sb.null_starts_in(irq_access - 1, irq_access + 1) != 0)
-      $fatal(1, "a substitution starts within a cycle of s_apb_presetn (%0d to %0d) or of the IRQ_STATUS read at %0d",
-             low_cycle, presetn_release_cycle, irq_access);
-    irq_expected = (sb.null_starts_in(presetn_release_cycle + 2, irq_access - 2) != 0) ? 32'h400 : 32'h0;
+    // IRQ_STATUS after the reset holds the bits set from the cycle after it
+    if (irq_unclear(presetn_release_cycle) || irq_unclear(irq_access))
+      $fatal(1, "a count lands within a cycle of the end of s_apb_presetn (%0d) or of the IRQ_STATUS read (%0d)",
+             presetn_release_cycle, irq_access);
+    irq_expected = irq_since(presetn_release_cycle + 1, irq_access);
     if ((irq_value & 32'hFFF) != irq_expected)
       finding($sformatf(
               "IRQ_STATUS read at cycle %0d after s_apb_presetn: %03h, expected %03h",
@@ -1475,12 +1498,18 @@ module tb_chip;
               irq_value & 32'hFFF,
               irq_expected
               ));
-    $display("IRQ_STATUS %03h in the first read after s_apb_presetn, %0d substitutions between",
-             irq_value & 32'hFFF, sb.null_starts_in(presetn_release_cycle + 2, irq_access - 2));
+    $display("IRQ_STATUS %03h in the first read after s_apb_presetn, %03h at the end",
+             irq_value & 32'hFFF, irq_since(presetn_release_cycle + 1, cycle));
 
-    // Only substitutions have set a bit since, and IRQ_MASK is back at zero
-    irq_expected = (sb.null_starts_in(presetn_release_cycle + 2, cycle) != 0) ? 32'h400 : 32'h0;
-    apb_check(RegIrqStatus, irq_expected, 32'hFFF, "IRQ_STATUS at the end");
+    // IRQ_MASK is back at zero, so irq stays low
+    apb_access(0, RegIrqStatus, 0, 0, irq_value, slverr);
+    irq_access = apb.setup_cycle + 1;
+    if (irq_unclear(irq_access)) $fatal(1, "a count lands within a cycle of the IRQ_STATUS read (%0d)", irq_access);
+    irq_expected = irq_since(presetn_release_cycle + 1, irq_access);
+    if (slverr || (irq_value & 32'hFFF) != irq_expected)
+      finding($sformatf("IRQ_STATUS at the end: %03h, expected %03h, PSLVERR %0d",
+                        irq_value & 32'hFFF, irq_expected, slverr));
+    reg_checks += 2;
     if (irq) finding("irq high with IRQ_MASK cleared by s_apb_presetn");
     check_instance_counters(1);
     check_chip_counter(RegSubstituted, "SUBSTITUTED");
