@@ -22,7 +22,7 @@ in the checker of the unit that sees the condition.
 The top-level column is read from each test's own coverage data of ``make
 test``, so it names the tests that hit the row's cover points when they run
 alone. Where a test hits only some of them, the cell says which. "Every test"
-means all 19 tests of ``dv/top_tests.txt``. A cover point that no top-level
+means all 21 tests of ``dv/top_tests.txt``. A cover point that no top-level
 test hits alone is named in the unit column together with the unit tests that
 hit it. ``make coverage`` still counts a point as covered when any test, unit
 or top-level, hits it.
@@ -268,7 +268,8 @@ Configuration, counters and resets
      - ``csr``, ``inst_regs``
      - ``chip_reset``. Every other test hits ``c_config_defaults`` only.
      - ``c_commit_abandoned``, ``c_config_defaults``
-   * - Soft reset of one instance, in a header window and during output,
+   * - Soft reset of one instance, in a header window, during output and in
+       the four cycles before beat 47 of an event that still leaves whole,
        and its release by ``s_apb_presetn``
      - ``csr``
      - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
@@ -283,6 +284,27 @@ Configuration, counters and resets
      - ``c_spy_capture_late``, ``c_spy_play_late_start``,
        ``c_spy_play_rearmed``, ``c_spy_stop_armed``, ``c_spy_clear_done``,
        ``c_spy_window_write``, ``c_spy_reset_in_window``
+
+The chip scoreboard keeps every count of the instance and chip counters with
+the cycle in which the interface's counter timing table says it lands, and
+with the resets that meet it, so a counter read is judged against the value
+of its own cycle. ``chip_random`` reads EVENTS and TRUNC, and ``chip_errors``
+reads FLAGGED and LINK_ERR, in the cycle a count lands and in the cycle
+before. ``chip_soft_output`` reads SUBSTITUTED the same way around the first
+null beat of a cut or substituted event. These reads are judged after the
+drain, when the model has predicted every event that counts by then.
+
+The chip tests draw the cycle of every SOFT_RESET write from the seed, except
+where the case itself sets it: the sets of ``chip_soft_output`` on chosen
+output beats, and the releases of ``chip_soft_window`` and
+``chip_reset_first`` in the header window. A drawn write that sets a bit goes
+into the four cycles before beat 47 of a delivered event on a coin toss, and
+``chip_soft_output`` has four such writes among its beats. That event leaves
+whole but loses its counts. ``chip_soft_output`` and ``chip_soft_apb_reset``
+fail when none of their writes met that window, and every chip test prints
+how many did. ``chip_soft_apb_reset`` runs on three seeds
+(``chip_soft_apb_reset_s2`` and ``chip_soft_apb_reset_s3`` are the other two)
+and checks IRQ_STATUS after ``s_apb_presetn``.
 
 Coverage
 --------

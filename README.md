@@ -173,7 +173,6 @@ known weakness. None of them corrupts data or hangs the block.
 | Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The collector compares an instance's event id on beat 0 only | The interface requires TUSER to stay the same over the 48 beats of an event, and the collector proof assumes it. A stream that changed its id later in an event would be passed through. |
-| The chip scoreboard adds an event's TRUNC and FLAGGED counts at its last beat | The instance adds TRUNC a few cycles earlier, so a soft reset written up to 4 cycles before a delivered event's beat 47 would make the predicted counters differ. The soft reset modes place their writes clear of that window. `chip_soft_apb_reset` runs on one seed and does not check IRQ_STATUS after the APB reset. |
 | The instance reset is random for the first cycle after power-up | `brm_top` registers each instance's reset, so before the first clock edge an instance can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the chip testbench turns its assertions on after the reset. |
 | A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
 | `brm_spy` keeps rows 1 to 7 in 9,702 flops per instance | A playback into a late start must send row `n` in the start cycle, before the macro could be read. Predicting the start from the previous grid point would cost almost nothing but loses the row of the first event after a reset. |
