@@ -89,8 +89,8 @@ package brm_chip_pkg;
 
   // First cycle with the new value of each counter, from the grid point of
   // the event at the chip inputs (EVENTS from the claiming header), from the
-  // input cycle of a discarded live beat, and from the first null beat for
-  // SUBSTITUTED
+  // input cycle of a discarded live beat or of a stray header and its words,
+  // and from the first null beat for SUBSTITUTED
   localparam int CountEventsAt = 5;
   localparam int CountLinkErrAt = 41;
   localparam int CountTruncAt = 93;
@@ -98,6 +98,11 @@ package brm_chip_pkg;
   localparam int CountFlaggedAt = 251;
   localparam int CountSpyDiscardedAt = 5;
   localparam int CountSubstAt = 1;
+  localparam int CountTmErrorsAt = 4;
+  localparam int CountDiscardedAt = 6;
+
+  // Stray header injected after a lane's event window, from its grid point
+  localparam int StrayAt = EventPeriod - 15;
 
   // Reset sources of a counter log
   localparam int SourceRst = 0;
@@ -349,7 +354,7 @@ package brm_chip_pkg;
         end
         "tm_stray": begin
           // Header naming the slot opposite ours, far outside its header window
-          b.t = EventPeriod - 15;
+          b.t = StrayAt;
           b.data = header_word(ev.id + 3, 3'((lane + NLanes / 2) % NLanes));
           b.last = 0;
           ev.beats[0].push_back(b);
@@ -697,6 +702,8 @@ package brm_chip_pkg;
       if (closest != null && cycle - 1 >= closest.grid + Latency - 4 && cycle - 1 < closest.grid + Latency) begin
         soft_sets_late++;
         if (closest.counts_late) soft_sets_late_counted++;
+        $display("lane %0d soft reset with its access phase %0d cycles before beat 47 of event %08h",
+                 lane, closest.grid + Latency - cycle + 1, closest.ev.start_id);
       end
 
       if (current[lane] != null && current[lane].grid + Latency >= null_from)

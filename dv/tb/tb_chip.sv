@@ -558,16 +558,34 @@ module tb_chip;
     longint grid;
     edge_read_t plan[$];
     edge_read_t r;
+    longint stray;
     int n;
     brm_chip_sequence::link_errors(lanes, n_events / NLanes, 9);
     start_traffic(n_events);
 
-    // FLAGGED of every injected event, and LINK_ERR of the earliest header's
-    // link for a corrupt id, read next to the cycle they count in
+    // FLAGGED of every injected event, LINK_ERR of the earliest header's link
+    // for a corrupt id, and TM_ERRORS and DISCARDED for a stray header, read
+    // next to the cycle they count in. The stray header and its trailer are
+    // discarded words of two cycles.
     for (int s = 0; s < NLanes; s++)
     foreach (lanes.inject[s][e]) begin
-      if (lanes.inject[s][e] == "tm_stray") continue;
       grid = lanes.grid_base[s] + EventPeriod * e;
+      if (lanes.inject[s][e] == "tm_stray") begin
+        stray = grid + StrayAt;
+        sb.chip_counts.add(RegTmErrors, stray + CountTmErrorsAt, stray + CountTmErrorsAt, 1);
+        sb.chip_counts.add(RegDiscarded, stray + CountDiscardedAt, stray + CountDiscardedAt, 1);
+        sb.chip_counts.add(RegDiscarded, stray + 1 + CountDiscardedAt, stray + 1 + CountDiscardedAt, 1);
+        r.lane = -1;
+        r.addr = RegTmErrors;
+        r.access = stray + CountTmErrorsAt;
+        r.what = $sformatf("TM_ERRORS, stray header of lane %0d at cycle %0d", s, stray);
+        plan.push_back(r);
+        r.addr = RegDiscarded;
+        r.access = stray + 1 + CountDiscardedAt;
+        r.what = $sformatf("DISCARDED, stray trailer of lane %0d at cycle %0d", s, stray + 1);
+        plan.push_back(r);
+        continue;
+      end
       r.lane = s;
       r.addr = 16'(InstFlagged);
       r.access = grid + CountFlaggedAt;
@@ -582,19 +600,25 @@ module tb_chip;
     plan.sort() with (item.access);
     n = 0;
     foreach (plan[i]) begin
-      if (plan[i].access - 2 < cycle + 2) continue;
-      counter_edge(plan[i].lane, plan[i].addr[11:0], plan[i].access, n, plan[i].what);
+      if (plan[i].access - ((plan[i].lane < 0) ? 1 : 2) < cycle + 2) continue;
+      if (plan[i].lane < 0)
+        counter_read_at(-1, plan[i].addr, plan[i].access - n % 2, {plan[i].what, $sformatf(
+                        ", count due in cycle %0d", plan[i].access)});
+      else counter_edge(plan[i].lane, plan[i].addr[11:0], plan[i].access, n, plan[i].what);
       n++;
     end
 
     drain();
     check_edge_reads();
     check_instance_counters(1);
-    apb_check(RegTmErrors, lanes.tm_stray, '1, "TM_ERRORS");
+    if (sb.chip_counter(RegTmErrors) != lanes.tm_stray)
+      $fatal(1, "scoreboard TM_ERRORS image %0d after %0d stray headers", sb.chip_counter(RegTmErrors),
+             lanes.tm_stray);
+    check_chip_counter(RegTmErrors, "TM_ERRORS");
     apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
-    apb_read(RegDiscarded, value);
-    $display("DISCARDED reads %0d after %0d stray packets", value, lanes.tm_stray);
+    check_chip_counter(RegDiscarded, "DISCARDED");
+    $display("DISCARDED reads %0d after %0d stray packets", sb.chip_counter(RegDiscarded), lanes.tm_stray);
 
     irq_expected = (lanes.tm_stray != 0) ? 32'h100 : 32'h0;
     for (int i = 0; i < NLanes; i++) if (sb.lane_flagged[i] != 0) irq_expected[i] = 1;
@@ -1379,6 +1403,19 @@ module tb_chip;
     return 0;
   endfunction
 
+  // IRQ_STATUS read, repeated while a count lands within a cycle of its access
+  // phase. Four cycles later the model has seen the beat 0 or the null beat
+  // of every such count, so it can tell.
+  task automatic irq_read(output bit [31:0] value, output longint access, input string when);
+    bit slverr;
+    do begin
+      apb_access(0, RegIrqStatus, 0, 0, value, slverr);
+      access = apb.setup_cycle + 1;
+      if (slverr) finding({"IRQ_STATUS read ", when, ": PSLVERR"});
+      while (cycle < access + 4) tick();
+    end while (irq_unclear(access));
+  endtask
+
   task automatic run_soft_apb_reset();
     int lane;
     int other;
@@ -1389,6 +1426,8 @@ module tb_chip;
     bit [31:0] irq_value;
     bit [31:0] irq_expected;
     longint irq_access;
+    bit [31:0] irq_before;
+    longint irq_before_access;
     int cut_beat;
     bit slverr;
     lane  = 1;
@@ -1420,6 +1459,9 @@ module tb_chip;
     apb_check(RegSoftReset, 32'((1 << lane) | (1 << other)), '1, "SOFT_RESET while held");
     apb_check(inst_reg(lane, InstEvents), 0, 0, "EVENTS of an instance in soft reset", 1);
     ticks(200);
+
+    // IRQ_STATUS before the reset holds commit done and the cut event
+    irq_read(irq_before, irq_before_access, "before s_apb_presetn");
 
     // s_apb_presetn low for three cycles from the cycle after a grid point of
     // the lane, so the event of that grid point is the first one delivered
@@ -1454,9 +1496,7 @@ module tb_chip;
     // IRQ_STATUS starts from zero. A flagged or substituted event can set a
     // bit again before the read, and the model knows that only at its
     // beat 0, so the read is judged after the drain.
-    apb_access(0, RegIrqStatus, 0, 0, irq_value, slverr);
-    irq_access = apb.setup_cycle + 1;
-    if (slverr) finding("IRQ_STATUS read after s_apb_presetn: PSLVERR");
+    irq_read(irq_value, irq_access, "after s_apb_presetn");
 
     // The APB domain is back at its reset values, SOFT_RESET included
     apb_check(RegSoftReset, 0, '1, "SOFT_RESET after s_apb_presetn");
@@ -1486,10 +1526,16 @@ module tb_chip;
       $fatal(1, "none of %0d soft resets began in the four cycles before a delivered beat 47",
              sb.soft_sets);
 
-    // IRQ_STATUS after the reset holds the bits set from the cycle after it
-    if (irq_unclear(presetn_release_cycle) || irq_unclear(irq_access))
-      $fatal(1, "a count lands within a cycle of the end of s_apb_presetn (%0d) or of the IRQ_STATUS read (%0d)",
-             presetn_release_cycle, irq_access);
+    irq_expected = irq_since(0, irq_before_access) | 32'h800;
+    if (skipped_headers != 0) irq_expected[8] = 1;
+    if ((irq_before & 32'hFFF) != irq_expected || !irq_expected[10])
+      finding($sformatf("IRQ_STATUS read at cycle %0d before s_apb_presetn: %03h, expected %03h",
+                        irq_before_access, irq_before & 32'hFFF, irq_expected));
+
+    // IRQ_STATUS after the reset holds the bits set from the cycle after it.
+    // The reset cycles are chosen so that no count lands next to its end.
+    if (irq_unclear(presetn_release_cycle))
+      $fatal(1, "a count lands within a cycle of the end of s_apb_presetn (%0d)", presetn_release_cycle);
     irq_expected = irq_since(presetn_release_cycle + 1, irq_access);
     if ((irq_value & 32'hFFF) != irq_expected)
       finding($sformatf(
@@ -1498,18 +1544,15 @@ module tb_chip;
               irq_value & 32'hFFF,
               irq_expected
               ));
-    $display("IRQ_STATUS %03h in the first read after s_apb_presetn, %03h at the end",
-             irq_value & 32'hFFF, irq_since(presetn_release_cycle + 1, cycle));
+    $display("IRQ_STATUS %03h before s_apb_presetn, %03h in the first read after it, %03h at the end",
+             irq_before & 32'hFFF, irq_value & 32'hFFF, irq_since(presetn_release_cycle + 1, cycle));
 
     // IRQ_MASK is back at zero, so irq stays low
-    apb_access(0, RegIrqStatus, 0, 0, irq_value, slverr);
-    irq_access = apb.setup_cycle + 1;
-    if (irq_unclear(irq_access)) $fatal(1, "a count lands within a cycle of the IRQ_STATUS read (%0d)", irq_access);
+    irq_read(irq_value, irq_access, "at the end");
     irq_expected = irq_since(presetn_release_cycle + 1, irq_access);
-    if (slverr || (irq_value & 32'hFFF) != irq_expected)
-      finding($sformatf("IRQ_STATUS at the end: %03h, expected %03h, PSLVERR %0d",
-                        irq_value & 32'hFFF, irq_expected, slverr));
-    reg_checks += 2;
+    if ((irq_value & 32'hFFF) != irq_expected)
+      finding($sformatf("IRQ_STATUS at the end: %03h, expected %03h", irq_value & 32'hFFF, irq_expected));
+    reg_checks += 3;
     if (irq) finding("irq high with IRQ_MASK cleared by s_apb_presetn");
     check_instance_counters(1);
     check_chip_counter(RegSubstituted, "SUBSTITUTED");
