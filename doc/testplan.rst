@@ -289,22 +289,31 @@ The chip scoreboard keeps every count of the instance and chip counters with
 the cycle in which the interface's counter timing table says it lands, and
 with the resets that meet it, so a counter read is judged against the value
 of its own cycle. ``chip_random`` reads EVENTS and TRUNC, and ``chip_errors``
-reads FLAGGED and LINK_ERR, in the cycle a count lands and in the cycle
-before. ``chip_soft_output`` reads SUBSTITUTED the same way around the first
-null beat of a cut or substituted event. These reads are judged after the
-drain, when the model has predicted every event that counts by then.
+reads FLAGGED and LINK_ERR, and TM_ERRORS and DISCARDED for its stray
+headers, in the cycle a count lands and in the cycle before.
+``chip_soft_output`` reads SUBSTITUTED the same way around the first null
+beat of a cut or substituted event. These reads are judged after the drain,
+when the model has predicted every event that counts by then. The TM_ERRORS
+of headers that the lock rule skips after ``rst_n``, and ORDER_ERRORS, which
+no chip test provokes, are compared as totals after the drain only.
 
 The chip tests draw the cycle of every SOFT_RESET write from the seed, except
 where the case itself sets it: the sets of ``chip_soft_output`` on chosen
 output beats, and the releases of ``chip_soft_window`` and
 ``chip_reset_first`` in the header window. A drawn write that sets a bit goes
 into the four cycles before beat 47 of a delivered event on a coin toss, and
-``chip_soft_output`` has four such writes among its beats. That event leaves
+always for the first hold of the loop in ``chip_soft_apb_reset``.
+``chip_soft_output`` has four such writes among its beats. The event leaves
 whole but loses its counts. ``chip_soft_output`` and ``chip_soft_apb_reset``
-fail when none of their writes met that window, and every chip test prints
-how many did. ``chip_soft_apb_reset`` runs on three seeds
-(``chip_soft_apb_reset_s2`` and ``chip_soft_apb_reset_s3`` are the other two)
-and checks IRQ_STATUS after ``s_apb_presetn``.
+fail when none of their writes met that window, and each chip test that sets
+SOFT_RESET prints how many did.
+
+``chip_soft_apb_reset`` runs on three seeds (``chip_soft_apb_reset_s2`` and
+``chip_soft_apb_reset_s3`` are the other two) and checks IRQ_STATUS before
+and after ``s_apb_presetn``. The model sets an IRQ_STATUS bit in the cycle
+its count lands. The interface gives no cycle for the bit, so a read within a
+cycle of such a landing is repeated a few cycles later, and the end of
+``s_apb_presetn`` is placed clear of every landing.
 
 Coverage
 --------
