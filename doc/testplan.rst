@@ -289,8 +289,10 @@ The chip scoreboard keeps every count of the instance and chip counters with
 the cycle in which the interface's counter timing table says it lands, and
 with the resets that meet it, so a counter read is judged against the value
 of its own cycle. ``chip_random`` reads EVENTS and TRUNC, and ``chip_errors``
-reads FLAGGED and LINK_ERR, and TM_ERRORS and DISCARDED for its stray
-headers, in the cycle a count lands and in the cycle before.
+reads FLAGGED and LINK_ERR, in the cycle a count lands and in the cycle
+before. ``chip_errors`` reads TM_ERRORS and DISCARDED of its two stray
+headers the same way, but a read that would fall within two cycles of an
+earlier one is left out, and on seed 1 only one of those four reads is made.
 ``chip_soft_output`` reads SUBSTITUTED the same way around the first null
 beat of a cut or substituted event. These reads are judged after the drain,
 when the model has predicted every event that counts by then. The TM_ERRORS
