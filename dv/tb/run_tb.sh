@@ -20,8 +20,10 @@ done
 # because gcc spends tens of minutes on unsplit -Os output and the run is only
 # a little slower. The testbench module itself becomes one coroutine of some
 # 45,000 lines that no split can cut, so its files are compiled at -O0, which
-# takes under a minute instead of over ten. Under make the compiles share its
-# job slots.
+# takes under a minute instead of over ten. Loops of more than four passes stay
+# loops (--unroll-count 4), which takes the instance block from 258 to 145 MB
+# of C++ and its Verilator run from 184 to 73 CPU-seconds. Under make the
+# compiles share its job slots.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
 
@@ -34,7 +36,7 @@ build_tb() {
   mkdir -p "$build"
   verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
-    --output-split 20000 --output-split-cfuncs 2000 \
+    --output-split 20000 --output-split-cfuncs 2000 --unroll-count 4 \
     -f "$filelist" dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top \
     --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
     && printf 'V%s___024root__%%.o: override %s\n' "$top" "OPT_FAST = -O0" \
