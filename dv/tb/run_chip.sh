@@ -28,7 +28,7 @@ build_tb() {
   mkdir -p "$build/obj"
   verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
-    --output-split 20000 --output-split-cfuncs 2000 --unroll-count 4 \
+    --output-split 100000 --output-split-cfuncs 2000 --unroll-count 4 \
     -f dv/tb/chip.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=Vtb_chip \
     --top-module tb_chip --Mdir "$build/obj" -o Vtb_chip > "$build/build.log" 2>&1 \
     && printf 'Vtb_chip___024root__%%.o: override %s\n' "OPT_FAST = -O0" \

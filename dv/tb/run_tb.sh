@@ -36,7 +36,7 @@ build_tb() {
   mkdir -p "$build"
   verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
-    --output-split 20000 --output-split-cfuncs 2000 --unroll-count 4 \
+    --output-split 100000 --output-split-cfuncs 2000 --unroll-count 4 \
     -f "$filelist" dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top \
     --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
     && printf 'V%s___024root__%%.o: override %s\n' "$top" "OPT_FAST = -O0" \
