@@ -136,10 +136,14 @@ $(BUILD)/mutants/proof-%: FORCE
 	@mkdir -p $(BUILD)/mutants
 	@if bash dv/mutants/equiv.sh $* > $@.log 2>&1; then echo "proved $*" > $@; else echo "unproved $*" > $@; fi; cat $@.log
 
-# A mutant starts after its unit's own build, so the unit tests get the cores first
+# A mutant starts after its unit's own build, so the unit tests get the cores
+# first. The mutants of one unit run one after another, because each build then
+# finds the unchanged files of the one before it in the compiler cache.
 mutant_unit = $(shell awk -F'\t' '$$1 == "$(1)" {print $$2}' dv/mutants/mutants.tsv)
+MUTANT_AFTER := $(shell awk -F'\t' 'NR > 1 {if ($$2 in last) print $$1 ":" last[$$2]; last[$$2] = $$1}' dv/mutants/mutants.tsv)
+mutant_after = $(patsubst $(1):%,$(BUILD)/mutants/outcome-%,$(filter $(1):%,$(MUTANT_AFTER)))
 define mutant_rule
-$(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1))
+$(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1)) $(call mutant_after,$(1))
 	+@bash dv/mutants/run_mutants.sh one $(1)
 endef
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
