@@ -44,6 +44,10 @@ VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fat
 # header of the whole model. Loops of more than four passes stay loops in the
 # C++, which makes the regionizer's model 42 % smaller.
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The regionizer test runs six times longer without optimization (889 against
+# 147 CPU-seconds), so its coverage build is compiled at -O1. Its mutants keep
+# -O0, because their runs stop at the first failure, mostly within cycles.
+VMAKE_FLAGS_regionizer := $(if $(filter 1,$(COVERAGE)),OPT_FAST=-O1)
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
@@ -69,7 +73,7 @@ $(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
 	@rm -rf $(BUILD)/$(1); mkdir -p $(BUILD)/$(1)
 	+@$(VERILATOR) $(VFLAGS_TB) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) \
 	    > $(BUILD)/$(1)/build.log 2>&1 \
-	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) $(VMAKE_FLAGS_$(1)) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "FAIL build $(1)"; tail -40 $(BUILD)/$(1)/build.log; }
 
 $(RESULTS)/$(1): $(BUILD)/$(1)/Vtb_$(1) FORCE
