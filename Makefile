@@ -38,9 +38,16 @@ export TB_COVERAGE_FLAGS := $(COV_VFLAGS)
 
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
-                --output-split 20000 --output-split-cfuncs 2000 $(COV_VFLAGS)
-# Unit testbenches run for seconds, so their C++ is compiled without optimization
+                --output-split 150000 --output-split-cfuncs 2000 --unroll-count 4 $(COV_VFLAGS)
+# Unit testbenches run for seconds, so their C++ is compiled without
+# optimization, and in large files because every file loads the precompiled
+# header of the whole model. Loops of more than four passes stay loops in the
+# C++, which makes the regionizer's model 42 % smaller.
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The regionizer test runs six times longer without optimization (889 against
+# 147 CPU-seconds), so its coverage build is compiled at -O1. Its mutants keep
+# -O0, because their runs stop at the first failure, mostly within cycles.
+VMAKE_FLAGS_regionizer := $(if $(filter 1,$(COVERAGE)),OPT_FAST=-O1)
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
@@ -66,7 +73,7 @@ $(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
 	@rm -rf $(BUILD)/$(1); mkdir -p $(BUILD)/$(1)
 	+@$(VERILATOR) $(VFLAGS_TB) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) \
 	    > $(BUILD)/$(1)/build.log 2>&1 \
-	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) >> $(BUILD)/$(1)/build.log 2>&1 \
+	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) $(VMAKE_FLAGS_$(1)) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "FAIL build $(1)"; tail -40 $(BUILD)/$(1)/build.log; }
 
 $(RESULTS)/$(1): $(BUILD)/$(1)/Vtb_$(1) FORCE
@@ -133,10 +140,14 @@ $(BUILD)/mutants/proof-%: FORCE
 	@mkdir -p $(BUILD)/mutants
 	@if bash dv/mutants/equiv.sh $* > $@.log 2>&1; then echo "proved $*" > $@; else echo "unproved $*" > $@; fi; cat $@.log
 
-# A mutant starts after its unit's own build, so the unit tests get the cores first
+# A mutant starts after its unit's own build, so the unit tests get the cores
+# first. The mutants of one unit run one after another, because each build then
+# finds the unchanged files of the one before it in the compiler cache.
 mutant_unit = $(shell awk -F'\t' '$$1 == "$(1)" {print $$2}' dv/mutants/mutants.tsv)
+MUTANT_AFTER := $(shell awk -F'\t' 'NR > 1 {if ($$2 in last) print $$1 ":" last[$$2]; last[$$2] = $$1}' dv/mutants/mutants.tsv)
+mutant_after = $(patsubst $(1):%,$(BUILD)/mutants/outcome-%,$(filter $(1):%,$(MUTANT_AFTER)))
 define mutant_rule
-$(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1))
+$(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(call mutant_unit,$(1)) $(call mutant_after,$(1))
 	+@bash dv/mutants/run_mutants.sh one $(1)
 endef
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
