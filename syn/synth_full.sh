@@ -15,7 +15,8 @@ for tool in yosys sta python3 pstree; do
   command -v "$tool" > /dev/null || { echo "FAIL synth-full: $tool not found"; exit 1; }
 done
 
-build=$root/${SYNTH_FULL_BUILD:-build/synth_full}
+build=${SYNTH_FULL_BUILD:-build/synth_full}
+[[ $build == /* ]] || build=$root/$build
 memory_limit_gb=${SYNTH_FULL_MEMORY_GB:-10}
 time_limit=${SYNTH_FULL_TIMEOUT:-10800}
 mkdir -p "$build"
@@ -80,4 +81,4 @@ watch_memory $lanes &
 wait $lanes
 echo "$((SECONDS - started))" > "$build/seconds.txt"
 
-exec bash syn/synth_full_report.sh
+exec bash syn/synth_full_report.sh $wanted

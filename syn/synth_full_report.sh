@@ -1,20 +1,23 @@
 #!/usr/bin/env bash
-# Netlist, cell count and slow-corner timing of the full-size synthesis
-set -u
+# Netlist, cell count, fanout and slow-corner timing of the full-size synthesis
+set -u -o pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 export TMPDIR=/tmp
 
-build=$root/${SYNTH_FULL_BUILD:-build/synth_full}
+build=${SYNTH_FULL_BUILD:-build/synth_full}
+[[ $build == /* ]] || build=$root/$build
 summary=$build/summary.txt
 : > "$summary"
 failed=0
 
-# Parts
-parts=()
+# Parts, all three by default (synth_full_report.sh instance regionizer)
+wanted=" ${*:-top instance regionizer} "
+declare -A netlists
 for entry in top:brm_top instance:brm_instance regionizer:brm_regionizer; do
   part=${entry%%:*}
   top=${entry#*:}
+  [[ $wanted == *" $part "* ]] || continue
   netlist=$build/$part/results/asap7/$top/base/1_2_yosys.v
   read -r _ status seconds < "$build/$part/status.txt" 2> /dev/null || status=none
   peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/$part/time.txt" 2> /dev/null)
@@ -24,7 +27,7 @@ for entry in top:brm_top instance:brm_instance regionizer:brm_regionizer; do
     continue
   fi
   printf "PART %s: %d s, peak %d MB\n" "$part" "$seconds" $((peak / 1024)) | tee -a "$summary"
-  parts+=("$netlist")
+  netlists[$part]=$netlist
 done
 if [ -s "$build/memory_stop.txt" ]; then
   cat "$build/memory_stop.txt" | tee -a "$summary"
@@ -33,25 +36,50 @@ fi
 [ -s "$build/seconds.txt" ] && echo "RUN $(cat "$build/seconds.txt") s, peak of the whole run $(cat "$build/peak_mb.txt") MB" \
   | tee -a "$summary"
 [ $failed -eq 0 ] || exit 1
+top=${netlists[top]:-}
+instance=${netlists[instance]:-}
+regionizer=${netlists[regionizer]:-}
 
-# One netlist, then the count with every copy
-merged=$build/brm_top.v
-python3 syn/merge_netlists.py "$merged" "${parts[@]}" | tee -a "$summary" || exit 1
-python3 syn/merge_netlists.py "$build/brm_instance.v" "${parts[@]:1}" > /dev/null || exit 1
-python3 syn/count_cells.py "$merged" brm_top > "$build/cells.txt" || exit 1
-python3 syn/count_cells.py "$merged" brm_instance > "$build/cells_instance.txt" || exit 1
-grep '^TOTAL' "$build/cells.txt" "$build/cells_instance.txt" | sed 's/^[^:]*://' | tee -a "$summary"
-
-# Slow-corner timing, chip-level units first
-for top in brm_tm_distributor brm_tm_collector brm_csr brm_regionizer brm_instance; do
-  bash syn/sta_full.sh "$merged" $top "$build/sta_$top" | tee -a "$summary"
-  [ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
-done
+# One netlist per top, then the count with every copy
+timed=()
+if [ -n "$top" ] && [ -n "$instance" ] && [ -n "$regionizer" ]; then
+  python3 syn/merge_netlists.py "$build/brm_top.v" "$top" "$instance" "$regionizer" | tee -a "$summary" || exit 1
+  python3 syn/count_cells.py "$build/brm_top.v" brm_top > "$build/cells.txt" || exit 1
+  grep '^TOTAL' "$build/cells.txt" | tee -a "$summary"
+  timed+=("$build/brm_top.v brm_tm_distributor" "$build/brm_top.v brm_tm_collector" "$build/brm_top.v brm_csr")
+fi
+if [ -n "$instance" ] && [ -n "$regionizer" ]; then
+  python3 syn/merge_netlists.py "$build/brm_instance.v" "$instance" "$regionizer" > /dev/null || exit 1
+  python3 syn/count_cells.py "$build/brm_instance.v" brm_instance > "$build/cells_instance.txt" || exit 1
+  grep '^TOTAL' "$build/cells_instance.txt" | tee -a "$summary"
+  timed+=("$build/brm_instance.v brm_regionizer" "$build/brm_instance.v brm_instance")
+elif [ -n "$regionizer" ]; then
+  timed+=("$regionizer brm_regionizer")
+fi
 
 # The whole instance does not fit in 10 GB, so it is also timed with the
-# regionizer as a black box, from the top and instance parts alone.
-python3 syn/merge_netlists.py "$build/instance_boxed.v" "${parts[@]:0:2}" > /dev/null || exit 1
-bash syn/sta_full.sh "$build/instance_boxed.v" brm_instance "$build/sta_brm_instance_boxed" \
-  | tee -a "$summary"
-[ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
+# regionizer as a black box.
+if [ -n "$instance" ]; then
+  python3 syn/merge_netlists.py "$build/instance_boxed.v" $top "$instance" > /dev/null || exit 1
+  timed+=("$build/instance_boxed.v brm_instance_boxed")
+fi
+
+# Largest flop-driven fanouts of one instance, counted through the hierarchy
+libs=$(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" UNIT=brm_top \
+  UNIT_FILES=rtl/brm_ram_sp.v WORK_HOME="$build/fanout_flow" print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')
+if [ -f "$build/brm_instance.v" ] && [ -n "$instance" ]; then
+  python3 syn/fanout.py "$build/brm_instance.v" brm_instance 20 $libs --port rst_n \
+    > "$build/fanout_instance.txt" && grep -q '^PORT' "$build/fanout_instance.txt" \
+    || { echo "FAIL synth-full fanout: no fanout report" | tee -a "$summary"; failed=1; }
+  tee -a "$summary" < "$build/fanout_instance.txt"
+fi
+
+# Slow-corner timing, chip-level units first. SYNTH_FULL_STA names the
+# modules to time, all of them by default.
+for entry in "${timed[@]}"; do
+  read -r netlist module <<< "$entry"
+  [[ " ${SYNTH_FULL_STA:-$module} " == *" $module "* ]] || continue
+  bash syn/sta_full.sh "$netlist" "${module%_boxed}" "$build/sta_$module" | tee -a "$summary"
+  [ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
+done
 exit $failed
