@@ -658,7 +658,36 @@ path, but logic is not optimized across a module boundary, so the slack of a
 unit can differ from its figure in ``make synth``. Every endpoint with less
 than 200 ps of slack is listed in ``paths.rpt`` of
 ``build/synth_full/sta_<module>/``. The run of each module is limited to
-``SYNTH_FULL_MEMORY_GB`` of address space.
+``SYNTH_FULL_MEMORY_GB`` of address space. ``SYNTH_FULL_STA`` can name the
+modules to time (``SYNTH_FULL_STA=brm_regionizer``), and the report can be
+run alone on the parts that were built
+(``syn/synth_full_report.sh instance regionizer``).
+
+Fanout
+~~~~~~
+
+Before placement a net has no buffer tree, so a flop that drives thousands of
+pins shows up as a slow path in the timing above and as a long wire later.
+``syn/fanout.py`` lists the 20 largest fanouts of flop-driven nets in one
+``brm_instance`` (``fanout_instance.txt``). It counts the input pins of cells
+and macros on each net driven by a flop output, and it follows the net
+through module ports in both directions. For example, ``close`` leaves
+``brm_event_seq`` through an output port, crosses ``brm_instance`` and
+``brm_regionizer`` and enters every ``brm_region_out``, and every pin it
+reaches on the way counts towards the one flop that drives it. A count per
+module would show only the few pins inside ``brm_event_seq``. Buffers that
+synthesis inserted are looked through, and their own input pins are not
+counted, because timing-driven placement removes them and builds its own
+trees. Without this, ABC's buffering would hide most large nets inside a
+module (an ingress read pointer comes out as a flop driving a few buffers,
+where it selects 3,000 pins). Copies of a
+module whose flop has the same fanout are listed once, with the number of
+copies. The instance reset comes from a flop in ``brm_top`` per instance, so
+the report also gives the pins reached from the ``rst_n`` port of
+``brm_instance``. The pin directions and the flop cells are read from the
+liberty files of the slow corner, and a netlist line that the script cannot
+read, or a cell that is neither a module nor a liberty cell, fails the
+report.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

@@ -26,8 +26,8 @@ def fail(message):
 
 
 def read_liberty(paths):
-    """Pin directions of every cell, and the cells that hold a flop."""
-    directions, flops = {}, set()
+    """Pin directions of every cell, the cells that hold a flop, and buffers."""
+    directions, flops, buffers = {}, set(), {}
     cell = pin = None
     for path in paths:
         opener = gzip.open if path.endswith(".gz") else open
@@ -44,12 +44,18 @@ def read_liberty(paths):
                     else:
                         pin = name
                     continue
-                match = re.match(r"\s*direction\s*:\s*(\w+)", line)
+                match = re.match(r"\s*(direction|function)\s*:\s*\"?\s*(\w+)\s*\"?\s*;", line)
                 if match and cell and pin:
-                    directions[cell].setdefault(pin, match.group(1))
+                    if match.group(1) == "direction":
+                        directions[cell].setdefault(pin, match.group(2))
+                    else:
+                        buffers.setdefault(cell, []).append((match.group(2), pin))
     if not directions:
         fail("no cells in the liberty files")
-    return directions, flops
+    # A buffer has one output whose function is its one input
+    buffers = {cell: found[0] for cell, found in buffers.items()
+               if len(found) == 1 and len(directions[cell]) == 2 and found[0][0] in directions[cell]}
+    return directions, flops, buffers
 
 
 class Module:
@@ -107,9 +113,10 @@ class Module:
         return bit
 
 
-def read_netlist(path, directions, flops):
+def read_netlist(path, directions, flops, buffers):
     modules = {}
     module = cell = None
+    header = False
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = re.sub(r"\(\*.*?\*\)", "", line).strip()
@@ -119,12 +126,22 @@ def read_netlist(path, directions, flops):
                 match = re.match(r"^module\s+(\S+?)\s*\(", line)
                 if match:
                     module = modules[match.group(1)] = Module(match.group(1))
+                    header = not line.endswith(");")
+                continue
+            if header:
+                header = not line.endswith(");")
                 continue
             if cell is not None:
                 if line == ");":
                     module_cell, cell = cell, None
                     kind, name, pins = module_cell
-                    if kind in directions:
+                    if kind in buffers:
+                        connected = dict(pins)
+                        source, target = buffers[kind]
+                        if source not in connected or target not in connected:
+                            fail("line %d: buffer %s is not connected" % (number, name))
+                        module.assigns.append((connected[target], connected[source]))
+                    elif kind in directions:
                         for pin, bits in pins:
                             direction = directions[kind].get(pin)
                             if direction is None:
@@ -178,46 +195,68 @@ def main():
     parser.add_argument("--port", action="append", default=[])
     args = parser.parse_args()
 
-    directions, flops = read_liberty(args.liberty)
-    modules = read_netlist(args.netlist, directions, flops)
+    directions, flops, buffers = read_liberty(args.liberty)
+    modules = read_netlist(args.netlist, directions, flops, buffers)
     if args.top not in modules:
         fail("no module %s in %s" % (args.top, args.netlist))
 
-    # Nets joined by assigns, port bits by root
-    for module in modules.values():
-        for left, right in module.assigns:
+    # Children before parents
+    order, state = [], {}
+
+    def visit(module):
+        state[module.name] = "open"
+        for kind, name, _ in module.instances:
+            if kind not in modules:
+                fail("%s: %s is neither a module nor a liberty cell" % (module.name, kind))
+            if state.get(kind) == "open":
+                fail("%s instantiates itself" % kind)
+            if kind not in state:
+                visit(modules[kind])
+        state[module.name] = "done"
+        order.append(module)
+
+    sys.setrecursionlimit(10000)
+    visit(modules[args.top])
+
+    for module in order:
+        # Nets joined by assigns, buffers and the feedthroughs of children
+        joined = list(module.assigns)
+        for kind, name, pins in module.instances:
+            child = modules[kind]
+            by_root = collections.defaultdict(list)
+            for port, bits in pins:
+                if port not in child.ports:
+                    fail("%s/%s: %s has no port %s" % (module.name, name, kind, port))
+                indices = child.widths[port]
+                if len(bits) != len(indices):
+                    fail("%s/%s: port %s takes %d bits, gets %d" % (module.name, name, port, len(indices), len(bits)))
+                for index, bit in zip(indices, bits):
+                    if bit is not None:
+                        by_root[child.root(child.bit(port, index))].append(bit)
+            joined += [(bits[:1] * (len(bits) - 1), bits[1:]) for bits in by_root.values()]
+        for left, right in joined:
             if len(left) != len(right):
                 fail("%s: assign of %d bits from %d" % (module.name, len(left), len(right)))
             for a, b in zip(left, right):
                 if a is not None and b is not None:
                     module.parent[module.root(a)] = module.root(b)
+
+        # Leaf pins, port bits and child connections by root
         module.leaf_pins = collections.Counter(module.root(bit) for bit in module.leaf)
         module.port_roots = collections.defaultdict(list)
         for name in module.ports:
             for index in module.widths[name]:
                 module.port_roots[module.root(module.bit(name, index))].append((name, index))
-
-    # Child connections by root, checked against the child's ports
-    for module in modules.values():
-        module.children = collections.defaultdict(list)
+        module.children = collections.defaultdict(set)
         module.links = []
         for number, (kind, name, pins) in enumerate(module.instances):
-            child = modules.get(kind)
-            if child is None:
-                fail("%s: %s is neither a module nor a liberty cell" % (module.name, kind))
+            child = modules[kind]
             link = {}
             for port, bits in pins:
-                if port not in child.ports:
-                    fail("%s: %s has no port %s" % (module.name, kind, port))
-                indices = child.widths[port]
-                if len(bits) != len(indices):
-                    fail("%s/%s: port %s takes %d bits, gets %d" % (module.name, name, port, len(indices), len(bits)))
-                for index, bit in zip(indices, bits):
-                    if bit is None:
-                        continue
-                    inner = child.root(child.bit(port, index))
-                    module.children[module.root(bit)].append((number, child, inner))
-                    link[(port, index)] = module.root(bit)
+                for index, bit in zip(child.widths[port], bits):
+                    if bit is not None:
+                        module.children[module.root(bit)].add((number, child.name, child.root(child.bit(port, index))))
+                        link[(port, index)] = module.root(bit)
             module.links.append(link)
 
     # Pins reached from a net, downwards only
@@ -227,7 +266,7 @@ def main():
         key = (module.name, root)
         if key not in below:
             below[key] = module.leaf_pins.get(root, 0) + sum(
-                down(child, inner) for _, child, inner in module.children.get(root, ()))
+                down(modules[child], inner) for _, child, inner in module.children.get(root, ()))
         return below[key]
 
     # Every copy of every module, as (parent copy, instance number, module)
@@ -261,14 +300,13 @@ def main():
             for net in outer:
                 host = parent[2]
                 total += host.leaf_pins.get(net, 0)
-                total += sum(down(child, inner) for other, child, inner in host.children.get(net, ())
-                             if other != number)
+                total += sum(down(modules[child], inner) for other, child, inner in host.children.get(net, ())
+                             if (other, inner) != (number, root))
                 if net in host.port_roots:
                     total += up(parent, net)
         above[key] = total
         return total
 
-    sys.setrecursionlimit(10000)
     found = collections.Counter()
     first = {}
     for module in modules.values():
@@ -280,15 +318,21 @@ def main():
             nodes = copies[module.name] if root in module.port_roots else [copies[module.name][0]]
             for node in nodes:
                 pins = local + up(node, root)
-                key = (pins, module.name, flop, module.names[bit])
+                key = (pins, module.name, flop, bit)
                 found[key] += 1 if len(nodes) > 1 else len(copies[module.name])
                 first.setdefault(key, path(node))
 
     print("FANOUT %s: %d largest flop-driven nets" % (args.top, args.count))
     print("%7s %7s  %-60s %s" % ("pins", "copies", "driving flop", "net"))
     for key in sorted(found, key=lambda key: (-key[0], key[1:]))[:args.count]:
-        pins, module, flop, net = key
+        pins, name, flop, bit = key
+        module = modules[name]
         where = first[key] + "/" if first[key] else ""
+
+        # Name the net by a wire of the design where synthesis left one
+        root = module.root(bit)
+        aliases = [net for net, other in zip(module.names, range(len(module.names))) if module.root(other) == root]
+        net = min(aliases, key=lambda net: (net.startswith("_"), net))
         print("%7d %7d  %-60s %s" % (pins, found[key], where + flop, where + net))
     top = modules[args.top]
     for port in args.port:
