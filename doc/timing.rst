@@ -930,15 +930,12 @@ synth``, because its worst path runs from a slot's
 another module, and the flattened unit was optimized across that boundary.
 
 The regionizer has paths under 200 ps, and every one listed starts at its
-``close`` input. ``close`` reaches 217 pins in each store and is driven by the
-port's ``BUFx2`` with no buffer tree before placement, so it arrives 415 ps
-after its 500 ps input budget, and the one-cycle merge of ``brm_trunc_store``
-then takes about 1.5 ns into ``list_reg``. In ``make synth`` the worst path of
-the store on its own has 490 ps. The fanout is a pre-placement effect that buffering
-at placement removes, so we have not pipelined it, but it leaves little margin
-for the wire of a net that spans all 54 stores. Registering ``close`` once per
-region would cut it if layout shows a problem.
-
+``close`` input. ``close`` reaches 217 pins in the whole regionizer (four in
+each of the 54 stores and the report flop) and is driven by the port's
+``BUFx2`` with no buffer tree before placement, so it arrives 415 ps after
+its 500 ps input budget. The one-cycle merge of ``brm_trunc_store`` then takes
+about 1.5 ns into ``list_reg``. In ``make synth`` the worst path of the store
+on its own has 490 ps.
 
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
