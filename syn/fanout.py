@@ -68,6 +68,8 @@ class Module:
         self.parent = []
         self.leaf = []
         self.flops = []
+        self.outputs = []
+        self.flop_inputs = []
         self.instances = []
         self.assigns = []
 
@@ -148,8 +150,12 @@ def read_netlist(path, directions, flops, buffers):
                                 fail("line %d: cell %s has no pin %s" % (number, kind, pin))
                             if direction == "input":
                                 module.leaf += [bit for bit in bits if bit is not None]
-                            elif kind in flops:
-                                module.flops += [(name, bit) for bit in bits if bit is not None]
+                                if kind in flops:
+                                    module.flop_inputs += [bit for bit in bits if bit is not None]
+                            else:
+                                module.outputs += [(bit, kind in flops) for bit in bits if bit is not None]
+                                if kind in flops:
+                                    module.flops += [(name, bit) for bit in bits if bit is not None]
                     else:
                         module.instances.append(module_cell)
                     continue
@@ -186,19 +192,10 @@ def read_netlist(path, directions, flops, buffers):
     return modules
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("netlist")
-    parser.add_argument("top")
-    parser.add_argument("count", type=int)
-    parser.add_argument("liberty", nargs="+")
-    parser.add_argument("--port", action="append", default=[])
-    args = parser.parse_args()
-
-    directions, flops, buffers = read_liberty(args.liberty)
-    modules = read_netlist(args.netlist, directions, flops, buffers)
-    if args.top not in modules:
-        fail("no module %s in %s" % (args.top, args.netlist))
+def link(modules, top):
+    """Join each module's nets through buffers, assigns and child feedthroughs."""
+    if top not in modules:
+        fail("no module %s" % top)
 
     # Children before parents
     order, state = [], {}
@@ -216,7 +213,7 @@ def main():
         order.append(module)
 
     sys.setrecursionlimit(10000)
-    visit(modules[args.top])
+    visit(modules[top])
 
     for module in order:
         # Nets joined by assigns, buffers and the feedthroughs of children
@@ -251,13 +248,27 @@ def main():
         module.links = []
         for number, (kind, name, pins) in enumerate(module.instances):
             child = modules[kind]
-            link = {}
+            outer = {}
             for port, bits in pins:
                 for index, bit in zip(child.widths[port], bits):
                     if bit is not None:
                         module.children[module.root(bit)].add((number, child.name, child.root(child.bit(port, index))))
-                        link[(port, index)] = module.root(bit)
-            module.links.append(link)
+                        outer[(port, index)] = module.root(bit)
+            module.links.append(outer)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist")
+    parser.add_argument("top")
+    parser.add_argument("count", type=int)
+    parser.add_argument("liberty", nargs="+")
+    parser.add_argument("--port", action="append", default=[])
+    args = parser.parse_args()
+
+    directions, flops, buffers = read_liberty(args.liberty)
+    modules = read_netlist(args.netlist, directions, flops, buffers)
+    link(modules, args.top)
 
     # Pins reached from a net, downwards only
     below = {}

@@ -72,6 +72,20 @@ if [ -f "$build/brm_instance.v" ] && [ -n "$instance" ]; then
     > "$build/fanout_instance.txt" && grep -q '^PORT' "$build/fanout_instance.txt" \
     || { echo "FAIL synth-full fanout: no fanout report" | tee -a "$summary"; failed=1; }
   tee -a "$summary" < "$build/fanout_instance.txt"
+
+  # Regionizer ports with logic on both sides
+  if ! python3 syn/boundary.py "$build/brm_instance.v" brm_instance u_regionizer $libs --skip clk \
+    > "$build/boundary_regionizer.txt"; then
+    echo "FAIL synth-full boundary: no boundary report" | tee -a "$summary"
+    failed=1
+  elif grep -q '^RESULT 0 ' "$build/boundary_regionizer.txt"; then
+    tee -a "$summary" < "$build/boundary_regionizer.txt"
+    echo "PASS boundary brm_regionizer" | tee -a "$summary"
+  else
+    tee -a "$summary" < "$build/boundary_regionizer.txt"
+    echo "FAIL boundary brm_regionizer: ports with logic on both sides" | tee -a "$summary"
+    failed=1
+  fi
 fi
 
 # Slow-corner timing, chip-level units first. SYNTH_FULL_STA names the
