@@ -55,8 +55,11 @@ def main():
     for module in modules.values():
         if hasattr(module, "leaf_pins"):
             found = collections.defaultdict(set)
-            for bit, is_flop in module.outputs:
-                found[module.root(bit)].add("flop" if is_flop else "logic")
+            for bit, kind in module.outputs:
+                if kind in flops:
+                    found[module.root(bit)].add("flop")
+                elif any(direction == "input" for direction in directions[kind].values()):
+                    found[module.root(bit)].add("logic")
             drivers_of[module.name] = found
 
     def drivers(module, root):
@@ -112,7 +115,8 @@ def main():
     for port, index, name in both:
         grouped[(port, name)].append(index)
     for (port, name), indices in sorted(grouped.items()):
-        print("BOTH %s %s: %d bits with logic on both sides" % (port, name, len(indices)))
+        bits = ",".join("" if index is None else str(index) for index in sorted(indices, key=lambda index: index or 0))
+        print("BOTH %s %s: %d bits with logic on both sides (%s)" % (port, name, len(indices), bits))
     print("RESULT %d port bits with logic on both sides" % len(both))
 
 

@@ -153,7 +153,7 @@ def read_netlist(path, directions, flops, buffers):
                                 if kind in flops:
                                     module.flop_inputs += [bit for bit in bits if bit is not None]
                             else:
-                                module.outputs += [(bit, kind in flops) for bit in bits if bit is not None]
+                                module.outputs += [(bit, kind) for bit in bits if bit is not None]
                                 if kind in flops:
                                     module.flops += [(name, bit) for bit in bits if bit is not None]
                     else:
