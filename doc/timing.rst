@@ -671,10 +671,10 @@ pins shows up as a slow path in the timing above and as a long wire later.
 ``syn/fanout.py`` lists the 20 largest fanouts of flop-driven nets in one
 ``brm_instance`` (``fanout_instance.txt``). It counts the input pins of cells
 and macros on each net driven by a flop output, and it follows the net
-through module ports in both directions. For example, ``close`` leaves
+through module ports in both directions. For example, ``rgn_close`` leaves
 ``brm_event_seq`` through an output port, crosses ``brm_instance`` and
-``brm_regionizer`` and enters every ``brm_region_out``, and every pin it
-reaches on the way counts towards the one flop that drives it. A count per
+``brm_regionizer`` and enters the strobe copy of every region output, and
+every pin it reaches on the way counts towards the one flop that drives it. A count per
 module would show only the few pins inside ``brm_event_seq``. Buffers that
 synthesis inserted are looked through, and their own input pins are not
 counted, because timing-driven placement removes them and builds its own
@@ -682,12 +682,21 @@ trees. Without this, ABC's buffering would hide most large nets inside a
 module (an ingress read pointer comes out as a flop driving a few buffers,
 where it selects 3,000 pins). Copies of a
 module whose flop has the same fanout are listed once, with the number of
-copies. The instance reset comes from a flop in ``brm_top`` per instance, so
-the report also gives the pins reached from the ``rst_n`` port of
-``brm_instance``. The pin directions and the flop cells are read from the
-liberty files of the slow corner, and a netlist line that the script cannot
-read, or a cell that is neither a module nor a liberty cell, fails the
-report.
+copies. The report also gives the pins reached from the ``rst_n`` port of
+``brm_instance``, which feeds the unit copies of the reset. The pin directions
+and the flop cells are read from the liberty files of the slow corner, and a
+netlist line that the script cannot read, or a cell that is neither a module
+nor a liberty cell, fails the report.
+
+Because the regionizer and the rest of the instance are timed apart, a path
+between them is safe only if one side of the port is a flop.
+``syn/boundary.py`` reads ``brm_instance.v`` and checks every port bit of
+``u_regionizer`` but the clock. On the regionizer side it asks whether an
+output is driven by a flop, or an input reaches flops only. On the instance
+side it asks the same of each unit that the bit connects to. Buffers,
+assigns and module ports are looked through, a tie cell drives no path, and
+every other cell counts as logic, inverters included. A bit with logic on
+both sides is listed in ``boundary_regionizer.txt`` and fails the report.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -750,8 +759,10 @@ TUSER flags at X.
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from ``make synth-full`` on a machine shared with
-other builds at a load of 16 to 20 on eight cores. An earlier run was ended by
+The figures below come from ``make synth-full`` on the design before the
+registered reset and strobe copies, on a machine shared with other builds at a
+load of 16 to 20 on eight cores. The instance and regionizer figures of this
+tree are under `Register copies`_ below. An earlier run was ended by
 a signal from outside the script after 30 minutes, so the instance and
 regionizer figures come from a second run of those two parts
 (``syn/synth_full.sh instance regionizer``).
@@ -979,6 +990,272 @@ cell. Its run covers the load and vertex association, linker, particle-flow
 builder, pile-up weights, sorter and packer of one sector. The regionizer,
 the event sequencer and the instance registers around them have not been run
 from X at gate level.
+
+Register copies
+~~~~~~~~~~~~~~~
+
+Every unit of an instance now registers its own copy of the instance reset
+(``brm_reset_copy``) and of the sequencer strobes it takes
+(``brm_strobe_copy``), and every region output of the regionizer has its own
+copy of the close and of its bank pop (Broome-PFC specification, section
+Strobes and resets). We measured the effect with the ``instance`` and
+``regionizer`` parts of ``make synth-full`` (``syn/synth_full.sh instance
+regionizer``), run twice side by side: once on the design without the copies
+and once on this tree. In each run the instance part took about 9,100 s and
+the regionizer about 9,400 s at a load of about 20 on eight cores, and no
+part passed 1.9 GB. The kernel stopped several timing runs of the report when
+other jobs had taken the machine's memory (the regionizer and the whole
+instance in both runs, and the boxed instance on this tree), so the
+regionizer and boxed runs were repeated one at a time with
+``syn/synth_full_report.sh instance regionizer`` and ``SYNTH_FULL_STA``.
+
+The 20 largest flop-driven fanouts of one instance without the copies
+(``fanout_instance.txt``) were these. A row with several nets gives the pins
+of each, and ``g_pipe[*]`` stands for the six region pipelines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Driving flop
+     - Pins
+     - Nets
+   * - ``u_event_seq/load_start``
+     - ``load_start``
+     - 12,879
+     - 1
+   * - ``u_event_seq/load_slot[1]``
+     - ``load_slot[1]``
+     - 12,768
+     - 1
+   * - ``g_pipe[*].u_region_pipe/u_weight/u_back/t_reg[0]``
+     - ``t_reg[0]``
+     - 3,943
+     - 6
+   * - ``g_pipe[*].u_region_pipe/u_sorter/tag_reg[0]``
+     - ``tag_reg[0]``
+     - 3,720
+     - 6
+   * - ``g_pipe[*].u_region_pipe/u_sorter/tag_reg[7]``
+     - ``tag_reg[7]``
+     - 3,720
+     - 6
+   * - ``u_regionizer/g_link[9]`` to ``[14]``, ``u_ingress/_00000_``
+     - ``_30025_``
+     - 3,000
+     - 6
+   * - ``u_regionizer/g_link[0].u_ingress/_00000_``
+     - ``_30102_``
+     - 2,967
+     - 1
+   * - ``u_regionizer/g_link[15].u_ingress/_00001_``
+     - ``_30210_``
+     - 2,878
+     - 1
+   * - ``u_regionizer/g_link[1]`` to ``[5]``, ``[16]`` and ``[17]``,
+       ``u_ingress/_00001_``
+     - ``_30320_``
+     - 2,780
+     - 7
+
+With the copies, the same report on this tree gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Driving flop
+     - Pins
+     - Nets
+   * - ``g_pipe[*].u_region_pipe/u_weight/u_back/t_reg[0]``
+     - ``t_reg[0]``
+     - 3,943
+     - 6
+   * - ``g_pipe[*].u_region_pipe/u_sorter/tag_reg[0]``
+     - ``tag_reg[0]``
+     - 3,720
+     - 6
+   * - ``g_pipe[*].u_region_pipe/u_sorter/tag_reg[7]``
+     - ``tag_reg[7]``
+     - 3,720
+     - 6
+   * - ``u_regionizer/g_link[9]`` to ``[14]``, ``u_ingress/_00000_``
+     - ``_30025_``
+     - 3,000
+     - 6
+   * - ``u_regionizer/g_link[0].u_ingress/_00000_``
+     - ``_30102_``
+     - 2,967
+     - 1
+   * - ``u_regionizer/g_link[15].u_ingress/_00001_``
+     - ``_30070_``
+     - 2,818
+     - 1
+   * - ``u_regionizer/g_link[1]`` to ``[7]``, ``[16]`` and ``[17]``,
+       ``u_ingress/_00001_``
+     - ``_30320_``
+     - 2,780
+     - 9
+
+Flop names are given without the suffix that Yosys adds for the flop type
+(``$_SDFF_PN0_``, for example). The two sequencer strobes that reached every
+load stage and all 54 region outputs in one cycle are gone, and the
+``rst_n`` port of the instance now reaches the D pins of its 106 reset copies
+alone, where it reached 7,787 pins before. The instance has 4,825,590 cells
+and 575,624 flops, against 4,831,021 and 574,906 without the copies.
+
+At the slow corner the regionizer has 908.2 ps of slack
+(``u_conc/m_data[179]`` to ``u_store/list_reg[114]`` of the track output of
+region 0), against 74.4 ps without the copies, when every path under 200 ps
+started at ``close`` and the report listed 1,000 of them, its limit. The
+instance with the regionizer as a black box has 1,078.6 ps of slack
+(``u_sorter/sort5_reg[202]`` to ``sort4_reg[14]`` in ``g_pipe[0]``), against
+739.4 ps before, when its worst path ran from the sequencer's ``ev_event`` to
+``crc_reg[14]`` of a link receiver. Neither run has an endpoint under 200 ps
+on this tree.
+
+Nets over 2,000 pins
+^^^^^^^^^^^^^^^^^^^^
+
+On this tree the largest reset copy (a pipeline's) reaches 337 pins and the
+largest strobe copy 2,147. The nets of the instance that still reach more than 2,000 pins are selects of
+wide multiplexers and load enables of wide registers, each inside one unit,
+so their paths are timed whole in ``make synth`` and in the runs above, and
+placement builds a buffer tree for each of them. The list comes from
+``syn/fanout.py`` with a count of 300 on the netlist of this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net (driving flop)
+     - Pins
+     - Nets
+     - Reason
+   * - ``u_weight/u_back/t_reg[0]`` in every pipeline
+     - 3,943
+     - 6
+     - Low bit of the weight-table index. It selects entries ``t`` and
+       ``t + 1`` of the constant table for all eight table sets.
+   * - ``u_sorter/tag_reg[0]`` and ``tag_reg[7]`` in every pipeline
+     - 3,720
+     - 12
+     - Low index bit of each of the two fetch lanes, which pick one of 64
+       candidate records.
+   * - ``u_ingress`` copies of ``rd_ptr_reg[0]`` or ``rd_ptr_reg[1]``
+       (links 0 to 17)
+     - 2,780 to 3,000
+     - 18
+     - Read pointer of the ingress queue, which selects the head entry.
+       Synthesis made these copies of the pointer flops itself.
+   * - ``u_weight/delay_reg[30]`` and ``delay_reg[18]`` in every pipeline
+     - 2,543 and 2,528
+     - 12
+     - Load enables of the weight engine's output and hold registers
+       (``out_load``, ``hold_load``).
+   * - ``u_front/u_linker/start_dly_reg[22]`` and ``start_dly_reg[18]`` in
+       every pipeline
+     - 2,536 and 2,392
+     - 12
+     - Load enables of the linker's output and copy registers
+       (``out_load``, ``copy_load``).
+   * - ``u_front/u_load/start_dly_reg[2]`` in every pipeline
+     - 2,412 to 2,486
+     - 6
+     - Load enable of the load stage's output registers (``out_load``).
+   * - ``g_pipe[*].u_strobes/m_data[69]`` and ``m_data[68]``
+     - 2,146 and 2,128
+     - 12
+     - The pipeline's copies of ``load_start`` and ``load_slot[1]``, which
+       enable the bank capture of the load stage.
+
+Boundary of the regionizer
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``syn/boundary.py`` on the netlist of this tree (``boundary_regionizer.txt``)
+finds every bit from the regionizer to the region pipelines driven by a flop
+through buffers only. These are ``m_bank_trk``,
+``m_bank_clu``, ``m_bank_mu`` and their counts, 6,375 bits per pipeline, so
+every path from the regionizer into a pipeline starts at a flop on the
+boundary and the two 500 ps port budgets add up to well under one period. The
+pipelines send nothing back to the regionizer. The link receivers drive
+``s_obj_*`` and ``s_eoe`` from flops, the sequencer drives ``close`` from a
+flop, and ``rpt_valid``, ``rpt_drops`` and ``rpt_late_drops`` leave the
+regionizer from flops (18 bits of ``rpt_late_drops`` are constant).
+
+Two ports have logic on both sides, 36 bits in all, so the check fails. Neither
+is a path to or from a pipeline. Their regionizer side is timed against the
+500 ps port budget, but their instance side is not timed at all, because
+OpenSTA has no timing arcs for the pins of the black box.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Outside the regionizer
+     - Inside the regionizer
+   * - ``s_bank_pop``
+     - 18
+     - decode of ``load_start`` and ``load_slot`` in ``brm_instance``, from
+       sequencer flops
+     - the ``AND2`` of the synchronous reset in each of the three strobe
+       copies of the region
+   * - ``rpt_overrun``
+     - 18
+     - OR over the 18 regions and an AND in ``brm_event_seq``, into a flop
+     - ``OR3`` of the three store overrun flags of the region
+
+Chip reset
+^^^^^^^^^^
+
+Only the instances register copies of the reset. The ``rst_n`` port of the
+chip drives the distributor, the collector and the CSR block with no register
+in between, and it reaches the six instances through the soft-reset AND
+(``inst_rst_n``) and the OR with ``s_apb_presetn`` (``cfg_rst_n``). We counted
+its flops at RTL in Yosys: ``read_slang --keep-hierarchy`` of ``brm_top`` with
+``brm_instance`` as a black box, then ``proc``, ``opt`` and ``flatten``, and
+from ``rst_n`` we followed every bit through the combinational cells to the
+flop inputs it reaches. Yosys's own synchronous-reset flops (``$sdff``) are
+not a good count here, because ``opt`` also turns a register that is cleared
+by a data condition into one, and the 2,304 output data bits of the collector
+(cleared when a stream fails its check) would count as reset flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flop bits reached by ``rst_n``
+     - Of them with ``rst_n`` behind their synchronous reset
+     - All ``$sdff`` bits
+   * - ``brm_tm_distributor``
+     - 1,286
+     - 1,285
+     - 1,303
+   * - ``brm_tm_collector``
+     - 295
+     - 295
+     - 2,599
+   * - ``brm_csr``
+     - 217
+     - 147
+     - 211
+
+The chip ``rst_n`` net is therefore not copied and reaches about 1,800 flops
+plus the six instances. This count was made by hand and is not part of a
+make target. How the net fans out after synthesis depends on the reset logic
+that synthesis builds, and its timing on the buffer tree that layout builds
+from the port. The chip top was not synthesized in these runs.
+
+Whole instance
+^^^^^^^^^^^^^^
+
+We ran OpenSTA once more on the whole instance of this tree (``syn/sta_full.sh``
+on ``brm_instance.v``) with ``SYNTH_FULL_MEMORY_GB=20``, when ``free`` showed
+16 GB available. Other jobs were running on the machine, and the kernel
+stopped the run after 4 minutes 17 seconds at 11,478 MB resident, when the
+machine ran out of memory. It had linked the netlist and read the
+constraints but had not written a path, so the whole instance has still not
+been timed as one netlist.
 
 Place and route
 ---------------

@@ -129,7 +129,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.9 % (683 of 684 points) and branches 99.7 % (1,234 of 1,238) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, `brm_top.v` 1 of 1 line. All 83 cover points of the test plan hit. | `make coverage` |
 | Mutants killed | 30 drawn | 58 rows in the table (ids 1 to 62, four retired). 54 killed, and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured before `brm_pf_builder` took its size parameters | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,120,730 cells (4,831,021 per instance), 2.5 % above the per-unit roll-up. Slow-corner slack: 739.4 ps for the instance with the regionizer as a black box, 74.4 ps for the regionizer alone (unbuffered `close` fanout, see known issues), 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 2,956 s, peak 1.9 GB. | `make synth-full` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,825,590 cells per instance. Slow-corner slack 908.2 ps for the regionizer alone and 1,078.6 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Largest flop-driven fanout 3,943 pins (a weight-table index, see `doc/timing.rst`). The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 9,365 s, peak 1.9 GB. | `make synth-full` (instance and regionizer parts) |
 | Gate-level test of the netlist | one top-level test | the `tm_distributor` and `tm_collector` unit tests pass on their netlists. The instance test was not run (see known issues). | `make gate-units` |
 | Start from X in Icarus | every control output known after reset | the distributor, collector and CSR (865 control bits) and one region pipeline (449,464 cells, 21 control bits) pass. The instance was not run. | `make xstart-pipe`, `make xstart` (which fails on its instance bench, see known issues) |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 14 of 29 pass, worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_pf_builder.small` did not finish routing, and 14 units were not run to the end. | `make pnr` |
@@ -145,11 +145,13 @@ its `.clu` and `.mu` variants, `brm_crosspoint`, `brm_concentrator` and
 `brm_tm_pulses`, and `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
 4 clusters). The per-unit layout figures are in `doc/timing.rst`.
 
-The rows of `make synth`, `make synth-full`, the gate-level runs and `make pnr`
-were measured on the RTL before two changes of this release, the size
-parameters of `brm_pf_builder` (its default size is unchanged) and the
-collector's count of cut events. `make pnr` had the first of them. Every other
-row was measured on this tree.
+The rows of `make synth`, the gate-level runs and `make pnr` were measured on
+the RTL before the registered reset and strobe copies and before two earlier
+changes of this release, the size parameters of `brm_pf_builder` (its default
+size is unchanged) and the collector's count of cut events. `make pnr` had the
+first of those two. The instance and regionizer figures of `make synth-full`
+were measured on this tree and its chip-level figures before the copies.
+Every other row was measured on this tree.
 
 Every miss of the weighted-pT figure is a neutral whose alpha lies less than
 0.13 above the band's median, where its weight is below 0.025 and its
@@ -164,8 +166,7 @@ known weakness. None of them corrupts data or hangs the block.
 | Item | Reason |
 |---|---|
 | `make pnr` has signed off 14 of the 29 units of its list | The port hold constraints now count from a clock leaf of the unit, and the four units that failed hold before pass. `brm_pf_builder.small` stopped in detailed routing with about 2,700 violations after its first pass, probably at the 4,932 pins around its edge. The 14 units from `brm_concentrator` on in the list were not run to the end. About 30,000 cells route in an hour here, and the list did not fit in the time it was given. |
-| The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB. The regionizer is timed alone and the rest of the instance with the regionizer as a black box, so paths between the two are timed only against the port budgets. |
-| Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
+| The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB, and a run on this tree with a 20 GB limit was stopped by the kernel at 11,478 MB when other jobs had taken the rest of the machine. The regionizer is timed alone and the rest of the instance with the regionizer as a black box. `syn/boundary.py` finds every path from the regionizer into the region pipelines starting at a flop, so those paths need only the port budgets. Two ports, 36 bits, have logic on both sides, so `make synth-full` fails its boundary check: `s_bank_pop` (decode in `brm_instance`, reset gate in the regionizer) and `rpt_overrun` (an OR on each side). Their regionizer side is timed against the 500 ps port budget, and their instance side is not timed. |
 | The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
 | `make lint test elab` takes longer than ten minutes, and `.ci/run` on two cores probably takes more than 100 minutes | The instance and chip testbench builds alone take about 21 and 26 CPU-minutes with coverage built in. The whole `.ci/run` takes 228 CPU-minutes, which is at least 114 minutes on two cores. A two-core run of the tree before the mutants were built without coverage was stopped after 65 minutes with 19 of 34 tests and 20 of 58 mutants done. The two-core time of this tree was not measured. |
