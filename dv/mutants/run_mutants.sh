@@ -75,6 +75,12 @@ case $mode in
     echo "mutants: $killed of $total killed; not built: $(grep -c '^nobuild' "$work/outcome.txt"); line gone: $(grep -c '^gone' "$work/outcome.txt"); survived: ${survived:-none}"
     if [[ -n $missing ]]; then echo "FAIL mutants: no outcome for$missing"; exit 1; fi
     if grep -q '^FAIL' "$work/outcome.txt"; then echo "FAIL mutants: bad rows"; exit 1; fi
+
+    # A row whose line has changed or whose copy does not build tests nothing
+    gone=$(grep '^gone' "$work/outcome.txt" | cut -d' ' -f2 | sort -n | tr '\n' ' ')
+    nobuild=$(grep '^nobuild' "$work/outcome.txt" | cut -d' ' -f2 | sort -n | tr '\n' ' ')
+    if [[ -n $gone ]]; then echo "FAIL mutants: line gone for $gone"; exit 1; fi
+    if [[ -n $nobuild ]]; then echo "FAIL mutants: not built for $nobuild"; exit 1; fi
     if [[ -n $unwaived ]]; then echo "FAIL mutants: unwaived survivors$unwaived"; exit 1; fi
     echo "PASS mutants"
     ;;
