@@ -157,6 +157,8 @@ GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
 GATE_TEST    ?= inst_corner
 GATE_UNITS   ?= tm_collector tm_distributor
 PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
+REGIONIZER_NETLIST ?= $(BUILD)/gate/brm_regionizer.v
+INST_UNITS_NETLIST ?= $(BUILD)/gate/inst_units.v
 .PHONY: synth-full gate gate-units xstart xstart-pipe
 synth-full:
 	@bash syn/synth_full.sh
@@ -171,18 +173,30 @@ gate-units:
 	@status=0; for unit in $(GATE_UNITS); do \
 	  bash dv/gate/run_gate.sh $$unit $(CHIP_NETLIST) || status=1; done; exit $$status
 
-xstart: $(PIPE_NETLIST)
+# The instance in pieces, because the whole of it needs about 50 GB in Icarus
+xstart: $(INST_UNITS_NETLIST) $(REGIONIZER_NETLIST) $(PIPE_NETLIST)
 	@status=0; bash dv/gate/run_xstart.sh chip_units $(CHIP_NETLIST) || status=1; \
-	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; \
-	  bash dv/gate/run_xstart.sh instance $(GATE_NETLIST) || status=1; exit $$status
+	  bash dv/gate/run_xstart.sh inst_units $(INST_UNITS_NETLIST) || status=1; \
+	  bash dv/gate/run_xstart.sh regionizer $(REGIONIZER_NETLIST) || status=1; \
+	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; exit $$status
 
-# One region pipeline, the largest piece of the instance that Icarus can hold
 xstart-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
 
 $(PIPE_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_region_pipe $@
+
+$(REGIONIZER_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
+	@mkdir -p $(dir $@)
+	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_regionizer $@
+
+$(INST_UNITS_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
+	@mkdir -p $(dir $@)
+	@rm -f $@ $@.part
+	for unit in brm_event_seq brm_spy brm_inst_regs; do \
+	  python3 syn/extract_netlist.py $(GATE_NETLIST) $$unit $@.$$unit && cat $@.$$unit >> $@.part || exit 1; \
+	done; mv $@.part $@
 
 clean:
 	rm -rf $(BUILD)
