@@ -194,9 +194,9 @@ $(REGIONIZER_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists
 $(INST_UNITS_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	@rm -f $@ $@.part
-	for unit in brm_event_seq brm_spy brm_inst_regs; do \
+	for unit in brm_link_rx brm_vtx_rx brm_event_seq brm_spy brm_inst_regs; do \
 	  python3 syn/extract_netlist.py $(GATE_NETLIST) $$unit $@.$$unit && cat $@.$$unit >> $@.part || exit 1; \
-	done; mv $@.part $@
+	done; mv $@.part $@; rm -f $@.brm_*
 
 clean:
 	rm -rf $(BUILD)

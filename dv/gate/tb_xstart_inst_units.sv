@@ -1,6 +1,6 @@
 `timescale 1ns / 1ps
 `include "brm_defs.vh"
-// Gate-level reset from an all-X start for the event sequencer, spy and instance registers
+// Gate-level reset from an all-X start for the receivers, event sequencer, spy and instance registers
 module tb_xstart_inst_units;
 
   localparam integer ResetCycles = 10;
@@ -88,6 +88,55 @@ module tb_xstart_inst_units;
       .ev_flagged     (ev_flagged)
   );
 
+  // One object receiver and the vertex receiver, in their windows from the
+  // sequencer with the links idle
+  wire rx_obj_valid;
+  wire [`BRM_PAYLOAD_W-1:0] rx_obj_data;
+  wire [`BRM_POS_W-1:0] rx_obj_pos;
+  wire rx_eoe;
+  wire [2:0] rx_errors;
+  wire [2:0] vtx_errors;
+  wire [`BRM_Z0_W-1:0] vtx_zpv;
+  wire vtx_zpv_valid;
+
+  brm_link_rx u_link_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata ({`BRM_DATA_W{1'b0}}),
+      .s_axis_tvalid(1'b0),
+      .s_axis_tlast (1'b0),
+      .rx_start     (rx_start),
+      .rx_id        (rx_id),
+      .rx_slot      (rx_slot),
+      .rx_win_hdr   (rx_win_hdr),
+      .rx_win_evt   (rx_win_evt),
+      .rx_deadline  (rx_deadline),
+      .m_obj_valid  (rx_obj_valid),
+      .m_obj_data   (rx_obj_data),
+      .m_obj_pos    (rx_obj_pos),
+      .m_eoe        (rx_eoe),
+      .m_err_crc    (rx_errors[0]),
+      .m_err_framing(rx_errors[1]),
+      .m_err_id     (rx_errors[2])
+  );
+
+  brm_vtx_rx u_vtx_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata ({`BRM_DATA_W{1'b0}}),
+      .s_axis_tvalid(1'b0),
+      .s_axis_tlast (1'b0),
+      .rx_start     (rx_start),
+      .rx_id        (rx_id),
+      .rx_win_evt   (rx_win_evt),
+      .rx_deadline  (rx_deadline),
+      .m_err_crc    (vtx_errors[0]),
+      .m_err_framing(vtx_errors[1]),
+      .m_err_id     (vtx_errors[2]),
+      .m_zpv        (vtx_zpv),
+      .m_zpv_valid  (vtx_zpv_valid)
+  );
+
   // Spy, with the live links idle
   wire [NObjLinks*`BRM_DATA_W-1:0] spy_obj_tdata;
   wire [NObjLinks-1:0] spy_obj_tvalid;
@@ -171,7 +220,8 @@ module tb_xstart_inst_units;
       .ev_late_drops  ({(`BRM_N_REGIONS * 3 * `BRM_LATE_W) {1'b0}})
   );
 
-  // Control outputs: the strobes and windows of the sequencer, the TVALID and
+  // Control outputs: the strobes and windows of the sequencer, the object,
+  // end-of-event, error and vertex strobes of the receivers, the TVALID and
   // TLAST of the spy's links and its playback flag, the register handshakes,
   // and the configuration, which loads its defaults while all three resets
   // are low. Ids, slots, contexts, error bits and flags that travel with a
@@ -190,6 +240,7 @@ module tb_xstart_inst_units;
     out_start,
     ev_flagged
   };
+  wire [8:0] receiver_controls = {rx_obj_valid, rx_eoe, rx_errors, vtx_errors, vtx_zpv_valid};
   wire [2*NObjLinks+5-1:0] spy_controls = {
     spy_obj_tvalid, spy_obj_tlast, spy_vtx_tvalid, spy_vtx_tlast, spy_playback, spy_ready, spy_error
   };
@@ -201,11 +252,12 @@ module tb_xstart_inst_units;
   task check;
     input [8*16-1:0] phase;
     begin
-      if (^{sequencer_controls, spy_controls, regs_controls} === 1'bx) begin
+      if (^{sequencer_controls, receiver_controls, spy_controls, regs_controls} === 1'bx) begin
         failures = failures + 1;
         if (failures <= 10)
-          $display("FAIL %0s cycle %0d: sequencer %b spy %b registers %b (configuration %0s)", phase,
-                   cycle, sequencer_controls, spy_controls, regs_controls[2*`BRM_CFG_W+:3],
+          $display("FAIL %0s cycle %0d: sequencer %b receivers %b spy %b registers %b (configuration %0s)",
+                   phase, cycle, sequencer_controls, receiver_controls, spy_controls,
+                   regs_controls[2*`BRM_CFG_W+:3],
                    (^{cfg_bank0, cfg_bank1} === 1'bx) ? "with X" : "known");
       end
     end
@@ -235,7 +287,8 @@ module tb_xstart_inst_units;
 
     if (failures == 0)
       $display("TEST PASSED xstart: %0d control bits known at the end of %0d reset cycles and for %0d cycles after",
-               $bits(sequencer_controls) + $bits(spy_controls) + $bits(regs_controls), ResetCycles,
+               $bits(sequencer_controls) + $bits(receiver_controls) + $bits(spy_controls) +
+                   $bits(regs_controls), ResetCycles,
                WatchEvents * EventPeriod);
     else $display("TEST FAILED xstart: %0d samples with X or Z", failures);
     $finish;
