@@ -154,7 +154,8 @@ synth:
 # (outside CI, about an hour)
 CHIP_NETLIST ?= $(BUILD)/synth_full/brm_top.v
 GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
-GATE_TEST    ?= inst_corner
+GATE_TEST    ?= inst_random
+GATE_EVENTS  ?= 300
 GATE_UNITS   ?= tm_collector tm_distributor
 PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
 REGIONIZER_NETLIST ?= $(BUILD)/gate/brm_regionizer.v
@@ -163,11 +164,11 @@ INST_UNITS_NETLIST ?= $(BUILD)/gate/inst_units.v
 synth-full:
 	@bash syn/synth_full.sh
 
-# Gate-level runs of the full-size netlist: one top-level test and the unit
-# tests of the chip-level units in Verilator, and the reset from an all-X
-# start in Icarus (outside CI)
-gate:
-	@bash dv/gate/run_gate.sh instance $(GATE_NETLIST) +test=$(GATE_TEST) +seed=1
+# Gate-level runs of the full-size netlist: one top-level test with the
+# netlist of one region pipeline, the unit tests of the chip-level units in
+# Verilator, and the reset from an all-X start in Icarus (outside CI)
+gate: $(PIPE_NETLIST)
+	@bash dv/gate/run_gate.sh instance_pipe $(PIPE_NETLIST) +test=$(GATE_TEST) +seed=1 +events=$(GATE_EVENTS)
 
 gate-units:
 	@status=0; for unit in $(GATE_UNITS); do \

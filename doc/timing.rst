@@ -663,16 +663,31 @@ than 200 ps of slack is listed in ``paths.rpt`` of
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs one instance test (``inst_corner`` by default, set by
-``GATE_TEST``) on ``brm_instance.v`` in Verilator, and ``make gate-units``
-runs the unit tests of ``brm_tm_collector`` and ``brm_tm_distributor`` on
-their netlists from ``brm_top.v``. ``dv/gate/run_gate.sh`` builds the
-testbench with the netlist, the project's macro model and cell models that
-Yosys writes from the liberty functions, because Verilator does not take the
-UDP tables of the platform's flop models. Bound checkers are left out, since
-they read RTL registers that synthesis renames. Any unit testbench of
-``dv/unit`` can be run this way (``dv/gate/run_gate.sh regionizer
-build/synth_full/brm_instance.v``).
+``make gate`` runs the instance testbench with the netlist of one region
+pipeline in place of its RTL. The pipeline of sector 0 comes from the netlist
+(``brm_region_pipe`` cut out of ``brm_instance.v`` by
+``syn/extract_netlist.py``), and the other five pipelines and every other unit
+of the instance stay in RTL with their bound checkers and assertions on. The
+test is ``inst_random`` (``GATE_TEST``) on seed 1 for 300 events
+(``GATE_EVENTS``) at full link occupancy, and the scoreboard checks every
+output word and the 295-cycle latency at the instance ports, as in
+``make test``. ``dv/gate/run_gate.sh instance_pipe`` gives every netlist
+module a ``gate_`` prefix and renames the RTL pipeline to
+``brm_region_pipe_rtl``, and ``dv/gate/region_pipe_swap.v`` then picks one of
+the two by ``SECTOR``. The pile-up monitor is left out, because it only writes
+the accuracy dump and reads nets inside the pipeline.
+
+``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
+``brm_tm_distributor`` on their netlists from ``brm_top.v``. Any unit testbench
+of ``dv/unit`` can be run this way (``dv/gate/run_gate.sh regionizer
+build/synth_full/brm_instance.v``), with the testbench files only and no bound
+checker, since the checkers read RTL registers that synthesis renames.
+``dv/gate/run_gate.sh instance`` takes the whole instance netlist.
+
+Verilator does not take the UDP tables of the platform's flop models, so
+``run_gate.sh`` builds with cell models that Yosys writes from the liberty
+functions, and with the project's macro model. Every process of the build gets
+an address space of ``GATE_MEMORY_GB`` (12 GB by default).
 
 ``make xstart`` runs ``dv/gate/run_xstart.sh`` in Icarus with the platform's
 own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
@@ -680,43 +695,67 @@ own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
 release them and watch the outputs for three event periods (180 cycles). A
 control output that is X or Z at the end of reset or at any edge after it
 fails the run, and so does a run that does not print its result line. The
-checked outputs are:
+whole instance does not fit in Icarus here, so ``make xstart`` takes it in
+pieces:
 
 .. list-table::
    :header-rows: 1
 
    * - Bench
+     - Netlist
      - Control outputs
-   * - ``instance``
-     - TVALID, TLAST and TUSER bits 41:32 of the six streams,
-       ``m_reg_ready``, ``m_reg_error``, ``m_commit_ack``,
-       ``m_flagged_event``
    * - ``chip_units``
+     - ``brm_tm_distributor``, ``brm_tm_collector`` and ``brm_csr`` from
+       ``brm_top.v``
      - distributor: every TREADY, the TVALID and TLAST to the instances, the
        event and schedule strobes, ``ev_tm_error`` and ``ev_discard_cnt``.
        Collector: TVALID, TLAST and TUSER bits 41:32 of the 36 streams,
        ``ev_subst``, ``ev_order_error``. CSR: PREADY, PSLVERR, irq and the
        register, commit, soft reset and counter clear strobes
+   * - ``inst_units``
+     - ``brm_event_seq``, ``brm_spy`` and ``brm_inst_regs`` from
+       ``brm_instance.v``
+     - sequencer: the receiver start, window and deadline strobes,
+       ``ev_event``, ``ev_link_valid``, ``rgn_close``, ``ev_overrun``,
+       ``load_start``, ``load_zpv_valid``, ``out_start``, ``ev_flagged``.
+       Spy: TVALID and TLAST of the 21 links to the receivers,
+       ``m_out_playback``, ``m_reg_ready``, ``m_reg_error``. Registers:
+       ``m_reg_ready``, ``m_commit_ack``, ``cfg_epoch`` and both
+       configuration banks, which load their defaults while all three resets
+       are low
    * - ``regionizer``
-     - ``rpt_valid``. The bank counts and the overrun and drop flags are
-       data of a bank and have no reset.
+     - the 20 ingress modules and the three region output modules of
+       ``brm_regionizer`` from ``brm_instance.v``
+     - the crosspoint pushes of every ingress (20 by 18) and the crosspoint
+       pops of the three region outputs (20)
    * - ``region_pipe``
+     - ``brm_region_pipe`` (sector 0) from ``brm_instance.v``
      - TVALID, TLAST and TUSER bits 47:32 of the output stream, and the
        three ``m_bank_pop`` strobes
 
-On the RTL in Icarus, the instance and chip-unit benches pass, and a copy of
-``brm_packer.v`` whose TVALID register ignores the reset fails the instance
-bench at the end of reset.
+Ids, slots, contexts, per-link error bits and other fields that travel with a
+strobe count as data, and so do the banks, bank counts and drop and overrun
+figures of the regionizer, which have no reset.
 
-The region pipeline bench runs on ``brm_region_pipe`` (sector 0) cut out of
-``brm_instance.v`` by ``syn/extract_netlist.py`` with every module below it.
-``make xstart-pipe`` runs it alone, and ``make xstart`` runs it between the
-chip units and the instance. Icarus gets an address space of
-``XSTART_MEMORY_GB`` (10 GB by default) for the build and again for the run,
-and a netlist that needs more fails the build. The bench also passes on the
-RTL in Icarus. On the netlist, a copy of the bench that never asserts
-``rst_n`` fails at every one of its 181 samples, with TVALID, TLAST and the
-TUSER flags at X.
+The whole regionizer would need about 18 GB in Icarus, and it has no size
+parameters (its link and region counts come from ``brm_defs.vh``), so it
+cannot be synthesized smaller from the same RTL. Its netlist keeps one module
+per link for the ingress, because ``LINK`` sets the region constants, and one
+module per object type for the region outputs, which all 18 regions share. The
+``regionizer`` bench therefore instantiates each of these 23 modules once,
+under its netlist name, and runs on the netlist only. It leaves out the other
+17 copies of each region output, the combinational region filters, and the 20
+cells and one flop of the regionizer's own level. The ``inst_units`` and
+``regionizer`` netlists are cut out of ``brm_instance.v`` by
+``syn/extract_netlist.py`` like the region pipeline. ``make xstart-pipe`` runs
+the region pipeline alone.
+
+Icarus gets an address space of ``XSTART_MEMORY_GB`` (10 GB by default) for the
+build and again for the run, and a netlist that needs more fails the build.
+Each bench was checked against a copy that never asserts its resets. The
+copies of ``inst_units`` and ``regionizer`` fail at all of their 181 samples,
+and so does that of ``region_pipe``, with TVALID, TLAST and the TUSER flags at
+X.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -914,8 +953,13 @@ region would cut it if layout shows a problem.
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
-The chip-level runs used the netlist of the ``top`` part, whose modules are
-the same in ``brm_top.v``.
+The unit tests of the chip-level units ran on the netlist of the ``top`` part
+of an earlier run, whose modules are the same in ``brm_top.v``. The
+``chip_units`` reset from X was run again on a ``top`` part synthesized from
+the current RTL (``syn/synth_full.sh top``, 357 s and 1,167 MB), because the
+collector has changed since. Every other run used the ``instance`` and
+``regionizer`` parts of the full-size run above. Each row names the make
+target of its run, and every Icarus run is from ``make xstart``.
 
 .. list-table::
    :header-rows: 1
@@ -924,35 +968,41 @@ the same in ``brm_top.v``.
      - Netlist
      - Result
      - Build, run
-   * - ``tm_collector`` unit test (Verilator)
+   * - ``tm_collector`` unit test (``make gate-units``)
      - ``brm_tm_collector``, 32,080 cells
      - pass, 3 cases, 216 events, 3 substituted
      - 195 s and 965 MB, 1 s
-   * - ``tm_distributor`` unit test (Verilator)
+   * - ``tm_distributor`` unit test (``make gate-units``)
      - ``brm_tm_distributor``, 100,928 cells
      - pass, 8 cases, 436 event starts, 99,043 steered words
      - 881 s and 2,205 MB, 1 s
-   * - ``chip_units`` reset from X (Icarus)
-     - distributor, collector and CSR, 134,583 cells
+   * - ``chip_units`` reset from X
+     - distributor, collector and CSR, 135,413 cells
      - pass, 865 control bits known
-     - 42 s and 1,485 MB, 73 s and 531 MB
-   * - ``region_pipe`` reset from X (Icarus)
+     - 38 s and 1,486 MB, 41 s and 535 MB
+   * - ``inst_units`` reset from X
+     - event sequencer, spy and instance registers, 133,562 cells
+     - pass, 3,972 control bits known
+     - 21 s and 1,290 MB, 29 s and 455 MB
+   * - ``regionizer`` reset from X
+     - 20 ingress and 3 region output modules, 439,517 cells
+     - pass, 380 control bits known
+     - 55 s and 4,051 MB, 106 s and 1,459 MB
+   * - ``region_pipe`` reset from X
      - ``brm_region_pipe``, 449,464 cells
      - pass, 21 control bits known
-     - 47 s and 4,325 MB, 48 s and 1,656 MB
+     - 115 s and 4,319 MB, 67 s and 1,656 MB
 
-The instance test (``make gate``) and the instance reset from X (``make
-xstart``) have not been run. The instance netlist was written at the end of
-the run, and its 4,831,021 cells are 48 times the distributor, whose
-Verilator build alone took 881 s and 2.2 GB. In Icarus the chip-level units
-took about 11 kB per cell, so the instance would need about 50 GB and the
-regionizer alone (1,975,460 cells) about 21 GB, far over the 10 GB we allow a
-run. The region pipeline is the largest piece that fits. Its reset from X was
-run with the address space capped at 6 GB, and the build took about 10 kB per
-cell. Its run covers the load and vertex association, linker, particle-flow
-builder, pile-up weights, sorter and packer of one sector. The regionizer,
-the event sequencer and the instance registers around them have not been run
-from X at gate level.
+Two runs have not been made. The whole instance (4,831,021 cells) would need
+about 45 GB in Icarus at the 9.2 kB per cell that the regionizer modules took
+to build, and the whole regionizer (1,975,460 cells) about 18 GB, both over
+the 10 GB we allow a run. In Verilator the instance netlist is 48 times the
+distributor, whose build alone took 881 s and 2.2 GB. The reset from X
+therefore covers the instance in pieces: the event sequencer, the spy and the
+instance registers whole, every distinct module of the regionizer once, and
+one of the six region pipelines. The receivers, the other region pipelines,
+17 of the 18 copies of each region output and the regionizer's own level (20
+cells, one flop) have not been run from X at gate level.
 
 Place and route
 ---------------

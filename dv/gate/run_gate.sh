@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
-# Gate-level test in Verilator: run_gate.sh instance|UNIT <netlist> [plusargs]
+# Gate-level test in Verilator: run_gate.sh instance|instance_pipe|UNIT <netlist> [plusargs]
 # A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
-# of its RTL.
+# of its RTL. instance_pipe runs the instance testbench with the netlist of
+# brm_region_pipe in sector 0 and the RTL everywhere else.
 set -u
 cd "$(dirname "$0")/../.."
-bench=${1:?usage: run_gate.sh instance|UNIT <netlist> [plusargs]}
-netlist=${2:?usage: run_gate.sh instance|UNIT <netlist> [plusargs]}
+usage="usage: run_gate.sh instance|instance_pipe|UNIT <netlist> [plusargs]"
+bench=${1:?$usage}
+netlist=${2:?$usage}
 shift 2
 build=${GATE_BUILD:-${BUILD:-build}/gate}/$bench
 jobs=${GATE_JOBS:-2}
+memory_limit_gb=${GATE_MEMORY_GB:-12}
 export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL gate $bench: FLOW_HOME not set"; exit 1; fi
@@ -16,6 +19,8 @@ if [ ! -s "$netlist" ]; then echo "FAIL gate $bench: no netlist $netlist"; exit 
 if [ "$bench" = instance ]; then
   top=tb_instance
   sources="dv/tb/brm_tb_pkg.sv dv/tb/tb_instance.sv"
+elif [ "$bench" = instance_pipe ]; then
+  top=tb_instance
 elif [ -f "dv/unit/$bench/files.f" ]; then
   # Testbench files only, with no RTL and no bound checker, because the
   # checkers read registers that synthesis renames. The load bench reads
@@ -38,14 +43,48 @@ yosys -q -l "$build/cells.log" -p "read_liberty -ignore_miss_func \
   || { echo "FAIL gate $bench: cell models"; exit 1; }
 
 # Build
-started=$SECONDS
-/usr/bin/time -v -o "$build/build_time.txt" bash -c "
-  verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
+if [ "$bench" = instance_pipe ]; then
+  # The netlist modules take a gate_ prefix and the RTL pipeline becomes
+  # brm_region_pipe_rtl, so that dv/gate/region_pipe_swap.v can pick one of
+  # them by sector while the other RTL modules keep their names and bound
+  # checkers. The pile-up monitor is left out because it reads pipeline nets.
+  sed -E 's/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/' \
+    "$netlist" > "$build/gate_region_pipe.v"
+  sed -E 's/^module brm_region_pipe\b/module brm_region_pipe_rtl/' rtl/brm_region_pipe.v \
+    > "$build/brm_region_pipe_rtl.v"
+  expand_list() {
+    local line
+    while read -r line; do
+      case $line in
+        -f\ *) expand_list < "${line#-f }" ;;
+        [-+]* | "") ;;
+        *) echo "$line" ;;
+      esac
+    done
+  }
+  expand_list < dv/tb/instance.f \
+    | grep -v -x -e rtl/brm_region_pipe.v -e dv/checkers/brm_pu_monitor.sv > "$build/files.f"
+  printf '%s\n' "$build/cells.v" "$build/gate_region_pipe.v" "$build/brm_region_pipe_rtl.v" \
+    dv/gate/region_pipe_swap.v >> "$build/files.f"
+  verilate="verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN -O2 \
+    --hierarchical dv/tb/brm_hier.vlt --output-split 20000 --output-split-cfuncs 2000 \
+    -f $build/files.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top"
+  compile="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+else
+  verilate="verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN \
     --output-split 20000 --output-split-cfuncs 2000 \
-    $build/cells.v $netlist dv/models/fakeram7_64x256.v $sources \
-    --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
-  make -j $jobs -C $build -f V$top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $build/build.log 2>&1"
+    $build/cells.v $netlist dv/models/fakeram7_64x256.v $sources"
+  compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+fi
+
+# Every process of the build gets an address space of GATE_MEMORY_GB, so a
+# netlist too big for the machine fails here instead of pushing other jobs out.
+started=$SECONDS
+/usr/bin/time -v -o "$build/build_time.txt" prlimit --as=$((memory_limit_gb * 1024 * 1024 * 1024)) bash -c "
+  $verilate --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
+  make -j $jobs -C $build -f V$top.mk $compile >> $build/build.log 2>&1"
 status=$?
 build_seconds=$((SECONDS - started))
 build_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build_time.txt")
