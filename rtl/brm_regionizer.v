@@ -7,29 +7,31 @@
 // Every ingress queue and region output registers its own copy of the reset
 // request, and every region output its own copy of the close and bank pop
 // strobes, so these inputs come one cycle ahead of the cycle they act in.
-module brm_regionizer (
-    input  wire                                               clk,
-    input  wire                                               rst_n,
-    input  wire [                       `BRM_N_OBJ_LINKS-1:0] s_obj_valid,
-    input  wire [        `BRM_N_OBJ_LINKS*`BRM_PAYLOAD_W-1:0] s_obj_data,
-    input  wire [            `BRM_N_OBJ_LINKS*`BRM_POS_W-1:0] s_obj_pos,
-    input  wire [                       `BRM_N_OBJ_LINKS-1:0] s_eoe,
-    input  wire                                               close,
-    output wire                                               rpt_valid,
-    output wire [                         `BRM_N_REGIONS-1:0] rpt_overrun,
-    output wire [           `BRM_N_REGIONS*3*`BRM_DROP_W-1:0] rpt_drops,
-    output wire [           `BRM_N_REGIONS*3*`BRM_LATE_W-1:0] rpt_late_drops,
-    output wire [`BRM_N_REGIONS*`BRM_CAP_TRK*`BRM_ROBJ_W-1:0] m_bank_trk,
-    output wire [`BRM_N_REGIONS*`BRM_CAP_CLU*`BRM_ROBJ_W-1:0] m_bank_clu,
-    output wire [ `BRM_N_REGIONS*`BRM_CAP_MU*`BRM_ROBJ_W-1:0] m_bank_mu,
-    output wire [                       `BRM_N_REGIONS*5-1:0] m_bank_trk_cnt,
-    output wire [                       `BRM_N_REGIONS*5-1:0] m_bank_clu_cnt,
-    output wire [                       `BRM_N_REGIONS*3-1:0] m_bank_mu_cnt,
-    input  wire [                         `BRM_N_REGIONS-1:0] s_bank_pop
+module brm_regionizer #(
+    parameter integer N_REGIONS = `BRM_N_REGIONS
+) (
+    input  wire                                          clk,
+    input  wire                                          rst_n,
+    input  wire [                  `BRM_N_OBJ_LINKS-1:0] s_obj_valid,
+    input  wire [   `BRM_N_OBJ_LINKS*`BRM_PAYLOAD_W-1:0] s_obj_data,
+    input  wire [       `BRM_N_OBJ_LINKS*`BRM_POS_W-1:0] s_obj_pos,
+    input  wire [                  `BRM_N_OBJ_LINKS-1:0] s_eoe,
+    input  wire                                          close,
+    output wire                                          rpt_valid,
+    output wire [                         N_REGIONS-1:0] rpt_overrun,
+    output wire [           N_REGIONS*3*`BRM_DROP_W-1:0] rpt_drops,
+    output wire [           N_REGIONS*3*`BRM_LATE_W-1:0] rpt_late_drops,
+    output wire [N_REGIONS*`BRM_CAP_TRK*`BRM_ROBJ_W-1:0] m_bank_trk,
+    output wire [N_REGIONS*`BRM_CAP_CLU*`BRM_ROBJ_W-1:0] m_bank_clu,
+    output wire [ N_REGIONS*`BRM_CAP_MU*`BRM_ROBJ_W-1:0] m_bank_mu,
+    output wire [                       N_REGIONS*5-1:0] m_bank_trk_cnt,
+    output wire [                       N_REGIONS*5-1:0] m_bank_clu_cnt,
+    output wire [                       N_REGIONS*3-1:0] m_bank_mu_cnt,
+    input  wire [                         N_REGIONS-1:0] s_bank_pop
 );
 
   localparam integer NL = `BRM_N_OBJ_LINKS;
-  localparam integer NR = `BRM_N_REGIONS;
+  localparam integer NR = N_REGIONS;
   localparam integer NT = `BRM_N_TRK_LINKS;
   localparam integer NC = `BRM_N_CLU_LINKS;
   localparam integer NM = `BRM_N_MU_LINKS;
@@ -57,7 +59,10 @@ module brm_regionizer (
       localparam integer DEPTH = (l >= NT + NC) ? `BRM_INGRESS_MU_DEPTH : `BRM_INGRESS_DEPTH;
 
       wire [`BRM_PAYLOAD_W-1:0] payload = s_obj_data[l*`BRM_PAYLOAD_W+:`BRM_PAYLOAD_W];
-      wire [NR-1:0] mask;
+      // Below 18 regions the ingress takes the first bits of the mask, and an
+      // object outside them leaves there. That size is only synthesized for
+      // gate-level simulation.
+      wire [`BRM_N_REGIONS-1:0] mask;
       wire [4:0] core;
 
       brm_region_filter u_filter (
@@ -87,7 +92,7 @@ module brm_regionizer (
           .s_obj_valid(s_obj_valid[l]),
           .s_obj_data (payload),
           .s_obj_pos  (s_obj_pos[l*`BRM_POS_W+:`BRM_POS_W]),
-          .s_obj_mask (mask),
+          .s_obj_mask (mask[NR-1:0]),
           .s_obj_core (core),
           .s_eoe      (s_eoe[l]),
           .m_xp_push  (xp_push[l*NR+:NR]),
