@@ -154,43 +154,59 @@ synth:
 # (outside CI, about an hour)
 CHIP_NETLIST ?= $(BUILD)/synth_full/brm_top.v
 GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
+REGIONIZER_SOURCE ?= $(GATE_NETLIST)
 GATE_TEST    ?= inst_random
 GATE_EVENTS  ?= 300
 GATE_UNITS   ?= tm_collector tm_distributor
 PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
 REGIONIZER_NETLIST ?= $(BUILD)/gate/brm_regionizer.v
 INST_UNITS_NETLIST ?= $(BUILD)/gate/inst_units.v
-.PHONY: synth-full gate gate-units xstart xstart-pipe
+SMALL_REGIONIZER_NETLIST ?= $(BUILD)/gate/synth/brm_regionizer.gate/results/asap7/brm_regionizer/base/1_2_yosys.v
+.PHONY: synth-full gate gate-pipe gate-regionizer gate-units xstart xstart-pipe
 synth-full:
 	@bash syn/synth_full.sh
 
-# Gate-level runs of the full-size netlist: one top-level test with the
-# netlist of one region pipeline, the unit tests of the chip-level units in
-# Verilator, and the reset from an all-X start in Icarus (outside CI)
-gate: $(PIPE_NETLIST)
+# Gate-level runs of the full-size netlist outside CI: the instance test with
+# the netlist of one region pipeline or of the regionizer and the RTL
+# elsewhere, and the unit tests of the chip-level units in Verilator
+gate:
+	@status=0; $(MAKE) gate-pipe || status=1; $(MAKE) gate-regionizer || status=1; exit $$status
+
+gate-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_gate.sh instance_pipe $(PIPE_NETLIST) +test=$(GATE_TEST) +seed=1 +events=$(GATE_EVENTS)
+
+gate-regionizer: $(REGIONIZER_NETLIST)
+	@bash dv/gate/run_gate.sh instance_regionizer $(REGIONIZER_NETLIST) +test=$(GATE_TEST) +seed=1 +events=$(GATE_EVENTS)
 
 gate-units:
 	@status=0; for unit in $(GATE_UNITS); do \
 	  bash dv/gate/run_gate.sh $$unit $(CHIP_NETLIST) || status=1; done; exit $$status
 
-# The instance in pieces, because the whole of it needs about 50 GB in Icarus
-xstart: $(INST_UNITS_NETLIST) $(REGIONIZER_NETLIST) $(PIPE_NETLIST)
+# Reset from an all-X start in Icarus, outside CI. The whole instance needs
+# about 45 GB there and the whole regionizer about 18 GB, so the instance
+# units and one region pipeline come from the full-size netlist, and the
+# regionizer is synthesized at three regions.
+xstart: $(INST_UNITS_NETLIST) $(SMALL_REGIONIZER_NETLIST) $(PIPE_NETLIST)
 	@status=0; bash dv/gate/run_xstart.sh chip_units $(CHIP_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh inst_units $(INST_UNITS_NETLIST) || status=1; \
-	  bash dv/gate/run_xstart.sh regionizer $(REGIONIZER_NETLIST) || status=1; \
+	  bash dv/gate/run_xstart.sh regionizer $(SMALL_REGIONIZER_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; exit $$status
 
 xstart-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
 
+# Timing of the small regionizer does not matter here, only its netlist
+$(SMALL_REGIONIZER_NETLIST): $(wildcard rtl/*.v rtl/*.vh rtl/*.f) syn/units.txt syn/config.mk
+	@SYNTH_BUILD=$(BUILD)/gate/synth SYNTH_MEMORY_GB=8 bash syn/synth.sh brm_regionizer.gate; \
+	  cat $(BUILD)/gate/synth/brm_regionizer.gate/result.txt; test -s $@
+
 $(PIPE_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_region_pipe $@
 
-$(REGIONIZER_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
+$(REGIONIZER_NETLIST): $(REGIONIZER_SOURCE) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
-	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_regionizer $@
+	python3 syn/extract_netlist.py $(REGIONIZER_SOURCE) brm_regionizer $@
 
 $(INST_UNITS_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)

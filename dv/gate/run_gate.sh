@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Gate-level test in Verilator: run_gate.sh instance|instance_pipe|UNIT <netlist> [plusargs]
+# Gate-level test in Verilator: run_gate.sh instance|instance_pipe|instance_regionizer|UNIT <netlist> [plusargs]
 # A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
-# of its RTL. instance_pipe runs the instance testbench with the netlist of
-# brm_region_pipe in sector 0 and the RTL everywhere else.
+# of its RTL. instance_pipe and instance_regionizer run the instance testbench
+# with the netlist of brm_region_pipe in sector 0, or of brm_regionizer, and the
+# RTL everywhere else.
 set -u
 cd "$(dirname "$0")/../.."
-usage="usage: run_gate.sh instance|instance_pipe|UNIT <netlist> [plusargs]"
+usage="usage: run_gate.sh instance|instance_pipe|instance_regionizer|UNIT <netlist> [plusargs]"
 bench=${1:?$usage}
 netlist=${2:?$usage}
 shift 2
@@ -19,7 +20,7 @@ if [ ! -s "$netlist" ]; then echo "FAIL gate $bench: no netlist $netlist"; exit 
 if [ "$bench" = instance ]; then
   top=tb_instance
   sources="dv/tb/brm_tb_pkg.sv dv/tb/tb_instance.sv"
-elif [ "$bench" = instance_pipe ]; then
+elif [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   top=tb_instance
 elif [ -f "dv/unit/$bench/files.f" ]; then
   # Testbench files only, with no RTL and no bound checker, because the
@@ -43,15 +44,15 @@ yosys -q -l "$build/cells.log" -p "read_liberty -ignore_miss_func \
   || { echo "FAIL gate $bench: cell models"; exit 1; }
 
 # Build
-if [ "$bench" = instance_pipe ]; then
-  # The netlist modules take a gate_ prefix and the RTL pipeline becomes
-  # brm_region_pipe_rtl, so that dv/gate/region_pipe_swap.v can pick one of
-  # them by sector while the other RTL modules keep their names and bound
-  # checkers. The pile-up monitor is left out because it reads pipeline nets.
+if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
+  # Every netlist module takes a gate_ prefix, so that it cannot meet an RTL
+  # module or a bound checker of the same name. For the pipeline the RTL module
+  # becomes brm_region_pipe_rtl, and dv/gate/region_pipe_swap.v picks one of
+  # the two by sector. The pile-up monitor is left out because it reads
+  # pipeline nets. For the regionizer the netlist top keeps its own name, and
+  # the RTL below it and the checkers bound there are left out.
   sed -E 's/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/' \
-    "$netlist" > "$build/gate_region_pipe.v"
-  sed -E 's/^module brm_region_pipe\b/module brm_region_pipe_rtl/' rtl/brm_region_pipe.v \
-    > "$build/brm_region_pipe_rtl.v"
+    "$netlist" > "$build/gate_netlist.v"
   expand_list() {
     local line
     while read -r line; do
@@ -62,13 +63,38 @@ if [ "$bench" = instance_pipe ]; then
       esac
     done
   }
-  expand_list < dv/tb/instance.f \
-    | grep -v -x -e rtl/brm_region_pipe.v -e dv/checkers/brm_pu_monitor.sv > "$build/files.f"
-  printf '%s\n' "$build/cells.v" "$build/gate_region_pipe.v" "$build/brm_region_pipe_rtl.v" \
-    dv/gate/region_pipe_swap.v >> "$build/files.f"
+  expand_list < dv/tb/instance.f > "$build/instance_files.txt"
+  if [ "$bench" = instance_pipe ]; then
+    sed -E 's/^module brm_region_pipe\b/module brm_region_pipe_rtl/' rtl/brm_region_pipe.v \
+      > "$build/brm_region_pipe_rtl.v"
+    dropped="rtl/brm_region_pipe.v dv/checkers/brm_pu_monitor.sv"
+    added="$build/gate_netlist.v $build/brm_region_pipe_rtl.v dv/gate/region_pipe_swap.v"
+  else
+    sed -i -E 's/^module gate_brm_regionizer\b/module brm_regionizer/' "$build/gate_netlist.v"
+    dropped=""
+    for unit in regionizer region_filter ingress crosspoint concentrator trunc_store region_out; do
+      dropped="$dropped rtl/brm_$unit.v"
+    done
+    for checker in ingress credit crosspoint concentrator trunc_store region_out; do
+      dropped="$dropped dv/checkers/brm_${checker}_chk.sv"
+    done
+    added="$build/gate_netlist.v"
+  fi
+  for file in $dropped; do
+    grep -q -x "$file" "$build/instance_files.txt" || { echo "FAIL gate $bench: $file not in dv/tb/instance.f"; exit 1; }
+  done
+  grep -v -x -F -f <(tr ' ' '\n' <<< "$dropped" | grep .) "$build/instance_files.txt" > "$build/files.f"
+  printf '%s\n' "$build/cells.v" $added >> "$build/files.f"
+
+  # Each netlist module of over 20,000 lines is verilated once as a
+  # hierarchical block of its own and shared by all its copies.
+  cp dv/tb/brm_hier.vlt "$build/hier.vlt"
+  awk '/^module / {name = $2; sub(/\(.*/, "", name); start = NR}
+       /^endmodule/ && name != "" {if (NR - start > 20000) print name; name = ""}' "$build/gate_netlist.v" \
+    | sed 's/.*/hier_block -module "&"/' >> "$build/hier.vlt"
   verilate="verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN -O2 \
-    --hierarchical dv/tb/brm_hier.vlt --output-split 20000 --output-split-cfuncs 2000 \
+    --hierarchical $build/hier.vlt --output-split 20000 --output-split-cfuncs 2000 \
     -f $build/files.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top"
   compile="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 else

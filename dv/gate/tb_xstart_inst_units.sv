@@ -193,6 +193,7 @@ module tb_xstart_inst_units;
   brm_inst_regs u_inst_regs (
       .clk            (clk),
       .rst_n          (rst_n),
+      .link_rst_n     (rst_n),
       .presetn        (presetn),
       .cfg_rst_n      (cfg_rst_n),
       .s_reg_wr       (1'b0),
