@@ -694,9 +694,9 @@ own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
 ``dv/gate`` hold every reset low for 10 cycles with the inputs idle, then
 release them and watch the outputs for three event periods (180 cycles). A
 control output that is X or Z at the end of reset or at any edge after it
-fails the run, and so does a run that does not print its result line. The
-whole instance does not fit in Icarus here, so ``make xstart`` takes it in
-pieces:
+fails the run, and so does a run that does not print its result line or a
+port whose width differs from the netlist's. The whole instance does not fit
+in Icarus here, so ``make xstart`` takes it in pieces:
 
 .. list-table::
    :header-rows: 1
@@ -705,57 +705,57 @@ pieces:
      - Netlist
      - Control outputs
    * - ``chip_units``
-     - ``brm_tm_distributor``, ``brm_tm_collector`` and ``brm_csr`` from
-       ``brm_top.v``
+     - ``brm_tm_distributor``, ``brm_tm_collector`` and ``brm_csr``
+       (``CHIP_NETLIST``)
      - distributor: every TREADY, the TVALID and TLAST to the instances, the
        event and schedule strobes, ``ev_tm_error`` and ``ev_discard_cnt``.
        Collector: TVALID, TLAST and TUSER bits 41:32 of the 36 streams,
        ``ev_subst``, ``ev_order_error``. CSR: PREADY, PSLVERR, irq and the
        register, commit, soft reset and counter clear strobes
    * - ``inst_units``
-     - ``brm_event_seq``, ``brm_spy`` and ``brm_inst_regs`` from
-       ``brm_instance.v``
+     - ``brm_link_rx``, ``brm_vtx_rx``, ``brm_event_seq``, ``brm_spy`` and
+       ``brm_inst_regs`` from the instance netlist (``GATE_NETLIST``)
      - sequencer: the receiver start, window and deadline strobes,
        ``ev_event``, ``ev_link_valid``, ``rgn_close``, ``ev_overrun``,
        ``load_start``, ``load_zpv_valid``, ``out_start``, ``ev_flagged``.
-       Spy: TVALID and TLAST of the 21 links to the receivers,
-       ``m_out_playback``, ``m_reg_ready``, ``m_reg_error``. Registers:
-       ``m_reg_ready``, ``m_commit_ack``, ``cfg_epoch`` and both
-       configuration banks, which load their defaults while all three resets
-       are low
+       Receivers: the object, end-of-event, error and vertex strobes. Spy:
+       TVALID and TLAST of the 21 links to the receivers, ``m_out_playback``,
+       ``m_reg_ready``, ``m_reg_error``. Registers: ``m_reg_ready``,
+       ``m_commit_ack``, ``cfg_epoch`` and both configuration banks, which
+       load their defaults while all three resets are low
    * - ``regionizer``
-     - the 20 ingress modules and the three region output modules of
-       ``brm_regionizer`` from ``brm_instance.v``
-     - the crosspoint pushes of every ingress (20 by 18) and the crosspoint
-       pops of the three region outputs (20)
+     - ``brm_regionizer`` at three regions, synthesized by ``syn/synth.sh
+       brm_regionizer.gate``
+     - ``rpt_valid`` and the late drop counts in every cycle, and the
+       overrun flags, drop counts and bank counts in the cycle after each
+       report strobe
    * - ``region_pipe``
-     - ``brm_region_pipe`` (sector 0) from ``brm_instance.v``
+     - ``brm_region_pipe`` (sector 0) from the instance netlist
      - TVALID, TLAST and TUSER bits 47:32 of the output stream, and the
        three ``m_bank_pop`` strobes
 
 Ids, slots, contexts, per-link error bits and other fields that travel with a
-strobe count as data, and so do the banks, bank counts and drop and overrun
-figures of the regionizer, which have no reset.
+strobe count as data, and so do the banks of the regionizer. The ``inst_units``
+and ``region_pipe`` netlists are cut out of the instance netlist by
+``syn/extract_netlist.py``. ``make xstart-pipe`` runs the region pipeline alone.
 
-The whole regionizer would need about 18 GB in Icarus, and it has no size
-parameters (its link and region counts come from ``brm_defs.vh``), so it
-cannot be synthesized smaller from the same RTL. Its netlist keeps one module
-per link for the ingress, because ``LINK`` sets the region constants, and one
-module per object type for the region outputs, which all 18 regions share. The
-``regionizer`` bench therefore instantiates each of these 23 modules once,
-under its netlist name, and runs on the netlist only. It leaves out the other
-17 copies of each region output, the combinational region filters, and the 20
-cells and one flop of the regionizer's own level. The ``inst_units`` and
-``regionizer`` netlists are cut out of ``brm_instance.v`` by
-``syn/extract_netlist.py`` like the region pipeline. ``make xstart-pipe`` runs
-the region pipeline alone.
+The whole regionizer (1,975,460 cells) would need about 18 GB in Icarus, so
+the ``regionizer`` bench runs the same RTL with ``N_REGIONS`` set to 3. The
+three regions are sector 0 in its three eta bands, and all 20 links, their
+ingress queues with a crosspoint for each region, and the three region
+outputs of each region are there at full size. An object whose regions all lie
+outside those three leaves at its ingress. Here we drive no objects. After
+reset the bench sends three events of close markers on every link, closes the
+regions 30 cycles after the markers and pops their banks 10 cycles later, so
+that every region output completes, hands over and pops a bank, and each of
+the three report strobes must be followed by known report fields.
 
 Icarus gets an address space of ``XSTART_MEMORY_GB`` (10 GB by default) for the
 build and again for the run, and a netlist that needs more fails the build.
-Each bench was checked against a copy that never asserts its resets. The
-copies of ``inst_units`` and ``regionizer`` fail at all of their 181 samples,
-and so does that of ``region_pipe``, with TVALID, TLAST and the TUSER flags at
-X.
+Each bench is checked against a copy that never asserts its resets. On the
+netlists of this release the copy of ``inst_units`` fails at all of its 181
+samples, and on the RTL in Icarus the copy of ``regionizer`` fails at 184 of
+its 184 samples, with the late drop counts at X.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -954,12 +954,14 @@ Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
 The unit tests of the chip-level units ran on the netlist of the ``top`` part
-of an earlier run, whose modules are the same in ``brm_top.v``. The
-``chip_units`` reset from X was run again on a ``top`` part synthesized from
-the current RTL (``syn/synth_full.sh top``, 357 s and 1,167 MB), because the
-collector has changed since. Every other run used the ``instance`` and
-``regionizer`` parts of the full-size run above. Each row names the make
-target of its run, and every Icarus run is from ``make xstart``.
+of an earlier run, whose modules are the same in ``brm_top.v``, and none of
+the three units has changed since. The reset from X was run on the RTL of this
+release. Its ``chip_units`` and ``inst_units`` rows used the flat netlists of
+``make synth`` for each unit (``syn/synth.sh brm_tm_distributor
+brm_tm_collector brm_csr`` and ``syn/synth.sh brm_link_rx brm_vtx_rx
+brm_event_seq brm_spy brm_inst_regs``), joined into one file per bench and
+passed as ``CHIP_NETLIST`` and ``INST_UNITS_NETLIST``. Every Icarus run is a
+bench of ``make xstart``.
 
 .. list-table::
    :header-rows: 1
@@ -977,32 +979,18 @@ target of its run, and every Icarus run is from ``make xstart``.
      - pass, 8 cases, 436 event starts, 99,043 steered words
      - 881 s and 2,205 MB, 1 s
    * - ``chip_units`` reset from X
-     - distributor, collector and CSR, 135,413 cells
+     - distributor, collector and CSR, 122,071 cells
      - pass, 865 control bits known
-     - 38 s and 1,486 MB, 41 s and 535 MB
+     - 46 s and 1,453 MB, 43 s and 500 MB
    * - ``inst_units`` reset from X
-     - event sequencer, spy and instance registers, 133,562 cells
-     - pass, 3,972 control bits known
-     - 21 s and 1,290 MB, 29 s and 455 MB
-   * - ``regionizer`` reset from X
-     - 20 ingress and 3 region output modules, 439,517 cells
-     - pass, 380 control bits known
-     - 55 s and 4,051 MB, 106 s and 1,459 MB
-   * - ``region_pipe`` reset from X
-     - ``brm_region_pipe``, 449,464 cells
-     - pass, 21 control bits known
-     - 115 s and 4,319 MB, 67 s and 1,656 MB
+     - both receivers, event sequencer, spy and instance registers, 129,085
+       cells
+     - pass, 3,981 control bits known
+     - 47 s and 1,310 MB, 47 s and 455 MB
 
-Two runs have not been made. The whole instance (4,831,021 cells) would need
-about 45 GB in Icarus at the 9.2 kB per cell that the regionizer modules took
-to build, and the whole regionizer (1,975,460 cells) about 18 GB, both over
-the 10 GB we allow a run. In Verilator the instance netlist is 48 times the
-distributor, whose build alone took 881 s and 2.2 GB. The reset from X
-therefore covers the instance in pieces: the event sequencer, the spy and the
-instance registers whole, every distinct module of the regionizer once, and
-one of the six region pipelines. The receivers, the other region pipelines,
-17 of the 18 copies of each region output and the regionizer's own level (20
-cells, one flop) have not been run from X at gate level.
+On the netlists of this release, the ``regionizer`` bench at three regions
+and the ``region_pipe`` bench have not been run yet, and neither has the
+instance test with a netlist in place of its RTL.
 
 Place and route
 ---------------
