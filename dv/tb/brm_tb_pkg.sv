@@ -1966,16 +1966,22 @@ package brm_tb_pkg;
 
     // One output cycle
     function void sample (longint cycle, bit [NStreams*64-1:0] tdata, bit [NStreams-1:0] tvalid,
-                          bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit rst_n_last);
+                          bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit rst_n_last,
+                          bit rst_n_earlier);
       bit [47:0] tu;
       int e;
       now = cycle;
-      if (!rst_n_last) begin
+
+      // The instance follows its rst_n a cycle late, so its streams must be
+      // low from the second cycle after rst_n goes low. The cycle between
+      // shows the state from before the reset and is not checked.
+      if (!rst_n_earlier) begin
         if (tvalid != 0)
-          fail($sformatf("TVALID %b at cycle %0d, one cycle after rst_n low", tvalid, cycle), -1, 0,
-               0, 0, 0);
+          fail($sformatf("TVALID %b at cycle %0d, two cycles after rst_n low", tvalid, cycle), -1,
+               0, 0, 0, 0);
         return;
       end
+      if (!rst_n_last) return;
 
       if (tvalid == 0) begin
         if (current != null)

@@ -99,6 +99,7 @@ module tb_instance;
   // Observed
   bit             [31:0] rdata;
   bit                    req_prev;
+  bit                    rst_n_before = 1'b1;
   int                    commit_phase;
   int                    commits_done;
   int                    flagged_pulses;
@@ -132,6 +133,7 @@ module tb_instance;
   // One clock cycle: inputs are applied at the falling edge, outputs sampled just after
   task automatic tick();
     bit rst_n_last;
+    bit rst_n_earlier;
     bit rst_fall;
     @(negedge clk);
     cycle++;
@@ -139,6 +141,8 @@ module tb_instance;
 
     // Resets
     rst_n_last = rst_n;
+    rst_n_earlier = rst_n_before;
+    rst_n_before = rst_n;
     rst_fall   = rst_n && !stage_rst_n;
     if (presetn && !stage_presetn) sb.on_presetn();
     if (cfg_rst_n && !stage_cfg_rst_n) sb.cfg_reset();
@@ -203,7 +207,7 @@ module tb_instance;
     end
     if (drv.started != null) sb.on_start(drv.started, cycle);
     sb.sample(cycle, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tlast, m_axis_cand_tuser,
-              rst_n_last);
+              rst_n_last, rst_n_earlier);
     rdata = m_reg_rdata;
     if (rst_n_last && m_flagged_event === 1'b1) flagged_pulses++;
     if (rst_fall) begin
@@ -372,11 +376,15 @@ module tb_instance;
     check_reg(12'hA00, 0, 32'hFFFF_FFFF, "TRUNC after clear");
   endtask
 
+  // The instance registers its own reset copies, which hold random levels
+  // before the first edge, so the bound checkers stay off until the reset has
+  // reached every unit.
   task automatic power_on();
     stage_rst_n = 0;
     stage_presetn = 0;
     stage_cfg_rst_n = 0;
     ticks(10);
+    $asserton;
     stage_rst_n = 1;
     stage_presetn = 1;
     stage_cfg_rst_n = 1;
@@ -642,6 +650,7 @@ module tb_instance;
   endtask
 
   initial begin
+    $assertoff;
     if (!$value$plusargs("test=%s", test)) test = "inst_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
