@@ -195,11 +195,12 @@ xstart: $(INST_UNITS_NETLIST) $(SMALL_REGIONIZER_NETLIST) $(PIPE_NETLIST)
 xstart-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
 
-# The small regionizer keeps its hierarchy, because the flat one did not get
-# through ABC in an hour. Only its netlist is used, not its timing.
-$(SMALL_REGIONIZER_NETLIST): $(wildcard rtl/*.v rtl/*.vh rtl/*.f) syn/units.txt syn/config.mk
-	@SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 SYNTH_BUILD=$(BUILD)/gate/synth SYNTH_MEMORY_GB=8 \
-	  bash syn/synth.sh brm_regionizer.gate; \
+# The small regionizer keeps its hierarchy with one module per parameter set,
+# as in make synth-full, because the flat one did not get through ABC in an
+# hour. Only its netlist is used, not its timing.
+$(SMALL_REGIONIZER_NETLIST): $(wildcard rtl/*.v rtl/*.vh rtl/*.f) syn/units.txt syn/config.mk syn/share_modules.py
+	@SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/share_modules.tcl \
+	  SYNTH_BUILD=$(BUILD)/gate/synth SYNTH_MEMORY_GB=8 bash syn/synth.sh brm_regionizer.gate; \
 	  cat $(BUILD)/gate/synth/brm_regionizer.gate/result.txt; test -s $@
 
 $(PIPE_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py

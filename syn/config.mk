@@ -1,5 +1,6 @@
 # ORFS design config of one unit (UNIT is the top, UNIT_FILES its sources)
 BRM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export BRM_ROOT
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(UNIT)
