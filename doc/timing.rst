@@ -663,19 +663,27 @@ than 200 ps of slack is listed in ``paths.rpt`` of
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs the instance testbench with the netlist of one region
-pipeline in place of its RTL. The pipeline of sector 0 comes from the netlist
-(``brm_region_pipe`` cut out of ``brm_instance.v`` by
-``syn/extract_netlist.py``), and the other five pipelines and every other unit
-of the instance stay in RTL with their bound checkers and assertions on. The
-test is ``inst_random`` (``GATE_TEST``) on seed 1 for 300 events
-(``GATE_EVENTS``) at full link occupancy, and the scoreboard checks every
-output word and the 295-cycle latency at the instance ports, as in
-``make test``. ``dv/gate/run_gate.sh instance_pipe`` gives every netlist
-module a ``gate_`` prefix and renames the RTL pipeline to
-``brm_region_pipe_rtl``, and ``dv/gate/region_pipe_swap.v`` then picks one of
-the two by ``SECTOR``. The pile-up monitor is left out, because it only writes
-the accuracy dump and reads nets inside the pipeline.
+``make gate`` runs the instance testbench twice, once with the netlist of one
+region pipeline in place of its RTL (``make gate-pipe``) and once with the
+netlist of the regionizer (``make gate-regionizer``). Every other unit of the
+instance stays in RTL with its bound checkers and assertions on. The test is
+``inst_random`` (``GATE_TEST``) on seed 1 for 300 events (``GATE_EVENTS``) at
+full link occupancy, and the scoreboard checks every output word and the
+295-cycle latency at the instance ports, as in ``make test``.
+
+The pipeline of sector 0 is ``brm_region_pipe`` cut out of the instance
+netlist (``GATE_NETLIST``) by ``syn/extract_netlist.py``, and the regionizer
+is ``brm_regionizer`` cut out of ``REGIONIZER_SOURCE``, which is the same file
+by default. ``dv/gate/run_gate.sh`` gives every netlist module a ``gate_``
+prefix, so that none meets an RTL module or a bound checker of the same name.
+For the pipeline it renames the RTL module to ``brm_region_pipe_rtl``, and
+``dv/gate/region_pipe_swap.v`` then picks one of the two by ``SECTOR``. The
+pile-up monitor is left out, because it only writes the accuracy dump and
+reads nets inside the pipeline. For the regionizer the netlist top keeps its
+name, and the RTL below it and the six checkers bound there are left out.
+Each netlist module of more than 20,000 lines is verilated once as a
+hierarchical block of its own, so the 18 copies of a region output share one
+model.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
 ``brm_tm_distributor`` on their netlists from ``brm_top.v``. Any unit testbench
@@ -754,8 +762,8 @@ Icarus gets an address space of ``XSTART_MEMORY_GB`` (10 GB by default) for the
 build and again for the run, and a netlist that needs more fails the build.
 Each bench is checked against a copy that never asserts its resets. On the
 netlists of this release the copy of ``inst_units`` fails at all of its 181
-samples, and on the RTL in Icarus the copy of ``regionizer`` fails at 184 of
-its 184 samples, with the late drop counts at X.
+samples, and the copy of ``regionizer`` at all 181 samples, with the late drop
+counts at X, and at each of its three reports.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -987,10 +995,17 @@ bench of ``make xstart``.
        cells
      - pass, 3,981 control bits known
      - 47 s and 1,310 MB, 47 s and 455 MB
+   * - ``regionizer`` reset from X
+     - ``brm_regionizer`` at three regions, 548,991 cells
+     - pass, 28 control bits known in every cycle and 123 report bits at each
+       of 3 reports
+     - 71 s and 4,959 MB, 120 s and 1,875 MB
 
-On the netlists of this release, the ``regionizer`` bench at three regions
-and the ``region_pipe`` bench have not been run yet, and neither has the
-instance test with a netlist in place of its RTL.
+The regionizer at three regions was synthesized with its hierarchy and one
+module per parameter set, as in the full-size run (35 modules), in 2,021 s and
+2.1 GB. A flat synthesis of it did not get through ABC within its hour. On the
+netlists of this release, the ``region_pipe`` bench has not been run yet, and
+neither has the instance test with a netlist in place of its RTL.
 
 Place and route
 ---------------
