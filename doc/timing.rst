@@ -963,13 +963,15 @@ Gate-level results
 
 The unit tests of the chip-level units ran on the netlist of the ``top`` part
 of an earlier run, whose modules are the same in ``brm_top.v``, and none of
-the three units has changed since. The reset from X was run on the RTL of this
-release. Its ``chip_units`` and ``inst_units`` rows used the flat netlists of
-``make synth`` for each unit (``syn/synth.sh brm_tm_distributor
-brm_tm_collector brm_csr`` and ``syn/synth.sh brm_link_rx brm_vtx_rx
-brm_event_seq brm_spy brm_inst_regs``), joined into one file per bench and
-passed as ``CHIP_NETLIST`` and ``INST_UNITS_NETLIST``. Every Icarus run is a
-bench of ``make xstart``.
+the three units has changed since. Every other run used the RTL of this
+release. The ``instance`` and ``regionizer`` parts of its full-size run
+(``syn/synth_full.sh instance regionizer``) were passed as ``GATE_NETLIST``
+and ``REGIONIZER_SOURCE``. No ``top`` part was synthesized for this release,
+so the ``chip_units`` bench ran on the flat netlists of ``make synth`` for its
+three units (``syn/synth.sh brm_tm_distributor brm_tm_collector brm_csr``),
+joined into one file and passed as ``CHIP_NETLIST``. The four Icarus rows
+come from one run of ``make xstart``, which passed. Build and run figures are
+wall time and the peak resident set of the largest process.
 
 .. list-table::
    :header-rows: 1
@@ -989,23 +991,28 @@ bench of ``make xstart``.
    * - ``chip_units`` reset from X
      - distributor, collector and CSR, 122,071 cells
      - pass, 865 control bits known
-     - 46 s and 1,453 MB, 43 s and 500 MB
+     - 32 s and 1,453 MB, 30 s and 500 MB
    * - ``inst_units`` reset from X
-     - both receivers, event sequencer, spy and instance registers, 129,085
+     - both receivers, event sequencer, spy and instance registers, 133,839
        cells
      - pass, 3,981 control bits known
-     - 47 s and 1,310 MB, 47 s and 455 MB
+     - 20 s and 1,297 MB, 21 s and 458 MB
    * - ``regionizer`` reset from X
      - ``brm_regionizer`` at three regions, 548,991 cells
      - pass, 28 control bits known in every cycle and 123 report bits at each
        of 3 reports
-     - 71 s and 4,959 MB, 120 s and 1,875 MB
+     - 95 s and 4,956 MB, 280 s and 1,873 MB
+   * - ``region_pipe`` reset from X
+     - ``brm_region_pipe`` (sector 0), 448,528 cells
+     - pass, 21 control bits known
+     - 218 s and 4,313 MB, 64 s and 1,653 MB
 
 The regionizer at three regions was synthesized with its hierarchy and one
 module per parameter set, as in the full-size run (35 modules), in 2,021 s and
-2.1 GB. A flat synthesis of it did not get through ABC within its hour. On the
-netlists of this release, the ``region_pipe`` bench has not been run yet, and
-neither has the instance test with a netlist in place of its RTL.
+2.1 GB. A flat synthesis of it did not get through ABC within its hour.
+
+The instance test with a netlist in place of its RTL (``make gate``) has not
+been run yet on these netlists.
 
 Place and route
 ---------------
