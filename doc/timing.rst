@@ -747,7 +747,7 @@ strobe count as data, and so do the banks of the regionizer. The ``inst_units``
 and ``region_pipe`` netlists are cut out of the instance netlist by
 ``syn/extract_netlist.py``. ``make xstart-pipe`` runs the region pipeline alone.
 
-The whole regionizer (1,975,460 cells) would need about 18 GB in Icarus, so
+The whole regionizer (1,976,545 cells) would need about 18 GB in Icarus, so
 the ``regionizer`` bench runs the same RTL with ``N_REGIONS`` set to 3. The
 three regions are sector 0 in its three eta bands, and all 20 links, their
 ingress queues with a crosspoint for each region, and the three region

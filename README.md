@@ -131,7 +131,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured before `brm_pf_builder` took its size parameters | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,120,730 cells (4,831,021 per instance), 2.5 % above the per-unit roll-up. Slow-corner slack: 739.4 ps for the instance with the regionizer as a black box, 74.4 ps for the regionizer alone (unbuffered `close` fanout, see known issues), 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 2,956 s, peak 1.9 GB. | `make synth-full` |
 | Gate-level test of the netlist | one top-level test | the `tm_distributor` and `tm_collector` unit tests pass on their netlists. The instance test was not run (see known issues). | `make gate-units` |
-| Start from X in Icarus | every control output known after reset | the distributor, collector and CSR (865 control bits) and one region pipeline (449,464 cells, 21 control bits) pass. The instance was not run. | `make xstart-pipe`, `make xstart` (which fails on its instance bench, see known issues) |
+| Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 14 of 29 pass, worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_pf_builder.small` did not finish routing, and 14 units were not run to the end. | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 30.4 minutes on eight cores (228 CPU-minutes), passing. The two-core time of this tree was not measured (see known issues). | `.ci/run` |
 
@@ -166,7 +166,7 @@ known weakness. None of them corrupts data or hangs the block.
 | `make pnr` has signed off 14 of the 29 units of its list | The port hold constraints now count from a clock leaf of the unit, and the four units that failed hold before pass. `brm_pf_builder.small` stopped in detailed routing with about 2,700 violations after its first pass, probably at the 4,932 pins around its edge. The 14 units from `brm_concentrator` on in the list were not run to the end. About 30,000 cells route in an hour here, and the list did not fit in the time it was given. |
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB. The regionizer is timed alone and the rest of the instance with the regionizer as a black box, so paths between the two are timed only against the port budgets. |
 | Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
-| The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
+| The start from X covers the instance in pieces | The whole instance (4,825,591 cells) would need about 45 GB in Icarus and the whole regionizer (1,976,545 cells) about 18 GB, over the 10 GB we allow a run. `make xstart` therefore runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions from the same RTL (`N_REGIONS`). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
 | The test plan's top-level column names more cover points than the top-level tests hit | The merged coverage counts a point hit by any test. Run alone, the top-level tests miss 15 points that the plan lists under them (for example `c_tm_slot_unlock` under `chip_errors` and `c_store_force_close` under `inst_one_region`), which their unit tests hit. |
 | `make lint test elab` takes longer than ten minutes, and `.ci/run` on two cores probably takes more than 100 minutes | The instance and chip testbench builds alone take about 21 and 26 CPU-minutes with coverage built in. The whole `.ci/run` takes 228 CPU-minutes, which is at least 114 minutes on two cores. A two-core run of the tree before the mutants were built without coverage was stopped after 65 minutes with 19 of 34 tests and 20 of 58 mutants done. The two-core time of this tree was not measured. |
