@@ -761,10 +761,10 @@ the three report strobes must be followed by known report fields.
 Icarus gets an address space of ``XSTART_MEMORY_GB`` (10 GB by default) for the
 build and again for the run, and a netlist that needs more fails the build.
 Each bench is checked against a copy that never asserts its resets. On the
-netlists of this release the copies of ``inst_units`` and ``region_pipe`` fail
-at all of their 181 samples, and the copy of ``regionizer`` at all 181
-samples, with the late drop counts at X, and at each of its three reports. The
-copy of ``chip_units`` was not run on these netlists.
+netlists above the copies of ``chip_units``, ``inst_units`` and
+``region_pipe`` fail at all of their 181 samples, and the copy of
+``regionizer`` at all 181 samples, with the late drop counts at X, and at each
+of its three reports.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
