@@ -12,7 +12,7 @@ netlist=${2:?$usage}
 shift 2
 build=${GATE_BUILD:-${BUILD:-build}/gate}/$bench
 jobs=${GATE_JOBS:-2}
-memory_limit_gb=${GATE_MEMORY_GB:-12}
+memory_limit_gb=${GATE_MEMORY_GB:-10}
 export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL gate $bench: FLOW_HOME not set"; exit 1; fi
@@ -105,16 +105,39 @@ else
   compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 fi
 
-# Every process of the build gets an address space of GATE_MEMORY_GB, so a
-# netlist too big for the machine fails here instead of pushing other jobs out.
+# The resident memory of the whole build is watched, and a build past
+# GATE_MEMORY_GB is stopped, so a netlist too big for the machine fails here
+# instead of pushing other jobs out. The hierarchical blocks are verilated
+# GATE_JOBS at a time, and each of those runs reads every source again.
+tree_pids() {
+  pstree -lp "$1" 2> /dev/null | grep -o '([0-9]*)' | tr -d '()'
+}
 started=$SECONDS
-/usr/bin/time -v -o "$build/build_time.txt" prlimit --as=$((memory_limit_gb * 1024 * 1024 * 1024)) bash -c "
+/usr/bin/time -v -o "$build/build_time.txt" bash -c "
   $verilate --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
-  make -j $jobs -C $build -f V$top.mk $compile >> $build/build.log 2>&1"
+  make -j $jobs -C $build -f V$top.mk $compile >> $build/build.log 2>&1" &
+builder=$!
+tree_peak=0
+stopped=0
+while kill -0 "$builder" 2> /dev/null; do
+  resident=$(tree_pids "$builder" | xargs -r ps -o rss= -p 2> /dev/null | awk '{sum += $1} END {print int(sum / 1024)}')
+  [ "${resident:-0}" -gt "$tree_peak" ] && tree_peak=$resident
+  if [ "${resident:-0}" -gt $((memory_limit_gb * 1024)) ]; then
+    stopped=1
+    tree_pids "$builder" | tac | xargs -r kill 2> /dev/null
+    break
+  fi
+  sleep 5
+done
+wait "$builder"
 status=$?
 build_seconds=$((SECONDS - started))
+if [ $stopped -eq 1 ]; then
+  echo "FAIL gate $bench: build stopped after $build_seconds s with $tree_peak MB resident, over $memory_limit_gb GB"
+  exit 1
+fi
 build_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build_time.txt")
-echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB" > "$build/figures.txt"
+echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB in one process, $tree_peak MB in all" > "$build/figures.txt"
 if [ $status -ne 0 ] || [ ! -x "$build/V$top" ]; then
   echo "FAIL gate $bench: build failed after $build_seconds s, peak $((${build_peak:-0} / 1024)) MB"
   tail -20 "$build/build.log"
