@@ -684,6 +684,8 @@ name, and the RTL below it and the six checkers bound there are left out.
 Each netlist module of more than 20,000 lines is verilated once as a
 hierarchical block of its own, so the 18 copies of a region output share one
 model.
+With the RTL files of the pipeline or of the regionizer passed in place of a
+netlist, both runs pass, so the swap alone changes nothing that the test sees.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
 ``brm_tm_distributor`` on their netlists from ``brm_top.v``. Any unit testbench
@@ -694,8 +696,11 @@ checker, since the checkers read RTL registers that synthesis renames.
 
 Verilator does not take the UDP tables of the platform's flop models, so
 ``run_gate.sh`` builds with cell models that Yosys writes from the liberty
-functions, and with the project's macro model. Every process of the build gets
-an address space of ``GATE_MEMORY_GB`` (12 GB by default).
+functions, and with the project's macro model. The resident memory of the
+whole build is watched, and a build past ``GATE_MEMORY_GB`` (10 GB by default)
+is stopped and fails. The hierarchical blocks are verilated ``GATE_JOBS`` at a
+time (2 by default), and each of those runs reads every source, the whole
+netlist included, so that figure sets the memory of the build.
 
 ``make xstart`` runs ``dv/gate/run_xstart.sh`` in Icarus with the platform's
 own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
@@ -1007,13 +1012,25 @@ wall time and the peak resident set of the largest process.
      - ``brm_region_pipe`` (sector 0), 448,528 cells
      - pass, 21 control bits known
      - 218 s and 4,313 MB, 64 s and 1,653 MB
+   * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
+     - ``brm_region_pipe`` (sector 0), 448,528 cells, in Verilator
+     - pass, 300 events checked, latency 295 cycles for every event, 122
+       register checks
+     - 2,198 s and 2,987 MB (7,096 MB for the whole build), 201 s and 55 MB
 
 The regionizer at three regions was synthesized with its hierarchy and one
 module per parameter set, as in the full-size run (35 modules), in 2,021 s and
 2.1 GB. A flat synthesis of it did not get through ABC within its hour.
 
-The instance test with a netlist in place of its RTL (``make gate``) has not
-been run yet on these netlists.
+The instance test with the regionizer netlist (``make gate-regionizer``,
+1,976,545 cells) does not fit in the 10 GB we allow a build, so ``make gate``
+fails on it. The top-level verilation alone reached 8.5 GB, and the build was
+stopped twice while two of its 28 hierarchical blocks were being verilated,
+at 10,773 MB with ``GATE_JOBS`` at 2 and at 11,198 MB after 161 s with
+``GATE_JOBS`` at 1, which make did not pass down to the verilation of the
+blocks. Each of those runs reads the whole 53 MB netlist again. The
+regionizer netlist has therefore not run the instance test, and the five
+other region pipelines have not run it at gate level either.
 
 Place and route
 ---------------

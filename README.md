@@ -110,7 +110,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns (outside CI) |
 | `make synth-full` | Full-size hierarchical synthesis of `brm_top` and its timing (outside CI) |
-| `make gate-units`, `make gate`, `make xstart`, `make xstart-pipe` | Gate-level unit and instance tests in Verilator, and the start from X in Icarus (outside CI) |
+| `make gate-units`, `make gate` (`gate-pipe` and `gate-regionizer`), `make xstart`, `make xstart-pipe` | Gate-level unit and instance tests in Verilator, and the start from X in Icarus (outside CI) |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners (outside CI) |
 
 ## Measured results
@@ -130,7 +130,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Mutants killed | 30 drawn | 58 rows in the table (ids 1 to 62, four retired). 54 killed, and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured before `brm_pf_builder` took its size parameters | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,120,730 cells (4,831,021 per instance), 2.5 % above the per-unit roll-up. Slow-corner slack: 739.4 ps for the instance with the regionizer as a black box, 74.4 ps for the regionizer alone (unbuffered `close` fanout, see known issues), 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 2,956 s, peak 1.9 GB. | `make synth-full` |
-| Gate-level test of the netlist | one top-level test | the `tm_distributor` and `tm_collector` unit tests pass on their netlists. The instance test was not run (see known issues). | `make gate-units` |
+| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,198 s with 7.1 GB resident, run in 201 s. The same test with the regionizer netlist does not fit in 10 GB (see known issues). The `tm_distributor` and `tm_collector` unit tests pass on their netlists. | `make gate-pipe`, `make gate` (which fails on `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 14 of 29 pass, worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_pf_builder.small` did not finish routing, and 14 units were not run to the end. | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 30.4 minutes on eight cores (228 CPU-minutes), passing. The two-core time of this tree was not measured (see known issues). | `.ci/run` |
@@ -145,7 +145,7 @@ its `.clu` and `.mu` variants, `brm_crosspoint`, `brm_concentrator` and
 `brm_tm_pulses`, and `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
 4 clusters). The per-unit layout figures are in `doc/timing.rst`.
 
-The rows of `make synth`, `make synth-full`, the gate-level runs and `make pnr`
+The rows of `make synth`, `make synth-full`, `make gate-units` and `make pnr`
 were measured on the RTL before two changes of this release, the size
 parameters of `brm_pf_builder` (its default size is unchanged) and the
 collector's count of cut events. `make pnr` had the first of them. Every other
@@ -167,6 +167,7 @@ known weakness. None of them corrupts data or hangs the block.
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB. The regionizer is timed alone and the rest of the instance with the regionizer as a black box, so paths between the two are timed only against the port budgets. |
 | Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
 | The start from X covers the instance in pieces | The whole instance (4,825,591 cells) would need about 45 GB in Icarus and the whole regionizer (1,976,545 cells) about 18 GB, over the 10 GB we allow a run. `make xstart` therefore runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions from the same RTL (`N_REGIONS`). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
+| The instance test has not run with the regionizer netlist | Its Verilator build (1,976,545 cells of netlist) passed the 10 GB we allow a build and was stopped, at 10,773 MB and at 11,198 MB in two attempts, because every hierarchical block is verilated from the whole 53 MB netlist and the top-level verilation alone takes 8.5 GB. `make gate` therefore fails on `gate-regionizer`. The instance test has run at gate level with one of the six region pipelines only. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
 | The test plan's top-level column names more cover points than the top-level tests hit | The merged coverage counts a point hit by any test. Run alone, the top-level tests miss 15 points that the plan lists under them (for example `c_tm_slot_unlock` under `chip_errors` and `c_store_force_close` under `inst_one_region`), which their unit tests hit. |
 | `make lint test elab` takes longer than ten minutes, and `.ci/run` on two cores probably takes more than 100 minutes | The instance and chip testbench builds alone take about 21 and 26 CPU-minutes with coverage built in. The whole `.ci/run` takes 228 CPU-minutes, which is at least 114 minutes on two cores. A two-core run of the tree before the mutants were built without coverage was stopped after 65 minutes with 19 of 34 tests and 20 of 58 mutants done. The two-core time of this tree was not measured. |
