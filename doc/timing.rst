@@ -683,8 +683,7 @@ reads nets inside the pipeline. For the regionizer the netlist top keeps its
 name, and the RTL below it and the six checkers bound there are left out.
 Each netlist module of more than 20,000 lines is verilated once as a
 hierarchical block of its own, so the 18 copies of a region output share one
-model.
-With the RTL files of the pipeline or of the regionizer passed in place of a
+model. With the RTL files of the pipeline or of the regionizer passed in place of a
 netlist, both runs pass, so the swap alone changes nothing that the test sees.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
@@ -698,9 +697,9 @@ Verilator does not take the UDP tables of the platform's flop models, so
 ``run_gate.sh`` builds with cell models that Yosys writes from the liberty
 functions, and with the project's macro model. The resident memory of the
 whole build is watched, and a build past ``GATE_MEMORY_GB`` (10 GB by default)
-is stopped and fails. The hierarchical blocks are verilated ``GATE_JOBS`` at a
-time (2 by default), and each of those runs reads every source, the whole
-netlist included, so that figure sets the memory of the build.
+is stopped and fails. The hierarchical blocks are verilated two at a time,
+and each of those runs reads every source, the whole netlist included, so the
+size of the netlist file sets the memory of the build.
 
 ``make xstart`` runs ``dv/gate/run_xstart.sh`` in Icarus with the platform's
 own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
