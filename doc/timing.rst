@@ -701,60 +701,112 @@ both sides is listed in ``boundary_regionizer.txt`` and fails the report.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs one instance test (``inst_corner`` by default, set by
-``GATE_TEST``) on ``brm_instance.v`` in Verilator, and ``make gate-units``
-runs the unit tests of ``brm_tm_collector`` and ``brm_tm_distributor`` on
-their netlists from ``brm_top.v``. ``dv/gate/run_gate.sh`` builds the
-testbench with the netlist, the project's macro model and cell models that
-Yosys writes from the liberty functions, because Verilator does not take the
-UDP tables of the platform's flop models. Bound checkers are left out, since
-they read RTL registers that synthesis renames. Any unit testbench of
-``dv/unit`` can be run this way (``dv/gate/run_gate.sh regionizer
-build/synth_full/brm_instance.v``).
+``make gate`` runs the instance testbench twice, once with the netlist of one
+region pipeline in place of its RTL (``make gate-pipe``) and once with the
+netlist of the regionizer (``make gate-regionizer``). Every other unit of the
+instance stays in RTL with its bound checkers and assertions on. The test is
+``inst_random`` (``GATE_TEST``) on seed 1 for 300 events (``GATE_EVENTS``) at
+full link occupancy, and the scoreboard checks every output word and the
+295-cycle latency at the instance ports, as in ``make test``.
+
+The pipeline of sector 0 is ``brm_region_pipe`` cut out of the instance
+netlist (``GATE_NETLIST``) by ``syn/extract_netlist.py``, and the regionizer
+is ``brm_regionizer`` cut out of ``REGIONIZER_SOURCE``, which is the same file
+by default. ``dv/gate/run_gate.sh`` gives every netlist module a ``gate_``
+prefix, so that none meets an RTL module or a bound checker of the same name.
+For the pipeline it renames the RTL module to ``brm_region_pipe_rtl``, and
+``dv/gate/region_pipe_swap.v`` then picks one of the two by ``SECTOR``. The
+pile-up monitor is left out, because it only writes the accuracy dump and
+reads nets inside the pipeline. For the regionizer the netlist top keeps its
+name, and the RTL below it and the six checkers bound there are left out.
+Each netlist module of more than 20,000 lines is verilated once as a
+hierarchical block of its own, so the 18 copies of a region output share one
+model. With the RTL files of the pipeline or of the regionizer passed in place of a
+netlist, both runs pass, so the swap alone changes nothing that the test sees.
+
+``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
+``brm_tm_distributor`` on their netlists from ``brm_top.v``. Any unit testbench
+of ``dv/unit`` can be run this way (``dv/gate/run_gate.sh regionizer
+build/synth_full/brm_instance.v``), with the testbench files only and no bound
+checker, since the checkers read RTL registers that synthesis renames.
+``dv/gate/run_gate.sh instance`` takes the whole instance netlist.
+
+Verilator does not take the UDP tables of the platform's flop models, so
+``run_gate.sh`` builds with cell models that Yosys writes from the liberty
+functions, and with the project's macro model. The resident memory of the
+whole build is watched, and a build past ``GATE_MEMORY_GB`` (10 GB by default)
+is stopped and fails. The hierarchical blocks are verilated two at a time,
+and each of those runs reads every source, the whole netlist included, so the
+size of the netlist file sets the memory of the build.
 
 ``make xstart`` runs ``dv/gate/run_xstart.sh`` in Icarus with the platform's
 own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
 ``dv/gate`` hold every reset low for 10 cycles with the inputs idle, then
 release them and watch the outputs for three event periods (180 cycles). A
 control output that is X or Z at the end of reset or at any edge after it
-fails the run, and so does a run that does not print its result line. The
-checked outputs are:
+fails the run, and so does a run that does not print its result line or a
+port whose width differs from the netlist's. The whole instance does not fit
+in Icarus here, so ``make xstart`` takes it in pieces:
 
 .. list-table::
    :header-rows: 1
 
    * - Bench
+     - Netlist
      - Control outputs
-   * - ``instance``
-     - TVALID, TLAST and TUSER bits 41:32 of the six streams,
-       ``m_reg_ready``, ``m_reg_error``, ``m_commit_ack``,
-       ``m_flagged_event``
    * - ``chip_units``
+     - ``brm_tm_distributor``, ``brm_tm_collector`` and ``brm_csr``
+       (``CHIP_NETLIST``)
      - distributor: every TREADY, the TVALID and TLAST to the instances, the
        event and schedule strobes, ``ev_tm_error`` and ``ev_discard_cnt``.
        Collector: TVALID, TLAST and TUSER bits 41:32 of the 36 streams,
        ``ev_subst``, ``ev_order_error``. CSR: PREADY, PSLVERR, irq and the
        register, commit, soft reset and counter clear strobes
+   * - ``inst_units``
+     - ``brm_link_rx``, ``brm_vtx_rx``, ``brm_event_seq``, ``brm_spy`` and
+       ``brm_inst_regs`` from the instance netlist (``GATE_NETLIST``)
+     - sequencer: the receiver start, window and deadline strobes,
+       ``ev_event``, ``ev_link_valid``, ``rgn_close``, ``ev_overrun``,
+       ``load_start``, ``load_zpv_valid``, ``out_start``, ``ev_flagged``.
+       Receivers: the object, end-of-event, error and vertex strobes. Spy:
+       TVALID and TLAST of the 21 links to the receivers, ``m_out_playback``,
+       ``m_reg_ready``, ``m_reg_error``. Registers: ``m_reg_ready``,
+       ``m_commit_ack``, ``cfg_epoch`` and both configuration banks, which
+       load their defaults while all three resets are low
    * - ``regionizer``
-     - ``rpt_valid``. The bank counts and the overrun and drop flags are
-       data of a bank and have no reset.
+     - ``brm_regionizer`` at three regions, synthesized by ``syn/synth.sh
+       brm_regionizer.gate``
+     - ``rpt_valid`` and the late drop counts in every cycle, and the
+       overrun flags, drop counts and bank counts in the cycle after each
+       report strobe
    * - ``region_pipe``
+     - ``brm_region_pipe`` (sector 0) from the instance netlist
      - TVALID, TLAST and TUSER bits 47:32 of the output stream, and the
        three ``m_bank_pop`` strobes
 
-On the RTL in Icarus, the instance and chip-unit benches pass, and a copy of
-``brm_packer.v`` whose TVALID register ignores the reset fails the instance
-bench at the end of reset.
+Ids, slots, contexts, per-link error bits and other fields that travel with a
+strobe count as data, and so do the banks of the regionizer. The ``inst_units``
+and ``region_pipe`` netlists are cut out of the instance netlist by
+``syn/extract_netlist.py``. ``make xstart-pipe`` runs the region pipeline alone.
 
-The region pipeline bench runs on ``brm_region_pipe`` (sector 0) cut out of
-``brm_instance.v`` by ``syn/extract_netlist.py`` with every module below it.
-``make xstart-pipe`` runs it alone, and ``make xstart`` runs it between the
-chip units and the instance. Icarus gets an address space of
-``XSTART_MEMORY_GB`` (10 GB by default) for the build and again for the run,
-and a netlist that needs more fails the build. The bench also passes on the
-RTL in Icarus. On the netlist, a copy of the bench that never asserts
-``rst_n`` fails at every one of its 181 samples, with TVALID, TLAST and the
-TUSER flags at X.
+The whole regionizer (1,976,545 cells) would need about 18 GB in Icarus, so
+the ``regionizer`` bench runs the same RTL with ``N_REGIONS`` set to 3. The
+three regions are sector 0 in its three eta bands, and all 20 links, their
+ingress queues with a crosspoint for each region, and the three region
+outputs of each region are there at full size. An object whose regions all lie
+outside those three leaves at its ingress. Here we drive no objects. After
+reset the bench sends three events of close markers on every link, closes the
+regions 30 cycles after the markers and pops their banks 10 cycles later, so
+that every region output completes, hands over and pops a bank, and each of
+the three report strobes must be followed by known report fields.
+
+Icarus gets an address space of ``XSTART_MEMORY_GB`` (10 GB by default) for the
+build and again for the run, and a netlist that needs more fails the build.
+Each bench is checked against a copy that never asserts its resets. On the
+netlists above the copies of ``chip_units``, ``inst_units`` and
+``region_pipe`` fail at all of their 181 samples, and the copy of
+``regionizer`` at all 181 samples, with the late drop counts at X, and at each
+of its three reports.
 
 Results of the full-size run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -951,8 +1003,17 @@ on its own has 490 ps.
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
-The chip-level runs used the netlist of the ``top`` part, whose modules are
-the same in ``brm_top.v``.
+The unit tests of the chip-level units ran on the netlist of the ``top`` part
+of an earlier run, whose modules are the same in ``brm_top.v``, and none of
+the three units has changed since. Every other run used the RTL of this
+release. The ``instance`` and ``regionizer`` parts of its full-size run
+(``syn/synth_full.sh instance regionizer``) were passed as ``GATE_NETLIST``
+and ``REGIONIZER_SOURCE``. No ``top`` part was synthesized for this release,
+so the ``chip_units`` bench ran on the flat netlists of ``make synth`` for its
+three units (``syn/synth.sh brm_tm_distributor brm_tm_collector brm_csr``),
+joined into one file and passed as ``CHIP_NETLIST``. The four Icarus rows
+come from one run of ``make xstart``, which passed. Build and run figures are
+wall time and the peak resident set of the largest process.
 
 .. list-table::
    :header-rows: 1
@@ -961,35 +1022,51 @@ the same in ``brm_top.v``.
      - Netlist
      - Result
      - Build, run
-   * - ``tm_collector`` unit test (Verilator)
+   * - ``tm_collector`` unit test (``make gate-units``)
      - ``brm_tm_collector``, 32,080 cells
      - pass, 3 cases, 216 events, 3 substituted
      - 195 s and 965 MB, 1 s
-   * - ``tm_distributor`` unit test (Verilator)
+   * - ``tm_distributor`` unit test (``make gate-units``)
      - ``brm_tm_distributor``, 100,928 cells
      - pass, 8 cases, 436 event starts, 99,043 steered words
      - 881 s and 2,205 MB, 1 s
-   * - ``chip_units`` reset from X (Icarus)
-     - distributor, collector and CSR, 134,583 cells
+   * - ``chip_units`` reset from X
+     - distributor, collector and CSR, 122,071 cells
      - pass, 865 control bits known
-     - 42 s and 1,485 MB, 73 s and 531 MB
-   * - ``region_pipe`` reset from X (Icarus)
-     - ``brm_region_pipe``, 449,464 cells
+     - 32 s and 1,453 MB, 30 s and 500 MB
+   * - ``inst_units`` reset from X
+     - both receivers, event sequencer, spy and instance registers, 133,839
+       cells
+     - pass, 3,981 control bits known
+     - 20 s and 1,297 MB, 21 s and 458 MB
+   * - ``regionizer`` reset from X
+     - ``brm_regionizer`` at three regions, 548,991 cells
+     - pass, 28 control bits known in every cycle and 123 report bits at each
+       of 3 reports
+     - 95 s and 4,956 MB, 280 s and 1,873 MB
+   * - ``region_pipe`` reset from X
+     - ``brm_region_pipe`` (sector 0), 448,528 cells
      - pass, 21 control bits known
-     - 47 s and 4,325 MB, 48 s and 1,656 MB
+     - 218 s and 4,313 MB, 64 s and 1,653 MB
+   * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
+     - ``brm_region_pipe`` (sector 0), 448,528 cells, in Verilator
+     - pass, 300 events checked, latency 295 cycles for every event, 122
+       register checks
+     - 2,198 s and 2,987 MB (7,096 MB for the whole build), 201 s and 55 MB
 
-The instance test (``make gate``) and the instance reset from X (``make
-xstart``) have not been run. The instance netlist was written at the end of
-the run, and its 4,831,021 cells are 48 times the distributor, whose
-Verilator build alone took 881 s and 2.2 GB. In Icarus the chip-level units
-took about 11 kB per cell, so the instance would need about 50 GB and the
-regionizer alone (1,975,460 cells) about 21 GB, far over the 10 GB we allow a
-run. The region pipeline is the largest piece that fits. Its reset from X was
-run with the address space capped at 6 GB, and the build took about 10 kB per
-cell. Its run covers the load and vertex association, linker, particle-flow
-builder, pile-up weights, sorter and packer of one sector. The regionizer,
-the event sequencer and the instance registers around them have not been run
-from X at gate level.
+The regionizer at three regions was synthesized with its hierarchy and one
+module per parameter set, as in the full-size run (35 modules), in 2,021 s and
+2.1 GB. A flat synthesis of it did not get through ABC within its hour.
+
+The instance test with the regionizer netlist (``make gate-regionizer``,
+1,976,545 cells) does not fit in the 10 GB we allow a build, so ``make gate``
+fails on it. The top-level verilation alone reached 8.5 GB, and the build was
+stopped twice while two of its 28 hierarchical blocks were being verilated,
+at 10,773 MB with ``GATE_JOBS`` at 2 and at 11,198 MB after 161 s with
+``GATE_JOBS`` at 1, which make did not pass down to the verilation of the
+blocks. Each of those runs reads the whole 53 MB netlist again. The
+regionizer netlist has therefore not run the instance test, and the five
+other region pipelines have not run it at gate level either.
 
 Register copies
 ~~~~~~~~~~~~~~~

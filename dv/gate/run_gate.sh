@@ -1,14 +1,18 @@
 #!/usr/bin/env bash
-# Gate-level test in Verilator: run_gate.sh instance|UNIT <netlist> [plusargs]
+# Gate-level test in Verilator: run_gate.sh instance|instance_pipe|instance_regionizer|UNIT <netlist> [plusargs]
 # A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
-# of its RTL.
+# of its RTL. instance_pipe and instance_regionizer run the instance testbench
+# with the netlist of brm_region_pipe in sector 0, or of brm_regionizer, and the
+# RTL everywhere else.
 set -u
 cd "$(dirname "$0")/../.."
-bench=${1:?usage: run_gate.sh instance|UNIT <netlist> [plusargs]}
-netlist=${2:?usage: run_gate.sh instance|UNIT <netlist> [plusargs]}
+usage="usage: run_gate.sh instance|instance_pipe|instance_regionizer|UNIT <netlist> [plusargs]"
+bench=${1:?$usage}
+netlist=${2:?$usage}
 shift 2
 build=${GATE_BUILD:-${BUILD:-build}/gate}/$bench
 jobs=${GATE_JOBS:-2}
+memory_limit_gb=${GATE_MEMORY_GB:-10}
 export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL gate $bench: FLOW_HOME not set"; exit 1; fi
@@ -16,6 +20,8 @@ if [ ! -s "$netlist" ]; then echo "FAIL gate $bench: no netlist $netlist"; exit 
 if [ "$bench" = instance ]; then
   top=tb_instance
   sources="dv/tb/brm_tb_pkg.sv dv/tb/tb_instance.sv"
+elif [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
+  top=tb_instance
 elif [ -f "dv/unit/$bench/files.f" ]; then
   # Testbench files only, with no RTL and no bound checker, because the
   # checkers read registers that synthesis renames. The load bench reads
@@ -38,18 +44,100 @@ yosys -q -l "$build/cells.log" -p "read_liberty -ignore_miss_func \
   || { echo "FAIL gate $bench: cell models"; exit 1; }
 
 # Build
-started=$SECONDS
-/usr/bin/time -v -o "$build/build_time.txt" bash -c "
-  verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
+if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
+  # Every netlist module takes a gate_ prefix, so that it cannot meet an RTL
+  # module or a bound checker of the same name. For the pipeline the RTL module
+  # becomes brm_region_pipe_rtl, and dv/gate/region_pipe_swap.v picks one of
+  # the two by sector. The pile-up monitor is left out because it reads
+  # pipeline nets. For the regionizer the netlist top keeps its own name, and
+  # the RTL below it and the checkers bound there are left out.
+  sed -E 's/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/' \
+    "$netlist" > "$build/gate_netlist.v"
+  expand_list() {
+    local line
+    while read -r line; do
+      case $line in
+        -f\ *) expand_list < "${line#-f }" ;;
+        [-+]* | "") ;;
+        *) echo "$line" ;;
+      esac
+    done
+  }
+  expand_list < dv/tb/instance.f > "$build/instance_files.txt"
+  if [ "$bench" = instance_pipe ]; then
+    sed -E 's/^module brm_region_pipe\b/module brm_region_pipe_rtl/' rtl/brm_region_pipe.v \
+      > "$build/brm_region_pipe_rtl.v"
+    dropped="rtl/brm_region_pipe.v dv/checkers/brm_pu_monitor.sv"
+    added="$build/gate_netlist.v $build/brm_region_pipe_rtl.v dv/gate/region_pipe_swap.v"
+  else
+    sed -i -E 's/^module gate_brm_regionizer\b/module brm_regionizer/' "$build/gate_netlist.v"
+    dropped=""
+    for unit in regionizer region_filter ingress crosspoint concentrator trunc_store region_out; do
+      dropped="$dropped rtl/brm_$unit.v"
+    done
+    for checker in ingress credit crosspoint concentrator trunc_store region_out; do
+      dropped="$dropped dv/checkers/brm_${checker}_chk.sv"
+    done
+    added="$build/gate_netlist.v"
+  fi
+  for file in $dropped; do
+    grep -q -x "$file" "$build/instance_files.txt" || { echo "FAIL gate $bench: $file not in dv/tb/instance.f"; exit 1; }
+  done
+  grep -v -x -F -f <(tr ' ' '\n' <<< "$dropped" | grep .) "$build/instance_files.txt" > "$build/files.f"
+  printf '%s\n' "$build/cells.v" $added >> "$build/files.f"
+
+  # Each netlist module of over 20,000 lines is verilated once as a
+  # hierarchical block of its own and shared by all its copies.
+  cp dv/tb/brm_hier.vlt "$build/hier.vlt"
+  awk '/^module / {name = $2; sub(/\(.*/, "", name); start = NR}
+       /^endmodule/ && name != "" {if (NR - start > 20000) print name; name = ""}' "$build/gate_netlist.v" \
+    | sed 's/.*/hier_block -module "&"/' >> "$build/hier.vlt"
+  verilate="verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN -O2 \
+    --hierarchical $build/hier.vlt --output-split 20000 --output-split-cfuncs 2000 \
+    -f $build/files.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top"
+  compile="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+else
+  verilate="verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN \
     --output-split 20000 --output-split-cfuncs 2000 \
-    $build/cells.v $netlist dv/models/fakeram7_64x256.v $sources \
-    --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
-  make -j $jobs -C $build -f V$top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $build/build.log 2>&1"
+    $build/cells.v $netlist dv/models/fakeram7_64x256.v $sources"
+  compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+fi
+
+# The resident memory of the whole build is watched, and a build past
+# GATE_MEMORY_GB is stopped, so a netlist too big for the machine fails here
+# instead of pushing other jobs out. The hierarchical blocks are verilated
+# GATE_JOBS at a time, and each of those runs reads every source again.
+tree_pids() {
+  pstree -lp "$1" 2> /dev/null | grep -o '([0-9]*)' | tr -d '()'
+}
+started=$SECONDS
+/usr/bin/time -v -o "$build/build_time.txt" bash -c "
+  $verilate --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
+  make -j $jobs -C $build -f V$top.mk $compile >> $build/build.log 2>&1" &
+builder=$!
+tree_peak=0
+stopped=0
+while kill -0 "$builder" 2> /dev/null; do
+  resident=$(tree_pids "$builder" | xargs -r ps -o rss= -p 2> /dev/null | awk '{sum += $1} END {print int(sum / 1024)}')
+  [ "${resident:-0}" -gt "$tree_peak" ] && tree_peak=$resident
+  if [ "${resident:-0}" -gt $((memory_limit_gb * 1024)) ]; then
+    stopped=1
+    tree_pids "$builder" | tac | xargs -r kill 2> /dev/null
+    break
+  fi
+  sleep 5
+done
+wait "$builder"
 status=$?
 build_seconds=$((SECONDS - started))
+if [ $stopped -eq 1 ]; then
+  echo "FAIL gate $bench: build stopped after $build_seconds s with $tree_peak MB resident, over $memory_limit_gb GB"
+  exit 1
+fi
 build_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build_time.txt")
-echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB" > "$build/figures.txt"
+echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB in one process, $tree_peak MB in all" > "$build/figures.txt"
 if [ $status -ne 0 ] || [ ! -x "$build/V$top" ]; then
   echo "FAIL gate $bench: build failed after $build_seconds s, peak $((${build_peak:-0} / 1024)) MB"
   tail -20 "$build/build.log"
