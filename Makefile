@@ -184,5 +184,10 @@ $(PIPE_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_region_pipe $@
 
+# Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
+.PHONY: pnr
+pnr:
+	@bash syn/pnr.sh
+
 clean:
 	rm -rf $(BUILD)
