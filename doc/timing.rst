@@ -983,7 +983,18 @@ A few units have so many port bits that the pins do not fit around a die at
 40% utilization (the placer needs two routing tracks per pin on M4 and M5).
 These get a lower core utilization in the third column of the list, so the
 die grows until the pins fit. For example, the configuration banks alone give
-``brm_pf_builder.small`` 3,912 of its 4,932 port bits.
+``brm_pf_builder.small`` 3,912 of its 4,932 port bits. ``brm_reset_copy`` gets
+4% for another reason, because its one flop is wider than a core at 40%.
+
+The pin placer of the flow puts each pin near the cells it connects to. On a
+unit whose connected pins outnumber the tracks near those cells, it fills
+stretches of edge at every other track and leaves the router no way out. A
+unit with ``spread`` in the fourth column of the list has its pins placed by
+``syn/spread_pins.tcl`` instead. That script deals the pins out evenly over
+the four edges, alternating between two layers per edge (M5 and M7 at the
+bottom and top, M4 and M6 at the sides), with the connected pins interleaved
+among the unconnected ones. It stops the flow when a layer would need pins
+closer than two tracks apart.
 
 Each unit runs with ``PNR_JOBS`` threads (two by default) and has a time-out
 in the list, which ``PNR_TIMEOUT`` overrides. Units run one after the other,
@@ -998,8 +1009,8 @@ can be checked while it goes on or after it ends.
 Sign-off
 ~~~~~~~~
 
-After routing, the script loads the routed database with the flow's own
-loader, extracts parasitics with OpenRCX and the platform's rules, and times
+After routing, ``syn/signoff.tcl`` loads the routed database with the flow's
+own loader, extracts parasitics with OpenRCX and the platform's rules, and times
 the layout with propagated clocks at the slow corner (SS, 0.63 V, 100 C) and
 the fast corner (FF, 0.77 V, 0 C). A unit passes when every check below
 holds:
@@ -1140,12 +1151,17 @@ Results
 ~~~~~~~
 
 The figures below come from ``make pnr`` runs of ``syn/pnr.sh`` with this
-SDC and config, on a machine shared with other builds at a load of about 17
-on eight cores. ``brm_pf_builder.small`` ran with ``PNR_JOBS=2`` while the
-list ran smallest first with ``PNR_JOBS=1`` beside it. Setup and hold are the
-worst slack at the slow (WC) and fast (BC) corner on extracted parasitics,
-core area is in square micrometres, and DRC is the count of the detailed
-router. No unit that reached routing had an unrouted net.
+SDC and config, in three rounds. ``brm_tm_pulses`` to ``brm_link_rx.mu`` were
+run first, one after the other with ``PNR_JOBS=1``, on a machine shared with
+other builds at a load of about 17 on eight cores. ``brm_tm_slot`` to
+``brm_min_tree`` and ``brm_pu_sum`` were run next, four at a time on an
+otherwise idle machine. The RTL of these units has not changed since. The
+copies, ``brm_event_seq`` and the units from ``brm_concentrator`` on were run
+last on the RTL of this tree, two at a time with ``PNR_JOBS`` at 2 or 3, at a
+load of 20 to 27. Setup and hold are the worst slack at the slow (WC) and
+fast (BC) corner on extracted parasitics, core area is in square
+micrometres, and DRC is the count of the detailed router. No unit that
+reached routing had an unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1159,6 +1175,24 @@ router. No unit that reached routing had an unrouted net.
      - Routed nets
      - DRC
      - Result
+   * - ``brm_reset_copy``
+     - 3
+     - 8.0
+     - 6%
+     - 1862.9 / 1937.3
+     - 42.5 / 33.1
+     - 5
+     - 0
+     - pass
+   * - ``brm_strobe_copy.pipe``
+     - 298
+     - 77.0
+     - 56%
+     - 1748.5 / 1894.2
+     - 44.4 / 36.8
+     - 363
+     - 0
+     - pass
    * - ``brm_tm_pulses``
      - 113
      - 30.0
@@ -1268,14 +1302,23 @@ router. No unit that reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_event_seq``
-     - 3,103
-     - 1110.1
-     - 43%
-     - 1447.1 / 1752.3
-     - 53.7 / 34.6
-     - 3,209
+     - 2,858
+     - 1021.9
+     - 42%
+     - 1022.5 / 1287.9
+     - 50.2 / 32.1
+     - 2,966
      - 0
      - pass
+   * - ``brm_concentrator``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
    * - ``brm_pu_sum``
      - 6,063
      - 1899.0
@@ -1285,15 +1328,140 @@ router. No unit that reached routing had an unrouted net.
      - 7,191
      - 0
      - pass
+   * - ``brm_pu_lane``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_region_out.mu``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_sort_layer``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_ingress.mu``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_tm_lane``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_pf_builder.small``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_spy``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_pu_back``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_ingress``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_packer``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_pipe_load``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_tm_collector``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_region_out.clu``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
+   * - ``brm_trunc_store``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
 
-The last 6 rows come from a second run of the same script on the RTL of this
-tree, with four units at a time on an otherwise idle machine. The detailed
-router had left 2,700 violations on ``brm_pf_builder.small`` after its first
-pass, so that unit has no figures. These units of the list have not been run to
-the end on this version: ``brm_concentrator``, ``brm_pu_lane``, ``brm_region_out.mu``,
-``brm_sort_layer``, ``brm_ingress.mu``, ``brm_tm_lane``, ``brm_spy``,
-``brm_pu_back``, ``brm_ingress``, ``brm_packer``, ``brm_pipe_load``,
-``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store``.
+``brm_event_seq`` took two runs. The first reached the stubborn-tile passes of
+the detailed router with two M1 spacing violations left and stopped at its
+time-out of 1800 s. With 3600 s the router cleared them, after 37 minutes of
+detailed routing at this load. ``brm_reset_copy`` first stopped in the
+floorplan, because its flop did not fit a core at 40%.
+
+The rows marked "not run" have no layout on this tree.
 
 The spread of the clock leaves within a unit is at most 11.1 ps at the fast
 corner (``brm_link_rx.mu``), within the 16 ps that the minimum input delay

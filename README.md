@@ -132,7 +132,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,120,730 cells (4,831,021 per instance), 2.5 % above the per-unit roll-up. Slow-corner slack: 739.4 ps for the instance with the regionizer as a black box, 74.4 ps for the regionizer alone (unbuffered `close` fanout, see known issues), 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 2,956 s, peak 1.9 GB. | `make synth-full` |
 | Gate-level test of the netlist | one top-level test | the `tm_distributor` and `tm_collector` unit tests pass on their netlists. The instance test was not run (see known issues). | `make gate-units` |
 | Start from X in Icarus | every control output known after reset | the distributor, collector and CSR (865 control bits) and one region pipeline (449,464 cells, 21 control bits) pass. The instance was not run. | `make xstart-pipe`, `make xstart` (which fails on its instance bench, see known issues) |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 14 of 29 pass, worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_pf_builder.small` did not finish routing, and 14 units were not run to the end. | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 16 of 31 pass, worst hold 16.0 ps (`brm_link_rx`, slow corner). 15 units have not been run to the end on this tree (see known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 30.4 minutes on eight cores (228 CPU-minutes), passing. The two-core time of this tree was not measured (see known issues). | `.ci/run` |
 
 `make pnr` places and routes units up to 40,000 cells whole. The larger ones
@@ -143,13 +143,15 @@ its `.clu` and `.mu` variants, `brm_crosspoint`, `brm_concentrator` and
 `brm_pu_normalize`, `brm_sorter` by `brm_sort_layer`, `brm_inst_regs` by
 `brm_counter`, `brm_tm_distributor` by `brm_tm_lane`, `brm_tm_slot` and
 `brm_tm_pulses`, and `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
-4 clusters). The per-unit layout figures are in `doc/timing.rst`.
+4 clusters). `brm_strobe_copy.pipe`, the widest strobe copy, stands for the
+others. The per-unit layout figures are in `doc/timing.rst`.
 
-The rows of `make synth`, `make synth-full`, the gate-level runs and `make pnr`
-were measured on the RTL before two changes of this release, the size
-parameters of `brm_pf_builder` (its default size is unchanged) and the
-collector's count of cut events. `make pnr` had the first of them. Every other
-row was measured on this tree.
+The rows of `make synth`, `make synth-full` and the gate-level runs were
+measured on the RTL before two changes of this release, the size parameters of
+`brm_pf_builder` (its default size is unchanged) and the collector's count of
+cut events. The `make pnr` row counts 13 units from earlier runs whose RTL has
+not changed since and the rest from runs on this tree. Every other row was
+measured on this tree.
 
 Every miss of the weighted-pT figure is a neutral whose alpha lies less than
 0.13 above the band's median, where its weight is below 0.025 and its
@@ -163,7 +165,7 @@ known weakness. None of them corrupts data or hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 14 of the 29 units of its list | The port hold constraints now count from a clock leaf of the unit, and the four units that failed hold before pass. `brm_pf_builder.small` stopped in detailed routing with about 2,700 violations after its first pass, probably at the 4,932 pins around its edge. The 14 units from `brm_concentrator` on in the list were not run to the end. About 30,000 cells route in an hour here, and the list did not fit in the time it was given. |
+| `make pnr` has signed off 16 of the 31 units of its list | 15 units have not been run to the end on this tree. About 3,000 cells took 48 minutes from synthesis to sign-off at a machine load of 20 to 27, and the list did not fit in the time it was given. `brm_concentrator` left 4,555 violations after the first pass of the detailed router at 40% utilization and was stopped, and it is run again at 25%. |
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB. The regionizer is timed alone and the rest of the instance with the regionizer as a black box, so paths between the two are timed only against the port budgets. |
 | Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
 | The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
