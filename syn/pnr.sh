@@ -41,7 +41,12 @@ run_unit() {
   [ -z "$utilization" ] || [ "$utilization" = - ] || vars+=(CORE_UTILIZATION="$utilization")
   [ "$pins" != spread ] || vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl")
 
-  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || return
+  local status=0
+  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || status=$?
+  if [ $status = 124 ]; then
+    echo "ERROR time-out after ${PNR_TIMEOUT:-${limit:-3600}} s" >> "$dir/flow.log"
+  fi
+  [ $status = 0 ] || return
   timeout 1800 "${flow[@]}" "${vars[@]}" run RUN_SCRIPT="$root/syn/signoff.tcl" RUN_LOG_NAME_STEM=6_signoff > "$dir/signoff.log" 2>&1
 }
 
@@ -53,9 +58,13 @@ slack() {
 report_unit() {
   local unit=$1 module=${1%%.*} dir=$build/$1
   local log=$dir/signoff.log drc_report=$dir/reports/asap7/${1%%.*}/base/5_route_drc.rpt
+  if [ ! -d "$dir" ]; then
+    echo "FAIL $unit: not run"
+    return 1
+  fi
   if [ ! -s "$dir/results/asap7/$module/base/5_route.odb" ]; then
     echo "FAIL $unit: no routed layout," \
-      "$(grep -s -h -m1 -E '^\[?ERROR|Error:' "$dir"/logs/asap7/*/base/*.log "$dir/flow.log" | head -1 | cut -c1-120)"
+      "$(grep -s -h -m1 -E '^\[?ERROR|Error:' "$dir"/logs/asap7/*/base/*.log "$dir/flow.log" | tail -1 | cut -c1-120)"
     return 1
   fi
   if [ ! -f "$drc_report" ] || [ ! -s "$log" ]; then
