@@ -29,17 +29,18 @@ flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLO
 
 run_unit() {
   local unit=$1 module=${1%%.*} dir=$build/$1
-  local list params limit utilization pins
+  local list params limit utilization pins density
   list=$(grep -l -x "rtl/$module.v" rtl/*.f | grep -v -x rtl/brm.f | head -1)
   params=$(awk -v u="$unit" '$1 == u && $2 != "-" { gsub(/[,=]/, " ", $2); print $2 }' syn/units.txt)
-  read -r limit utilization pins <<< "$(awk -v u="$unit" '$1 == u { print $2, $3, $4 }' syn/pnr_units.txt)"
+  read -r limit utilization pins density <<< "$(awk -v u="$unit" '$1 == u { print $2, $3, $4, $5 }' syn/pnr_units.txt)"
   rm -rf "$dir"
   mkdir -p "$dir"
   [ -n "$list" ] || return
   local vars=(UNIT="$module" WORK_HOME="$dir" VERILOG_TOP_PARAMS="$params"
         UNIT_FILES="$(grep -v -e '^[-+]' -e '^[[:space:]]*$' "$list" | tr '\n' ' ')")
-  [ -z "$utilization" ] || [ "$utilization" = - ] || vars+=(CORE_UTILIZATION="$utilization")
+  [ "${utilization:--}" = - ] || vars+=(CORE_UTILIZATION="$utilization")
   [ "$pins" != spread ] || vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl")
+  [ "${density:--}" = - ] || vars+=(PLACE_DENSITY="$density")
 
   local status=0
   timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || status=$?
