@@ -996,6 +996,11 @@ bottom and top, M4 and M6 at the sides), with the connected pins interleaved
 among the unconnected ones. It stops the flow when a layer would need pins
 closer than two tracks apart.
 
+A unit whose wiring is too dense for the detailed router gets a lower
+placement density in the fifth column. The placer packs the cells to that
+density whatever the die size, so a lower core utilization alone leaves them
+as close together as before and only adds empty core around them.
+
 Each unit runs with ``PNR_JOBS`` threads (two by default) and has a time-out
 in the list, which ``PNR_TIMEOUT`` overrides. Units run one after the other,
 and two lists can be run side by side with separate calls. The flow is run
