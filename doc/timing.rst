@@ -1334,14 +1334,14 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_pu_lane``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 6,598
+     - 2016.1
+     - 40%
+     - 699.3 / 1398.8
+     - 62.9 / 35.4
+     - 6,681
+     - 0
+     - pass
    * - ``brm_region_out.mu``
      - –
      - –
