@@ -1316,14 +1316,14 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_concentrator``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 4,860
+     - 2587.5
+     - 22%
+     - 115.1 / 859.6
+     - 72.4 / 36.5
+     - 5,568
+     - 0
+     - pass
    * - ``brm_pu_sum``
      - 6,063
      - 1899.0
@@ -1466,14 +1466,53 @@ time-out of 1800 s. With 3600 s the router cleared them, after 37 minutes of
 detailed routing at this load. ``brm_reset_copy`` first stopped in the
 floorplan, because its flop did not fit a core at 40%.
 
-The rows marked "not run" have no layout on this tree.
+``brm_concentrator`` took three runs to route. Its cells carry about three and
+a half times the wire per unit of cell area of ``brm_event_seq`` (49 mm over
+571 µm² of cells at 40% utilization), nearly all of it on M2 and M3, because
+each selection slot can take the head of any crosspoint. Every run had spread
+pins:
 
-The spread of the clock leaves within a unit is at most 11.1 ps at the fast
-corner (``brm_link_rx.mu``), within the 16 ps that the minimum input delay
-allows for. At the slow corner it reaches 20.7 ps on the same unit, more than
-the allowance, but there the flop's clock-to-output delay is far above the
-fast-corner figure that the 30 ps rests on, and every unit run so far meets
-hold at both corners.
+.. list-table::
+   :header-rows: 1
+
+   * - Utilization
+     - Placement density
+     - Violations after each pass of the detailed router
+     - End
+   * - 40%
+     - 0.60
+     - 4,555
+     - stopped during the second pass
+   * - 25%
+     - 0.60
+     - 4,750
+     - stopped during the second pass
+   * - 20%
+     - 0.30
+     - 3,331, 817, 900, 21, 0
+     - routed after 77 minutes of detailed routing, passes
+
+About three quarters of the violations of the first pass were end-of-line
+rules on M2. The second run showed that a larger die alone does not help,
+because the placer still packs the cells to the placement density. The
+spread-out placement costs setup slack on the port-to-port path of the
+concentrator, which has 115.1 ps left at the slow corner.
+
+``brm_region_out.mu`` ran out of time in detailed routing, with 2,175
+violations after the first pass (1,026 of them end-of-line rules on M2 and
+81 spacing violations on M1) and REGION_OUT_MU_LAST. It was started at 4800 s
+because ``brm_pu_lane`` of about the same size took 62 minutes at this load,
+but the router needed more passes.
+
+The rows marked "not run" have no layout on this tree. They were left out
+for time, at about an hour per 6,000 cells under the load of these runs.
+
+The spread of the clock leaves within a unit is at most 14.3 ps at the fast
+corner (``brm_concentrator``), within the 16 ps that the minimum input delay
+allows for. At the slow corner it reaches 20.7 ps on ``brm_link_rx.mu``,
+more than the allowance, but there the flop's clock-to-output delay is far
+above the fast-corner figure that the 30 ps rests on, and every unit run so
+far meets hold at both corners.
 
 ``brm_region_filter`` and ``brm_pu_normalize`` have no flop, so their port
 delays count from the ideal clock edge.
