@@ -1343,14 +1343,14 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_region_out.mu``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 6,892
+     - 2532.9
+     - 42%
+     - 1151.3 / 1611.9
+     - 54.2 / 36.4
+     - 6,949
+     - 0
+     - pass
    * - ``brm_sort_layer``
      - –
      - –
@@ -1492,24 +1492,23 @@ pins:
      - 3,331, 817, 900, 21, 0
      - routed after 77 minutes of detailed routing, passes
 
-About three quarters of the violations of the first pass were end-of-line
-rules on M2. The second run showed that a larger die alone does not help,
-because the placer still packs the cells to the placement density. The
-spread-out placement costs setup slack on the port-to-port path of the
-concentrator, which has 115.1 ps left at the slow corner.
+About 60% of the violations of the first pass were end-of-line rules on M2.
+The second run showed that a larger die alone does not help, because the
+placer still packs the cells to the placement density. The port-to-port path
+of the concentrator (``s_head_data`` to ``m_pop``) has 115.1 ps left at the
+slow corner, against 314.6 ps after synthesis.
 
-``brm_region_out.mu`` ran out of time in detailed routing, with 2,175
-violations after the first pass (1,026 of them end-of-line rules on M2 and
-81 spacing violations on M1) and REGION_OUT_MU_LAST. It was started at 4800 s
-because ``brm_pu_lane`` of about the same size took 62 minutes at this load,
-but the router needed more passes.
+``brm_region_out.mu`` needed five passes of the detailed router (2,175, 355,
+272, 7 and 0 violations) and finished about a minute inside its time-out of
+4800 s. The first pass had 81 spacing violations on M1, which the later passes
+cleared.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
 
 The spread of the clock leaves within a unit is at most 14.3 ps at the fast
 corner (``brm_concentrator``), within the 16 ps that the minimum input delay
-allows for. At the slow corner it reaches 20.7 ps on ``brm_link_rx.mu``,
+allows for. At the slow corner it reaches 20.9 ps on ``brm_region_out.mu``,
 more than the allowance, but there the flop's clock-to-output delay is far
 above the fast-corner figure that the 30 ps rests on, and every unit run so
 far meets hold at both corners.

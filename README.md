@@ -132,7 +132,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,120,730 cells (4,831,021 per instance), 2.5 % above the per-unit roll-up. Slow-corner slack: 739.4 ps for the instance with the regionizer as a black box, 74.4 ps for the regionizer alone (unbuffered `close` fanout, see known issues), 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 2,956 s, peak 1.9 GB. | `make synth-full` |
 | Gate-level test of the netlist | one top-level test | the `tm_distributor` and `tm_collector` unit tests pass on their netlists. The instance test was not run (see known issues). | `make gate-units` |
 | Start from X in Icarus | every control output known after reset | the distributor, collector and CSR (865 control bits) and one region pipeline (449,464 cells, 21 control bits) pass. The instance was not run. | `make xstart-pipe`, `make xstart` (which fails on its instance bench, see known issues) |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 18 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_region_out.mu` ran out of time in detailed routing, and 12 units have not been run on this tree (see known issues). | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 19 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). 12 units have not been run on this tree (see known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 30.4 minutes on eight cores (228 CPU-minutes), passing. The two-core time of this tree was not measured (see known issues). | `.ci/run` |
 
 `make pnr` places and routes units up to 40,000 cells whole. The larger ones
@@ -165,7 +165,7 @@ known weakness. None of them corrupts data or hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 18 of the 31 units of its list | `brm_region_out.mu` reached its time-out of 4800 s in detailed routing with 2,175 violations after the first pass and about 1,200 during the second. `brm_sort_layer`, `brm_ingress.mu`, `brm_tm_lane`, `brm_pf_builder.small`, `brm_spy`, `brm_pu_back`, `brm_ingress`, `brm_packer`, `brm_pipe_load`, `brm_tm_collector`, `brm_region_out.clu` and `brm_trunc_store` have not been run on this tree. At a machine load of 20 to 27 a unit of about 6,000 cells took an hour, and the list did not fit in the time it was given. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length, and it is now listed at 20% with spread pins, untried. |
+| `make pnr` has signed off 19 of the 31 units of its list | `brm_sort_layer`, `brm_ingress.mu`, `brm_tm_lane`, `brm_pf_builder.small`, `brm_spy`, `brm_pu_back`, `brm_ingress`, `brm_packer`, `brm_pipe_load`, `brm_tm_collector`, `brm_region_out.clu` and `brm_trunc_store` have not been run on this tree. At a machine load of 20 to 27 a unit of about 6,000 cells took an hour, and the list did not fit in the time it was given. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length. It is now listed at 20% with spread pins, which has not been tried. |
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB. The regionizer is timed alone and the rest of the instance with the regionizer as a black box, so paths between the two are timed only against the port budgets. |
 | Regionizer paths with 74.4 ps of slack after synthesis | Every such path starts at the `close` input, whose net reaches 217 pins per store and has no buffer tree before placement. Layout buffers that net. We would register `close` once per region if layout of the regionizer showed a problem, but the regionizer is too large to lay out here whole. |
 | The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
