@@ -229,5 +229,10 @@ $(INST_UNITS_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists
 	  python3 syn/extract_netlist.py $(GATE_NETLIST) $$unit $@.$$unit && cat $@.$$unit >> $@.part || exit 1; \
 	done; mv $@.part $@; rm -f $@.brm_*
 
+# Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
+.PHONY: pnr
+pnr:
+	@bash syn/pnr.sh
+
 clean:
 	rm -rf $(BUILD)

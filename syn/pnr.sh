@@ -29,61 +29,26 @@ flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$FLO
 
 run_unit() {
   local unit=$1 module=${1%%.*} dir=$build/$1
-  local list params limit utilization
+  local list params limit utilization pins density
   list=$(grep -l -x "rtl/$module.v" rtl/*.f | grep -v -x rtl/brm.f | head -1)
   params=$(awk -v u="$unit" '$1 == u && $2 != "-" { gsub(/[,=]/, " ", $2); print $2 }' syn/units.txt)
-  read -r limit utilization <<< "$(awk -v u="$unit" '$1 == u { print $2, $3 }' syn/pnr_units.txt)"
+  read -r limit utilization pins density <<< "$(awk -v u="$unit" '$1 == u { print $2, $3, $4, $5 }' syn/pnr_units.txt)"
   rm -rf "$dir"
   mkdir -p "$dir"
   [ -n "$list" ] || return
   local vars=(UNIT="$module" WORK_HOME="$dir" VERILOG_TOP_PARAMS="$params"
         UNIT_FILES="$(grep -v -e '^[-+]' -e '^[[:space:]]*$' "$list" | tr '\n' ' ')")
-  [ -z "$utilization" ] || vars+=(CORE_UTILIZATION="$utilization")
+  [ "${utilization:--}" = - ] || vars+=(CORE_UTILIZATION="$utilization")
+  [ "$pins" != spread ] || vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl")
+  [ "${density:--}" = - ] || vars+=(PLACE_DENSITY="$density")
 
-  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || return
-  cat > "$dir/signoff.tcl" << 'EOF'
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 5_route.odb 5_route.sdc
-set_propagated_clock [all_clocks]
-define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
-write_spef $::env(RESULTS_DIR)/5_route.spef
-read_spef $::env(RESULTS_DIR)/5_route.spef
-
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set cells 0
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if { [$master getType] ni {CORE_WELLTAP CORE_SPACER} } {
-    incr cells
-    set area [expr { $area + double([$master getWidth]) * [$master getHeight] }]
-  }
-}
-set core [$block getCoreArea]
-set core_area [expr { double([$core dx]) * [$core dy] }]
-set routed 0
-foreach net [$block getNets] {
-  if { [$net getSigType] ni {POWER GROUND} && [$net getWire] ne "NULL" } {
-    incr routed
-  }
-}
-puts [format "SIZE %d %.1f %.1f %d %d" $cells [expr { $core_area / $dbu / $dbu }] \
-  [expr { 100.0 * $area / $core_area }] $routed [expr { ![design_is_routed -verbose] }]]
-
-foreach corner $::env(CORNERS) {
-  report_clock_latency -scenes $corner > $::env(REPORTS_DIR)/signoff_latency_$corner.rpt
-  foreach delay {max min} {
-    report_checks -scenes $corner -path_delay $delay -group_path_count 10 \
-      -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 \
-      > $::env(REPORTS_DIR)/signoff_${delay}_$corner.rpt
-    set path [lindex [find_timing_paths -scenes $corner -path_delay $delay] 0]
-    puts [format "SLACK %s %s %.1f" $corner $delay [get_property $path slack]]
-  }
-}
-EOF
-  timeout 1800 "${flow[@]}" "${vars[@]}" run RUN_SCRIPT="$dir/signoff.tcl" RUN_LOG_NAME_STEM=6_signoff > "$dir/signoff.log" 2>&1
+  local status=0
+  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || status=$?
+  if [ $status = 124 ]; then
+    echo "ERROR time-out after ${PNR_TIMEOUT:-${limit:-3600}} s" >> "$dir/flow.log"
+  fi
+  [ $status = 0 ] || return
+  timeout 1800 "${flow[@]}" "${vars[@]}" run RUN_SCRIPT="$root/syn/signoff.tcl" RUN_LOG_NAME_STEM=6_signoff > "$dir/signoff.log" 2>&1
 }
 
 slack() {
@@ -94,9 +59,13 @@ slack() {
 report_unit() {
   local unit=$1 module=${1%%.*} dir=$build/$1
   local log=$dir/signoff.log drc_report=$dir/reports/asap7/${1%%.*}/base/5_route_drc.rpt
+  if [ ! -d "$dir" ]; then
+    echo "FAIL $unit: not run"
+    return 1
+  fi
   if [ ! -s "$dir/results/asap7/$module/base/5_route.odb" ]; then
     echo "FAIL $unit: no routed layout," \
-      "$(grep -s -h -m1 -E '^\[?ERROR|Error:' "$dir"/logs/asap7/*/base/*.log "$dir/flow.log" | head -1 | cut -c1-120)"
+      "$(grep -s -h -m1 -E '^\[?ERROR|Error:' "$dir"/logs/asap7/*/base/*.log "$dir/flow.log" | tail -1 | cut -c1-120)"
     return 1
   fi
   if [ ! -f "$drc_report" ] || [ ! -s "$log" ]; then
