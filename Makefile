@@ -46,7 +46,7 @@ VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fat
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The regionizer test runs six times longer without optimization (889 against
 # 147 CPU-seconds), so its coverage build is compiled at -O1. Its mutants keep
-# -O0, because their runs stop at the first failure, mostly within cycles.
+# -O0, because a killed mutant stops at its first failed check.
 VMAKE_FLAGS_regionizer := $(if $(filter 1,$(COVERAGE)),OPT_FAST=-O1)
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))

@@ -18,19 +18,58 @@ builds only what it needs.
 Builds
 ------
 
-Most of the CI time goes into the C++ compiles of the verilated testbenches,
-so every build of a run shares one ccache folder (``build/ccache``). Unit
-testbenches are compiled without optimization, because most of them run for
-seconds and the longest, the regionizer's, for about three minutes. The Verilator lint of ``brm_top`` reads the instance as a module of
-ports only, written by Yosys from the RTL, because Verilator would otherwise
+Most of the CI time goes into Verilator and the C++ compiles of the
+testbenches. Every testbench is built exactly once in a run. A unit testbench
+has its own make rule, and the instance and chip testbenches are built by
+``dv/tb/run_tb.sh --build`` and ``dv/tb/run_chip.sh --build``. Every line of
+``dv/top_tests.txt`` runs from those two builds, the accuracy runs included.
+All builds of a run share one ccache folder (``build/ccache``), and
+``.ci/run`` prints its hits and misses at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Build
+     - C++ split
+     - Optimization
+   * - Unit testbenches and mutants
+     - 150,000
+     - ``-O0``
+   * - Regionizer testbench with coverage
+     - 150,000
+     - ``-O1``, setup code ``-O0``
+   * - Instance and chip hierarchical blocks
+     - 100,000
+     - ``-O1``, setup code ``-O0``
+   * - Instance and chip testbench modules
+     - none
+     - ``-O0``
+
+Every build keeps a loop of more than four passes as a loop
+(``--unroll-count 4``). Verilator unrolls loops of up to 64 passes by
+default, and in the regionizer, with its many crosspoints and region outputs,
+that made most of the generated code. With the option the instance block is
+145 MB of C++ instead of 258 MB and verilates in 73 CPU-seconds instead of
+184, and the regionizer's coverage build verilates in about a minute instead
+of twelve. Loops are slow without optimization, which is why the regionizer
+testbench with coverage, whose test runs for minutes, is compiled at
+``-O1``. The other unit tests run for seconds.
+
+The testbench module of the instance and chip builds is one coroutine, because
+Verilator inlines every task into its initial block, and no split can cut it.
+It is compiled at ``-O0``. The chip's is about 480,000 lines and takes about
+eight CPU-minutes, the longest single compile of a run.
+
+The Verilator lint of ``brm_top`` reads the instance as a module of ports
+only, written by Yosys from the RTL, because Verilator would otherwise
 elaborate each of the six instances on its own. The instance itself is linted
 whole.
 
 A unit testbench is a folder ``dv/unit/NAME`` with a ``files.f`` and a top
 module ``tb_NAME``, and it is picked up without further changes. A top-level
 test is a line of ``dv/top_tests.txt`` with its name, its runner and the
-runner's arguments. The instance and chip testbenches are built once, and
-every test line runs from that build. ``make test`` ends with a count of
+runner's arguments. ``make test`` ends with a count of
 passed and failed tests. A test with no result, for example because its build
 failed, counts as failed unless ``dv/known_failures.txt`` lists it with its
 reason.
@@ -71,11 +110,13 @@ build.
 
 Each mutant is a make job that copies the tree, applies its row, rebuilds only
 its unit testbench and runs it. A mutant starts after its unit's own build, so
-the unit tests get the cores first. Mutants are built without coverage, which
-Verilator translates about three times faster (106 s against 322 s for the
-regionizer testbench), and the mutants of one unit differ in one or two
-generated files, so most of their compiles come from the cache. A mutant that the test does not fail
-survives. A survivor needs a new test, or a proof in ``dv/mutants/equiv.sh``
+the unit tests get the cores first. Mutants are built without coverage and at
+``-O0``, because a killed mutant stops at its first failed check. The mutants of one unit run one after another, so that
+each rebuild finds in the cache the compiled files that its change leaves
+alone. How many that is depends on the module. A concentrator mutant, for
+example, changes the code of every region output, which was 107 of the 213
+files of one regionizer build. A mutant that the test
+does not fail survives. A survivor needs a new test, or a proof in ``dv/mutants/equiv.sh``
 (Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
 equivalent to the original, listed with its reason in
 ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
