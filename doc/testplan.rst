@@ -617,13 +617,13 @@ keeps the events in flight with their age and id and no counter of the unit.
        cycles after the schedule's start cycle less its offset, TLAST on beat
        47, and TVALID on no other cycle, also for an instance that stops
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
-     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
      - ``brm_tm_collector_chk``: ``a_event_beats``, ``a_event_last``
      - ``brm_tm_collector.v``: output TVALID also needs the instance beat.
        Induction fails at the lane TVALID assertion (``lane2``).
    * - Every beat carries the id of its event, in grid order
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
-     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
      - ``brm_tm_collector_chk``: ``a_event_id``
      - ``brm_tm_collector.v``: the event id at the start is taken from the
        queue head after the pop. Induction fails at the id assertion

@@ -12,7 +12,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 lane0: read_slang -I . --top brm_tm_collector_formal -G Lane=0 brm_tm_pulses.v brm_tm_collector.v brm_tm_collector_formal.sv
