@@ -679,7 +679,7 @@ keeps the events in flight with their age and id and no counter of the unit.
        and the substitution flags, and an event counts at most one
        substitution and one order error
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
-     - smtbmc yices, unbounded (k-induction, 3 steps)
+     - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
      - ``brm_tm_collector_chk``: ``a_forwarded``, ``a_null``,
        ``a_subst_counted``, ``a_order_counted``
      - Not run
