@@ -106,18 +106,20 @@ test that must catch it, the file and line, the class (control or data), the
 old text and the new text. ``dv/mutants/draw.sh`` draws the lines with
 ``shuf`` and picks each fault from a fixed list of operators. Rows are only
 added, and a row leaves the table only if its line is gone or it does not
-build.
+build. ``make mutants`` fails on such a row until it has left. Rows 7 and 61
+left when the sequencer's start flop and the regionizer's close flop moved
+into the strobe copies.
 
 Each mutant is a make job that copies the tree, applies its row, rebuilds only
 its unit testbench and runs it. A mutant starts after its unit's own build, so
 the unit tests get the cores first. Mutants are built without coverage and at
-``-O0``, because a killed mutant stops at its first failed check. The mutants of one unit run one after another, so that
-each rebuild finds in the cache the compiled files that its change leaves
-alone. How many that is depends on the module. A concentrator mutant, for
-example, changes the code of every region output, which was 107 of the 213
-files of one regionizer build. A mutant that the test
-does not fail survives. A survivor needs a new test, or a proof in ``dv/mutants/equiv.sh``
-(Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
+``-O0``, because a killed mutant stops at its first failed check. The mutants
+of one unit run one after another, so that each rebuild finds in the cache
+the compiled files that its change leaves alone. How many that is depends on
+the module. A concentrator mutant, for example, changes the code of every
+region output, which was 107 of the 213 files of one regionizer build. A
+mutant that the test does not fail survives. A survivor needs a new test, or
+a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
 equivalent to the original, listed with its reason in
 ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
 waived rows, each with its reason.
