@@ -38,11 +38,11 @@ export TB_COVERAGE_FLAGS := $(COV_VFLAGS)
 
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
-                --output-split 150000 --output-split-cfuncs 2000 --unroll-count 4 $(COV_VFLAGS)
+                --output-split 150000 --output-split-cfuncs 2000 $(COV_VFLAGS)
 # Unit testbenches run for seconds, so their C++ is compiled without
 # optimization, and in large files because every file loads the precompiled
-# header of the whole model. Loops of more than four passes stay loops in the
-# C++, which makes the regionizer's model 42 % smaller.
+# header of the whole model. They keep Verilator's default loop unrolling,
+# because the inst_regs test fails with --unroll-count 4 (see the known issues).
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The regionizer test runs six times longer without optimization (889 against
 # 147 CPU-seconds), so its coverage build is compiled at -O1. Its mutants keep

@@ -46,13 +46,13 @@ All builds of a run share one ccache folder (``build/ccache``), and
      - none
      - ``-O0``
 
-Every build keeps a loop of more than four passes as a loop
+The instance and chip builds keep a loop of more than four passes as a loop
 (``--unroll-count 4``). Verilator unrolls loops of up to 64 passes by
 default, and in the regionizer, with its many crosspoints and region outputs,
 that made most of the generated code. With the option the instance block is
 145 MB of C++ instead of 258 MB and verilates in 73 CPU-seconds instead of
-184, and the regionizer's coverage build verilates in about a minute instead
-of twelve. Loops are slow without optimization, which is why the regionizer
+184. The unit testbenches keep the default, because the ``inst_regs`` test
+fails when it is built with the option (see the README's known issues). Loops are slow without optimization, which is why the regionizer
 testbench with coverage, whose test runs for minutes, is compiled at
 ``-O1``. The other unit tests run for seconds.
 
