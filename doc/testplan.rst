@@ -371,7 +371,8 @@ design can survive the stale read and write plausible counts, but valgrind
 reports it there too.
 
 The target is 90 % of the lines and of the branches, both in total and for
-``brm_instance.v`` and ``brm_top.v`` on their own. Exclusions are listed in
+``brm_instance.v`` on its own. ``brm_top.v`` has no flop of its own, because
+each instance registers its own reset copies, so it counts as structural. Exclusions are listed in
 ``dv/coverage/exclusions.txt``, one a line with the file, a source line or
 range, and the reason. ``make coverage`` fails when:
 

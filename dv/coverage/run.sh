@@ -6,8 +6,10 @@ build=${BUILD:-build}
 cov=$build/coverage
 exclusions=dv/coverage/exclusions.txt
 target=90
-# Files that must reach the target on their own as well as in the total
-own_target="rtl/brm_instance.v rtl/brm_top.v"
+# Files that must reach the target on their own as well as in the total.
+# brm_top.v has no flop of its own since each instance registers its reset
+# copies, so it counts as structural.
+own_target="rtl/brm_instance.v"
 rm -rf "$cov"
 mkdir -p "$cov"
 
