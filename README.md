@@ -133,7 +133,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Gate-level test of the netlist | one top-level test | the `tm_distributor` and `tm_collector` unit tests pass on their netlists. The instance test was not run (see known issues). | `make gate-units` |
 | Start from X in Icarus | every control output known after reset | the distributor, collector and CSR (865 control bits) and one region pipeline (449,464 cells, 21 control bits) pass. The instance was not run. | `make xstart-pipe`, `make xstart` (which fails on its instance bench, see known issues) |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 14 of 29 pass, worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_pf_builder.small` did not finish routing, and 14 units were not run to the end. | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 30.4 minutes on eight cores (228 CPU-minutes), passing. The two-core time of this tree was not measured (see known issues). | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 187 CPU-minutes (user and system) and 97 minutes on six of the eight cores of a machine shared with other jobs, passing. Measured on this tree before the collector proofs moved from yices to bitwuzla, which takes about 7.5 CPU-minutes off. Not yet measured on two cores on this tree (see known issues). | `.ci/run` |
 
 `make pnr` places and routes units up to 40,000 cells whole. The larger ones
 are covered through their sub-units or at reduced size: `brm_region_out` by
@@ -169,7 +169,7 @@ known weakness. None of them corrupts data or hangs the block.
 | The instance netlist has no gate-level test and no start from X | The instance would need about 50 GB in Icarus and hours to build in Verilator. `make xstart` therefore fails on its instance bench. The chip-level units pass their unit tests at gate level, and they and one region pipeline (449,464 cells) leave an all-X start with every control output known. The region pipeline run checks reset only. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
 | The test plan's top-level column names more cover points than the top-level tests hit | The merged coverage counts a point hit by any test. Run alone, the top-level tests miss 15 points that the plan lists under them (for example `c_tm_slot_unlock` under `chip_errors` and `c_store_force_close` under `inst_one_region`), which their unit tests hit. |
-| `make lint test elab` takes longer than ten minutes, and `.ci/run` on two cores probably takes more than 100 minutes | The instance and chip testbench builds alone take about 21 and 26 CPU-minutes with coverage built in. The whole `.ci/run` takes 228 CPU-minutes, which is at least 114 minutes on two cores. A two-core run of the tree before the mutants were built without coverage was stopped after 65 minutes with 19 of 34 tests and 20 of 58 mutants done. The two-core time of this tree was not measured. |
+| `.ci/run` needs about 180 CPU-minutes, and its two-core time is not yet measured on this tree | The measured run took 187 CPU-minutes, so two cores need at least 94 minutes. The mutants take 59 of them, 42 for the ten regionizer rows, because a fault in a module with many instances changes most of the regionizer's generated code and every rebuild verilates the whole testbench. The chip and instance testbench builds take 25 and 18, and the chip build spends about eight of its minutes on the testbench module, one coroutine compiled at `-O0`. `make lint test elab` alone takes about 106 CPU-minutes, which is more than its ten-minute aim even on eight cores. |
 | Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The collector compares an instance's event id on beat 0 only | The interface requires TUSER to stay the same over the 48 beats of an event, and the collector proof assumes it. A stream that changed its id later in an event would be passed through. |
