@@ -287,7 +287,9 @@ module tb_inst_regs;
     shadow_before = shadow_vec();
     copy = presetn && commit_req && !ack_m && (cycle >= drain_free);
 
-    if (!cfg_rst_n) begin
+    // Both resets come from their own inputs, because cfg_rst_n is a wire and
+    // still holds the previous cycle's value if a reset changed just now.
+    if (!rst_n && !presetn) begin
       bank_m[0] = default_vec();
       bank_m[1] = default_vec();
       epoch_m   = 1'b0;
@@ -421,10 +423,24 @@ module tb_inst_regs;
     ev_link_framing = 21'($urandom);
     ev_link_id = 21'($urandom);
     ev_drops_valid = ($urandom % 3) == 0;
-    for (int i = 0; i < N_DROP_CNT; i++)
-      ev_drops[DROP_W*i+:DROP_W] = ($urandom % 4 == 0) ? 9'($urandom) : 9'($urandom % 3);
-    for (int i = 0; i < N_DROP_CNT; i++)
-      ev_late_drops[LATE_W*i+:LATE_W] = ($urandom % 5 == 0) ? LATE_W'($urandom % 5) : '0;
+
+    // Every draw goes to a narrow variable first. Verilator 5.052 calls $urandom
+    // twice for a field of a wide vector that crosses a 32-bit word, and once for
+    // equal conditions of an unrolled loop, so the stimulus changed with unrolling.
+    for (int i = 0; i < N_DROP_CNT; i++) begin
+      int unsigned pick;
+      logic [DROP_W-1:0] drop;
+      pick = $urandom;
+      drop = (pick % 4 == 0) ? 9'($urandom) : 9'($urandom % 3);
+      ev_drops[DROP_W*i+:DROP_W] = drop;
+    end
+    for (int i = 0; i < N_DROP_CNT; i++) begin
+      int unsigned pick;
+      logic [LATE_W-1:0] late;
+      pick = $urandom;
+      late = (pick % 5 == 0) ? LATE_W'($urandom % 5) : '0;
+      ev_late_drops[LATE_W*i+:LATE_W] = late;
+    end
   endtask
 
   // Wait for the acknowledge and drop the request one cycle later, as brm_csr does
