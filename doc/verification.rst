@@ -51,10 +51,20 @@ The instance and chip builds keep a loop of more than four passes as a loop
 default, and in the regionizer, with its many crosspoints and region outputs,
 that made most of the generated code. With the option the instance block is
 145 MB of C++ instead of 258 MB and verilates in 73 CPU-seconds instead of
-184. The unit testbenches keep the default, because the ``inst_regs`` test
-fails when it is built with the option (see the README's known issues). Loops are slow without optimization, which is why the regionizer
-testbench with coverage, whose test runs for minutes, is compiled at
-``-O1``. The other unit tests run for seconds.
+184. The unit testbenches keep the default. Loops are slow without
+optimization, which is why the regionizer testbench with coverage, whose test
+runs for minutes, is compiled at ``-O1``. The other unit tests run for
+seconds.
+
+Verilator 5.052 can call ``$urandom`` more or fewer times than the source
+says, and a testbench can then draw different stimulus with different loop
+options. It calls ``$urandom`` once for each 32-bit word when the result is
+assigned straight to a field of a vector wider than 64 bits and the field
+crosses a word boundary. It also evaluates equal conditions of adjacent
+statements once, even when they call ``$urandom``, and an unrolled loop makes
+such statements. We therefore draw into a narrow variable and assign the field
+from it (``ev_drops`` in the ``inst_regs`` testbench is an example).
+``$urandom_range`` is not affected.
 
 The testbench module of the instance and chip builds is one coroutine, because
 Verilator inlines every task into its initial block, and no split can cut it.

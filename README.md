@@ -133,7 +133,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,198 s with 7.1 GB resident, run in 201 s. The same test with the regionizer netlist does not fit in 10 GB (see known issues). The `tm_distributor` and `tm_collector` unit tests pass on their netlists. | `make gate-pipe`, `make gate` (which fails on `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 19 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). 12 units have not been run on this tree (see known issues). | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 187 CPU-minutes (user and system) and 97 minutes on six cores of a machine shared with other jobs, passing, on the tree with the build cuts before the register copies were merged. On two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores) the tree with the register copies merged took 94.6 minutes and 180 CPU-minutes, and failed, because `inst_regs` fails when built with `--unroll-count 4` and coverage failed with it (see known issues). The unit testbenches now keep the default unrolling, and a whole run of this tree has not been measured. | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 187 CPU-minutes (user and system) and 97 minutes on six cores of a machine shared with other jobs, passing, on the tree with the build cuts before the register copies were merged. On two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores) the tree with the register copies merged took 94.6 minutes and 180 CPU-minutes, and failed, because the `inst_regs` bench failed when built with `--unroll-count 4`, and coverage failed with it. That bench had a race in its own model, which has since been fixed. The unit testbenches now keep the default unrolling, and a whole run of this tree has not been measured. | `.ci/run` |
 
 `make pnr` places and routes units up to 40,000 cells whole. The larger ones
 are covered through their sub-units or at reduced size: `brm_region_out` by
@@ -173,7 +173,6 @@ known weakness. None of them corrupts data or hangs the block.
 | The instance test has not run with the regionizer netlist | Its Verilator build (1,976,545 cells of netlist) passed the 10 GB we allow a build and was stopped, at 10,773 MB and at 11,198 MB in two attempts, because every hierarchical block is verilated from the whole 53 MB netlist and the top-level verilation alone takes 8.5 GB. `make gate` therefore fails on `gate-regionizer`. The instance test has run at gate level with one of the six region pipelines only. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
 | `.ci/run` takes more than 150 CPU-minutes, and on two cores about 100 minutes or more | The whole run takes 180 to 187 CPU-minutes against a target of 150. It fits two cores, in 94.6 minutes in the one measured run, with little margin, and the unit testbenches have since gone back to the default unrolling, which costs the regionizer bench and its mutants more. The mutants take 59 CPU-minutes, 42 of them for the ten regionizer rows, because a fault in a module with many instances changes nearly all the generated code of the regionizer bench, and each row re-verilates and recompiles most of it. The chip testbench module compiles as one coroutine of about 480,000 lines for about 8 CPU-minutes. All CPU figures were taken on a loaded machine, where the same work cost up to twice the CPU time of a quiet one. |
-| The instance registers unit test fails when built with `--unroll-count 4` | With the loop option that the instance and chip builds use, `inst_regs` reads the defaults in epoch 0 at cycle 42,719 where it expects epoch 1 and the committed banks. Built with Verilator's default unrolling it passes, so the unit testbenches keep the default. The cause, a Verilator code generation difference or a dependence of the bench or the RTL on the random initial state, has not been found. |
 | Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
