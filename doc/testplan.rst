@@ -9,10 +9,12 @@ The bound checkers in ``dv/checkers`` carry the assertions, and they also
 carry the cover points that show each interesting case really happened. They
 are bound in the unit testbenches and in the instance and chip testbenches.
 The chip testbench reaches the checkers inside ``brm_instance`` because
-Verilator verilates each hierarchical block from the testbench's own file
-list, bind statements included. Only the accuracy dump
-(``brm_pu_monitor``) is left out of the chip, because its six instances would
-write the same files.
+Verilator verilates each hierarchical block from the testbench's file list,
+bind statements included. Both testbenches read the same list, so the
+accuracy dump (``brm_pu_monitor``) is bound in the chip too. It writes only
+when ``+dump`` names a folder, which only the accuracy runs of the instance
+testbench do, because the six instances of the chip would write the same
+files.
 
 The tables below list the block's features in the order an event meets them.
 For each feature they name the unit tests, the top-level tests and the cover

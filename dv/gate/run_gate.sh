@@ -63,7 +63,7 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
       esac
     done
   }
-  expand_list < dv/tb/instance.f > "$build/instance_files.txt"
+  expand_list < dv/tb/bench.f > "$build/instance_files.txt"
   if [ "$bench" = instance_pipe ]; then
     sed -E 's/^module brm_region_pipe\b/module brm_region_pipe_rtl/' rtl/brm_region_pipe.v \
       > "$build/brm_region_pipe_rtl.v"
@@ -81,7 +81,7 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
     added="$build/gate_netlist.v"
   fi
   for file in $dropped; do
-    grep -q -x "$file" "$build/instance_files.txt" || { echo "FAIL gate $bench: $file not in dv/tb/instance.f"; exit 1; }
+    grep -q -x "$file" "$build/instance_files.txt" || { echo "FAIL gate $bench: $file not in dv/tb/bench.f"; exit 1; }
   done
   grep -v -x -F -f <(tr ' ' '\n' <<< "$dropped" | grep .) "$build/instance_files.txt" > "$build/files.f"
   printf '%s\n' "$build/cells.v" $added >> "$build/files.f"

@@ -17,7 +17,8 @@ done
 # six instances (dv/tb/brm_hier.vlt). As in run_tb.sh, the testbench module's
 # own files are compiled at -O0 because its initial block is one huge
 # coroutine. Loops stay loops past four passes, as in run_tb.sh. Under make the
-# compiles share its job slots.
+# compiles share its job slots. The file list and options must stay those of
+# run_tb.sh, so that the blocks' compiles come from the compiler cache.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
 
@@ -27,12 +28,13 @@ build_tb() {
   rm -rf "$build/obj"
   mkdir -p "$build/obj"
   verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
     --output-split 100000 --output-split-cfuncs 2000 --unroll-count 4 \
-    -f dv/tb/chip.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=Vtb_chip \
+    -f dv/tb/bench.f dv/tb/brm_main.cpp \
     --top-module tb_chip --Mdir "$build/obj" -o Vtb_chip > "$build/build.log" 2>&1 \
     && printf 'Vtb_chip___024root__%%.o: override %s\n' "OPT_FAST = -O0" \
       "VK_PCH_I_FAST = -include Vtb_chip__pch.h" > "$build/obj/tb_top.mk" \
+    && echo "brm_main.o: CPPFLAGS += -DBRM_MODEL=Vtb_chip" >> "$build/obj/tb_top.mk" \
     && make $jobs -C "$build/obj" -f Vtb_chip.mk -f tb_top.mk \
       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/build.log" 2>&1 \
     || { echo "FAIL build tb_chip"; tail -40 "$build/build.log"; rm -f "$build/obj/Vtb_chip"; exit 1; }
@@ -43,7 +45,7 @@ build_tb() {
 stale() {
   local f
   [[ -x $build/obj/Vtb_chip ]] || return 0
-  for f in dv/tb/chip.f dv/tb/brm_hier.vlt dv/tb/brm_main.cpp dv/coverage/scope.vlt $(grep -hv '^[-+]' dv/tb/chip.f) rtl/*.f rtl/*.v rtl/*.vh; do
+  for f in dv/tb/bench.f dv/tb/brm_hier.vlt dv/tb/brm_main.cpp dv/coverage/scope.vlt $(grep -hv '^[-+]' dv/tb/bench.f) rtl/*.f rtl/*.v rtl/*.vh; do
     [[ -f $f && $f -nt $build/obj/Vtb_chip ]] && return 0
   done
   return 1

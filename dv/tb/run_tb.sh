@@ -7,7 +7,7 @@ cd "$(dirname "$0")/../.."
 
 top=tb_instance
 build=${TB_BUILD:-${BUILD:-build}/tb}/instance
-filelist=${TB_FILELIST:-dv/tb/instance.f}
+filelist=${TB_FILELIST:-dv/tb/bench.f}
 seed=1
 for arg in "$@"; do
   case $arg in
@@ -24,6 +24,12 @@ done
 # loops (--unroll-count 4), which takes the instance block from 258 to 145 MB
 # of C++ and its Verilator run from 184 to 73 CPU-seconds. Under make the
 # compiles share its job slots.
+#
+# The chip testbench (run_chip.sh) reads the same file list, both testbench
+# modules included, with the same options, and the model class reaches
+# brm_main.cpp through tb_top.mk rather than -CFLAGS. The hierarchical blocks
+# then come out nearly the same in both builds, and the second build takes
+# most of their compiles from the compiler cache. Keep the two scripts in step.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
 
@@ -37,10 +43,11 @@ build_tb() {
   verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 --hierarchical dv/tb/brm_hier.vlt $coverage \
     --output-split 100000 --output-split-cfuncs 2000 --unroll-count 4 \
-    -f "$filelist" dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top \
+    -f "$filelist" dv/tb/brm_main.cpp \
     --top-module "$top" --Mdir "$build" -o "V$top" > "$build/build.log" 2>&1 \
     && printf 'V%s___024root__%%.o: override %s\n' "$top" "OPT_FAST = -O0" \
       "$top" "VK_PCH_I_FAST = -include V${top}__pch.h" > "$build/tb_top.mk" \
+    && echo "brm_main.o: CPPFLAGS += -DBRM_MODEL=V$top" >> "$build/tb_top.mk" \
     && make $jobs -C "$build" -f "V$top.mk" -f tb_top.mk \
       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/build.log" 2>&1 \
     || { echo "FAIL build $top"; tail -40 "$build/build.log"; rm -f "$build/V$top"; exit 1; }

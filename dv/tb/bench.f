@@ -1,5 +1,8 @@
 -f rtl/brm.f
 dv/models/fakeram7_64x256.v
+dv/checkers/brm_tm_distributor_chk.sv
+dv/checkers/brm_tm_collector_chk.sv
+dv/checkers/brm_csr_chk.sv
 dv/checkers/brm_link_rx_chk.sv
 dv/checkers/brm_event_seq_chk.sv
 dv/checkers/brm_ingress_chk.sv
@@ -17,4 +20,6 @@ dv/checkers/brm_inst_regs_chk.sv
 dv/checkers/brm_pu_monitor.sv
 dv/checkers/brm_spy_chk.sv
 dv/tb/brm_tb_pkg.sv
+dv/tb/brm_chip_pkg.sv
 dv/tb/tb_instance.sv
+dv/tb/tb_chip.sv

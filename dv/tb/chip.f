@@ -1,22 +1,0 @@
--f rtl/brm.f
-dv/models/fakeram7_64x256.v
-dv/checkers/brm_tm_distributor_chk.sv
-dv/checkers/brm_tm_collector_chk.sv
-dv/checkers/brm_csr_chk.sv
-dv/checkers/brm_link_rx_chk.sv
-dv/checkers/brm_event_seq_chk.sv
-dv/checkers/brm_ingress_chk.sv
-dv/checkers/brm_credit_chk.sv
-dv/checkers/brm_crosspoint_chk.sv
-dv/checkers/brm_concentrator_chk.sv
-dv/checkers/brm_trunc_store_chk.sv
-dv/checkers/brm_linker_chk.sv
-dv/checkers/brm_pf_front_chk.sv
-dv/checkers/brm_pu_weight_chk.sv
-dv/checkers/brm_sorter_chk.sv
-dv/checkers/brm_packer_chk.sv
-dv/checkers/brm_inst_regs_chk.sv
-dv/checkers/brm_spy_chk.sv
-dv/tb/brm_tb_pkg.sv
-dv/tb/brm_chip_pkg.sv
-dv/tb/tb_chip.sv
