@@ -39,15 +39,24 @@ export TB_COVERAGE_FLAGS := $(COV_VFLAGS)
 VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique \
                 --output-split 150000 --output-split-cfuncs 2000 $(COV_VFLAGS)
+# Loops of more than four passes stay loops in the units listed here, as in the
+# instance and chip builds. The others keep Verilator's default unrolling,
+# because the inst_regs test fails with --unroll-count 4 (see the known issues).
+LOOP_UNITS   := regionizer
+unit_vflags   = $(if $(filter $(1),$(LOOP_UNITS)),--unroll-count 4) $(if $(MUTANT),$(MUTANT_VFLAGS_$(1)))
 # Unit testbenches run for seconds, so their C++ is compiled without
 # optimization, and in large files because every file loads the precompiled
-# header of the whole model. They keep Verilator's default loop unrolling,
-# because the inst_regs test fails with --unroll-count 4 (see the known issues).
+# header of the whole model.
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The regionizer test runs six times longer without optimization (889 against
 # 147 CPU-seconds), so its coverage build is compiled at -O1. Its mutants keep
 # -O0, because a killed mutant stops at its first failed check.
 VMAKE_FLAGS_regionizer := $(if $(filter 1,$(COVERAGE)),OPT_FAST=-O1)
+# A regionizer mutant changes one module with many instances. Its build keeps
+# the modules that the table mutates out of line (dv/mutants/regionizer.vlt),
+# so the code of the others is the same from one row to the next and comes
+# from the compiler cache. Without DFG optimization it also verilates faster.
+MUTANT_VFLAGS_regionizer := -fno-dfg dv/mutants/regionizer.vlt
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
@@ -71,7 +80,7 @@ all: lint test elab
 define unit_rule
 $(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
 	@rm -rf $(BUILD)/$(1); mkdir -p $(BUILD)/$(1)
-	+@$(VERILATOR) $(VFLAGS_TB) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) \
+	+@$(VERILATOR) $(VFLAGS_TB) $(call unit_vflags,$(1)) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) \
 	    > $(BUILD)/$(1)/build.log 2>&1 \
 	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) $(VMAKE_FLAGS_$(1)) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "FAIL build $(1)"; tail -40 $(BUILD)/$(1)/build.log; }

@@ -26,6 +26,21 @@ has its own make rule, and the instance and chip testbenches are built by
 All builds of a run share one ccache folder (``build/ccache``), and
 ``.ci/run`` prints its hits and misses at the end.
 
+The instance and chip testbenches both verilate ``brm_instance``, the linker
+and the particle-flow builder as hierarchical blocks, and we make the second
+build take those compiles from the cache. Verilator puts every package of the
+file list into every block, and every checker bound inside a block becomes
+part of its code, so both testbenches read one list, ``dv/tb/bench.f``, with
+both testbench modules in it, and run Verilator with the same options. The
+model class reaches ``dv/tb/brm_main.cpp`` through the build's own makefile
+rather than ``-CFLAGS``, which would go into every compile. The blocks of the
+two builds then differ only in a few setup files, which hold a hash of each
+nested block's library and coverage points that name the build folder. In the last two-core CI
+log before this change, the chip build spent 524 CPU-seconds on the compile
+of its ``brm_instance`` block and 61 on the other two blocks. A consequence is
+that the chip testbench binds the same checkers as the instance testbench,
+the region output checker and the accuracy monitor included.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
@@ -51,10 +66,14 @@ The instance and chip builds keep a loop of more than four passes as a loop
 default, and in the regionizer, with its many crosspoints and region outputs,
 that made most of the generated code. With the option the instance block is
 145 MB of C++ instead of 258 MB and verilates in 73 CPU-seconds instead of
-184. The unit testbenches keep the default, because the ``inst_regs`` test
-fails when it is built with the option (see the README's known issues). Loops are slow without optimization, which is why the regionizer
-testbench with coverage, whose test runs for minutes, is compiled at
-``-O1``. The other unit tests run for seconds.
+184. The regionizer testbench takes the option too. With coverage its model
+is then 117 MB of C++ instead of 200 MB and verilates in about a minute
+instead of eight. The other unit testbenches keep the default, because
+the ``inst_regs`` test fails when it is built with the option (see the
+README's known issues). The units that take the option are one line of the
+Makefile (``LOOP_UNITS``). Loops are slow without optimization, which is why
+the regionizer testbench with coverage, whose test runs for minutes, is
+compiled at ``-O1``. The other unit tests run for seconds.
 
 The testbench module of the instance and chip builds is one coroutine, because
 Verilator inlines every task into its initial block, and no split can cut it.
@@ -116,9 +135,16 @@ the unit tests get the cores first. Mutants are built without coverage and at
 ``-O0``, because a killed mutant stops at its first failed check. The mutants
 of one unit run one after another, so that each rebuild finds in the cache
 the compiled files that its change leaves alone. How many that is depends on
-the module. A concentrator mutant, for example, changes the code of every
-region output, which was 107 of the 213 files of one regionizer build. A
-mutant that the test does not fail survives. A survivor needs a new test, or
+the module. Verilator inlines small modules into their parents, so a fault in
+a module with many instances changes most of the generated code of the
+regionizer testbench. The regionizer mutants are therefore built with the
+modules that the table mutates kept out of line (``dv/mutants/regionizer.vlt``
+and ``MUTANT_VFLAGS_regionizer`` in the Makefile). Each such module is then a
+class of its own, and a row changes only the files of its module. Between
+an ingress row and a concentrator row, for example, 26 of 175 files (17 of
+100 MB) differ. These builds also skip Verilator's DFG optimization, which
+takes the regionizer from 60 to 44 CPU-seconds of Verilator time. A mutant
+that the test does not fail survives. A survivor needs a new test, or
 a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
 equivalent to the original, listed with its reason in
 ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two

@@ -31,7 +31,7 @@ PY
   # Mutants are built without coverage, which verilates about three times
   # faster, and the mutants of one unit share their compiles through ccache.
   local bin=build/$test_name/Vtb_$test_name
-  make -C "$dir" BUILD=build COVERAGE=0 "$bin" > "$dir/build.log" 2>&1
+  make -C "$dir" BUILD=build COVERAGE=0 MUTANT=1 "$bin" > "$dir/build.log" 2>&1
   if [[ ! -x $dir/$bin ]]; then echo "nobuild $id"; return; fi
   if (cd "$dir" && bash dv/run_test.sh "$test_name" "$bin" "build/$test_name/run.log") > "$dir/run.log" 2>&1; then
     echo "survived $id"
