@@ -35,11 +35,12 @@ both testbench modules in it, and run Verilator with the same options. The
 model class reaches ``dv/tb/brm_main.cpp`` through the build's own makefile
 rather than ``-CFLAGS``, which would go into every compile. The blocks of the
 two builds then differ only in a few setup files, which hold a hash of each
-nested block's library and coverage points that name the build folder. In the last two-core CI
-log before this change, the chip build spent 524 CPU-seconds on the compile
-of its ``brm_instance`` block and 61 on the other two blocks. A consequence is
-that the chip testbench binds the same checkers as the instance testbench,
-the region output checker and the accuracy monitor included.
+nested block's library and coverage points that name the build folder. In the
+last two-core ``.ci/run`` before this change, the chip build spent 524
+CPU-seconds on the compile of its ``brm_instance`` block and 61 on the other
+two blocks. Note that the chip testbench therefore binds the same checkers as
+the instance testbench, the region output checker and the accuracy monitor
+included.
 
 .. list-table::
    :header-rows: 1
@@ -140,10 +141,12 @@ a module with many instances changes most of the generated code of the
 regionizer testbench. The regionizer mutants are therefore built with the
 modules that the table mutates kept out of line (``dv/mutants/regionizer.vlt``
 and ``MUTANT_VFLAGS_regionizer`` in the Makefile). Each such module is then a
-class of its own, and a row changes only the files of its module. Between
-an ingress row and a concentrator row, for example, 26 of 175 files (17 of
-100 MB) differ. These builds also skip Verilator's DFG optimization, which
-takes the regionizer from 60 to 44 CPU-seconds of Verilator time. A mutant
+class of its own, and a row changes only the files of its module, unless
+Verilator can fold the fault through the module boundary, as in the region
+filter rows. Between an ingress row and a concentrator row, for example, 26 of
+175 files (17 of 100 MB) differ. These builds also skip Verilator's DFG
+optimization, which takes the regionizer from 60 to 44 CPU-seconds of
+Verilator time. A mutant
 that the test does not fail survives. A survivor needs a new test, or
 a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
 equivalent to the original, listed with its reason in
