@@ -635,14 +635,21 @@ module tb_linker;
   function automatic logic [ObjW-1:0] near_obj(logic [ObjW-1:0] anchor, int deta, int dphi, int sector, int eta_low,
                                                int eta_high);
     int swap;
+    int unsigned flip_eta;
+    int unsigned flip_phi;
     if ($urandom % 2) begin
       swap = deta;
       deta = dphi;
       dphi = swap;
     end
     if ($urandom % 4 == 0) dphi += ($urandom % 2) ? 1 : -1;
-    if ($urandom % 2) deta = -deta;
-    if ($urandom % 2) dphi = -dphi;
+
+    // Both signs are drawn before use, because Verilator 5.052 evaluates
+    // equal $urandom conditions of adjacent statements once
+    flip_eta = $urandom;
+    flip_phi = $urandom;
+    if (flip_eta % 2) deta = -deta;
+    if (flip_phi % 2) dphi = -dphi;
     return make_obj(
         clamp(
             obj_eta(anchor) + deta, eta_low, eta_high
@@ -659,6 +666,7 @@ module tb_linker;
     region_case rc;
     int sector, band, style, eta_low, eta_high, radius, eta_c, lphi_c, step;
     int num_trk, num_clu, num_mu;
+    int unsigned pick;
     sector = rand_range(0, 5);
     band = rand_range(0, 2);
     rc = new_case($sformatf("random %0d", index), sector, band, $urandom % 2);
@@ -668,8 +676,10 @@ module tb_linker;
     step = style == 3 ? rand_range(2, 6) : 1;
     eta_c = rand_range(eta_low, eta_high);
     lphi_c = rand_range(LphiLow, LphiHigh);
-    num_trk = ($urandom % 3 == 0) ? NumTrk : rand_range(0, NumTrk);
-    num_clu = ($urandom % 3 == 0) ? NumClu : rand_range(0, NumClu);
+    pick = $urandom;
+    num_trk = (pick % 3 == 0) ? NumTrk : rand_range(0, NumTrk);
+    pick = $urandom;
+    num_clu = (pick % 3 == 0) ? NumClu : rand_range(0, NumClu);
     num_mu = rand_range(0, NumMu);
 
     for (int t = 0; t < NumTrk; t++)
@@ -709,12 +719,18 @@ module tb_linker;
       int link_phi = rc.tok[EpochBit] ? boundary_phi[1] : boundary_phi[0];
       int muon_eta = rc.tok[EpochBit] ? boundary_eta[3] : boundary_eta[2];
       int muon_phi = rc.tok[EpochBit] ? boundary_phi[3] : boundary_phi[2];
-      for (int c = 0; c < NumClu; c++)
-      if ($urandom % 2)
-        rc.clu[c] = near_obj(rc.trk[rand_range(0, NumTrk-1)], link_eta, link_phi, sector, eta_low, eta_high);
-      for (int m = 0; m < NumMu; m++)
-      if ($urandom % 2)
-        rc.mu[m] = near_obj(rc.trk[rand_range(0, NumTrk-1)], muon_eta, muon_phi, sector, eta_low, eta_high);
+      for (int c = 0; c < NumClu; c++) begin
+        int unsigned near;
+        near = $urandom;
+        if (near % 2)
+          rc.clu[c] = near_obj(rc.trk[rand_range(0, NumTrk-1)], link_eta, link_phi, sector, eta_low, eta_high);
+      end
+      for (int m = 0; m < NumMu; m++) begin
+        int unsigned near;
+        near = $urandom;
+        if (near % 2)
+          rc.mu[m] = near_obj(rc.trk[rand_range(0, NumTrk-1)], muon_eta, muon_phi, sector, eta_low, eta_high);
+      end
     end
 
     rc.trk_valid = (num_trk == NumTrk) ? '1 : NumTrk'((1 << num_trk) - 1);
