@@ -718,14 +718,20 @@ module tb_pf_front;
   function automatic region_case random_case(string name, int dut, int slot);
     region_case rc;
     int eta_low, eta_high, eta_c, lphi_c, radius;
+    int unsigned pick;
     logic [ObjW-1:0] list[];
     rc = new(name, dut, slot);
     band_range(slot, eta_low, eta_high);
     eta_c = rand_range(eta_low, eta_high);
     lphi_c = rand_range(LphiLow, LphiHigh);
     radius = ($urandom % 4 == 0) ? 400 : rand_range(5, 80);
-    rc.trk_cnt = ($urandom % 3 == 0) ? NumTrk : rand_range(0, NumTrk);
-    rc.clu_cnt = ($urandom % 3 == 0) ? NumClu : rand_range(0, NumClu);
+
+    // The count draws go through pick, because Verilator 5.052 evaluates
+    // equal $urandom conditions of adjacent statements once
+    pick = $urandom;
+    rc.trk_cnt = (pick % 3 == 0) ? NumTrk : rand_range(0, NumTrk);
+    pick = $urandom;
+    rc.clu_cnt = (pick % 3 == 0) ? NumClu : rand_range(0, NumClu);
     rc.mu_cnt = rand_range(0, NumMu);
 
     list = new[NumTrk];
