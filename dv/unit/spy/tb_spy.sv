@@ -144,9 +144,17 @@ module tb_spy;
     s_evt_id  = 32'(t0);
     out_start = (starts.size() != 0 && starts[0] + `BRM_T_OUT_FIRST - 2 == cycle);
     for (int k = 0; k < NLinks; k++) begin
+      logic [31:0] high;
+      logic [31:0] low;
       live_tvalid[k] = ($urandom_range(2, 0) != 0);
       live_tlast[k] = 1'($urandom);
-      live_tdata[64*k+:64] = {$urandom, $urandom};
+
+      // Both halves are drawn into narrow variables, because Verilator 5.052
+      // makes one or two draws of a concatenation into a wide vector depending
+      // on whether it unrolls the loop
+      high = $urandom;
+      low = $urandom;
+      live_tdata[64*k+:64] = {high, low};
     end
     #1;
     if (out_start) begin
