@@ -382,7 +382,16 @@ module tb_pipe_back (
       for (int i = 0; i < N_CAND; i++) w_cand[CAND_W*i+:CAND_W] <= cand_store[N_SLOTS*e+slot][i];
     end else begin
       w_tok <= 6'($urandom);
-      for (int i = 0; i < N_CAND; i++) w_cand[CAND_W*i+:CAND_W] <= CAND_W'({$urandom, $urandom});
+
+      // Filler goes through narrow variables, because Verilator 5.052 folds the
+      // unrolled loop into one wide draw with one word fewer than the calls
+      for (int i = 0; i < N_CAND; i++) begin
+        logic [31:0] high;
+        logic [31:0] low;
+        high = $urandom;
+        low  = $urandom;
+        w_cand[CAND_W*i+:CAND_W] <= CAND_W'({high, low});
+      end
     end
 
     // An output window on the first cycle out of reset finds an empty ring.
