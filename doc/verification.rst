@@ -64,7 +64,14 @@ crosses a word boundary. It also evaluates equal conditions of adjacent
 statements once, even when they call ``$urandom``, and an unrolled loop makes
 such statements. We therefore draw into a narrow variable and assign the field
 from it (``ev_drops`` in the ``inst_regs`` testbench is an example).
-``$urandom_range`` is not affected.
+Two calls in one concatenation (``{$urandom, $urandom}``) become one 64-bit
+draw when the result goes to a 64-bit variable. Into a field of a wide vector
+the count depends on the loop options, because an unrolled loop over the
+fields makes one draw per word of the whole vector and a rolled loop one per
+field. Such a field therefore takes each half from its own 32-bit variable
+(``live_tdata`` in the ``spy`` testbench).
+A vector filled 32 bits at a time on word boundaries gets exactly one draw
+per call. ``$urandom_range`` is not affected.
 
 The testbench module of the instance and chip builds is one coroutine, because
 Verilator inlines every task into its initial block, and no split can cut it.
