@@ -752,10 +752,14 @@ module tb_linker;
   task automatic random_banks();
     logic [ConeW-1:0] cone[4];
     for (int i = 0; i < 4; i++) begin
+      int unsigned pick;
       boundary_eta[i] = rand_range(0, (i < 2) ? 40 : 80);
       boundary_phi[i] = rand_range(0, (i < 2) ? 40 : 80);
+      // Drawn before use, because Verilator 5.052 moves an unrolled $urandom
+      // condition past the next iteration's draws
+      pick = $urandom;
       cone[i] = ConeW'(boundary_eta[i] * boundary_eta[i] + boundary_phi[i] * boundary_phi[i]);
-      if ($urandom % 8 == 0) cone[i] = ConeW'(rand_range(0, 400_000));
+      if (pick % 8 == 0) cone[i] = ConeW'(rand_range(0, 400_000));
     end
     set_banks(cone[0], cone[2], cone[1], cone[3]);
   endtask
