@@ -62,7 +62,9 @@ options. It calls ``$urandom`` once for each 32-bit word when the result is
 assigned straight to a field of a vector wider than 64 bits and the field
 crosses a word boundary. It also evaluates equal conditions of adjacent
 statements once, even when they call ``$urandom``, and an unrolled loop makes
-such statements. We therefore draw into a narrow variable and assign the field
+such statements, and it can move such a condition past the draws of the next
+iteration (the cone override in the ``linker`` testbench). We therefore draw
+into a narrow variable and assign the field
 from it (``ev_drops`` in the ``inst_regs`` testbench is an example).
 Two calls in one concatenation (``{$urandom, $urandom}``) become one 64-bit
 draw when the result goes to a 64-bit variable. Into a field of a wide vector
