@@ -33,6 +33,8 @@ else
 fi
 rm -rf "$build"
 mkdir -p "$build"
+build_path=$(cd "$build" && pwd)
+libraries=""
 
 # Cell models from the liberty functions, because Verilator does not take the
 # UDP tables of the platform's flop models
@@ -69,6 +71,7 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
       > "$build/brm_region_pipe_rtl.v"
     dropped="rtl/brm_region_pipe.v dv/checkers/brm_pu_monitor.sv"
     added="$build/gate_netlist.v $build/brm_region_pipe_rtl.v dv/gate/region_pipe_swap.v"
+    netlist_top=$build/gate_netlist.v
   else
     sed -i -E 's/^module gate_brm_regionizer\b/module brm_regionizer/' "$build/gate_netlist.v"
     dropped=""
@@ -78,7 +81,20 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
     for checker in ingress credit crosspoint concentrator trunc_store region_out; do
       dropped="$dropped dv/checkers/brm_${checker}_chk.sv"
     done
-    added="$build/gate_netlist.v"
+
+    # The regionizer netlist is too big to be read whole by every verilation,
+    # so it is cut below its top. Each ingress and each region output variant
+    # is verilated from its own modules into a library, and the top-level
+    # build reads only the library wrappers and the rest of the netlist.
+    python3 dv/gate/split_netlist.py "$build/gate_netlist.v" brm_regionizer "$build/split" \
+      > "$build/split.log" || { echo "FAIL gate $bench: netlist split"; exit 1; }
+    rm "$build/gate_netlist.v"
+    netlist_top=$build/split/brm_regionizer.v
+    added=$netlist_top
+    while read -r block; do
+      added="$added $build/lib/$block/$block.sv"
+      libraries="$libraries $build_path/lib/$block/lib$block.a"
+    done < "$build/split/blocks.txt"
   fi
   for file in $dropped; do
     grep -q -x "$file" "$build/instance_files.txt" || { echo "FAIL gate $bench: $file not in dv/tb/instance.f"; exit 1; }
@@ -86,16 +102,17 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   grep -v -x -F -f <(tr ' ' '\n' <<< "$dropped" | grep .) "$build/instance_files.txt" > "$build/files.f"
   printf '%s\n' "$build/cells.v" $added >> "$build/files.f"
 
-  # Each netlist module of over 20,000 lines is verilated once as a
-  # hierarchical block of its own and shared by all its copies.
+  # Each netlist module of over 20,000 lines that the top-level build reads
+  # is verilated once as a hierarchical block of its own and shared by all
+  # its copies.
   cp dv/tb/brm_hier.vlt "$build/hier.vlt"
   awk '/^module / {name = $2; sub(/\(.*/, "", name); start = NR}
-       /^endmodule/ && name != "" {if (NR - start > 20000) print name; name = ""}' "$build/gate_netlist.v" \
+       /^endmodule/ && name != "" {if (NR - start > 20000) print name; name = ""}' "$netlist_top" \
     | sed 's/.*/hier_block -module "&"/' >> "$build/hier.vlt"
   verilate="verilator --cc --exe --timing --assert -Irtl -Idv/checkers --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN -O2 \
     --hierarchical $build/hier.vlt --output-split 20000 --output-split-cfuncs 2000 \
-    -f $build/files.f dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top"
+    -f $build/files.f $libraries dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top"
   compile="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 else
   verilate="verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
@@ -105,17 +122,37 @@ else
   compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 fi
 
+# Netlist libraries, GATE_JOBS at a time
+build_library() {
+  local block=$1
+  mkdir -p "$build/lib"
+  verilator --cc --lib-create "$block" --top-module "$block" --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN -O2 \
+    --output-split 20000 --output-split-cfuncs 2000 --Mdir "$build/lib/$block" \
+    "$build/cells.v" "$build/split/$block.v" > "$build/lib/$block.log" 2>&1 &&
+    make -C "$build/lib/$block" -f "V$block.mk" "lib$block.a" \
+      OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/lib/$block.log" 2>&1 ||
+    { echo "library $block failed, see $build/lib/$block.log"; exit 255; }
+}
+build_model() {
+  if [ -s "$build/split/blocks.txt" ]; then
+    xargs -P "$jobs" -n 1 bash -c 'build_library "$0"' < "$build/split/blocks.txt" > "$build/build.log" 2>&1 ||
+      return 1
+  fi
+  $verilate --top-module $top --Mdir $build -o V$top >> $build/build.log 2>&1 &&
+    make -j $jobs -C $build -f V$top.mk $compile >> $build/build.log 2>&1
+}
+export -f build_library build_model
+export build jobs verilate top compile
+
 # The resident memory of the whole build is watched, and a build past
 # GATE_MEMORY_GB is stopped, so a netlist too big for the machine fails here
-# instead of pushing other jobs out. The hierarchical blocks are verilated
-# GATE_JOBS at a time, and each of those runs reads every source again.
+# instead of pushing other jobs out.
 tree_pids() {
   pstree -lp "$1" 2> /dev/null | grep -o '([0-9]*)' | tr -d '()'
 }
 started=$SECONDS
-/usr/bin/time -v -o "$build/build_time.txt" bash -c "
-  $verilate --top-module $top --Mdir $build -o V$top > $build/build.log 2>&1 &&
-  make -j $jobs -C $build -f V$top.mk $compile >> $build/build.log 2>&1" &
+/usr/bin/time -v -o "$build/build_time.txt" bash -c build_model &
 builder=$!
 tree_peak=0
 stopped=0
