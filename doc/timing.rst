@@ -719,10 +719,26 @@ For the pipeline it renames the RTL module to ``brm_region_pipe_rtl``, and
 pile-up monitor is left out, because it only writes the accuracy dump and
 reads nets inside the pipeline. For the regionizer the netlist top keeps its
 name, and the RTL below it and the six checkers bound there are left out.
-Each netlist module of more than 20,000 lines is verilated once as a
-hierarchical block of its own, so the 18 copies of a region output share one
-model. With the RTL files of the pipeline or of the regionizer passed in place of a
-netlist, both runs pass, so the swap alone changes nothing that the test sees.
+
+In the pipeline run, each netlist module of more than 20,000 lines is
+verilated once as a hierarchical block of its own. That does not work for the
+regionizer netlist (53 MB), because Verilator reads every source again for
+each hierarchical block, and its top-level run alone took 8.5 GB. We
+therefore cut the regionizer netlist below its top with
+``dv/gate/split_netlist.py``. Every module under ``brm_regionizer`` that
+flattens to more than 20,000 lines is written to a file of its own with the
+modules below it. These are the 20 ingress variants (51,000 to 118,000 lines
+each) and the three region output variants (48,000 to 363,000 lines). Each of
+them is verilated alone with ``--lib-create`` into a library, and the 18
+copies of a region output share one library. The top-level build then reads
+the RTL, the 9,923 lines left at the top of the netlist and the library
+wrappers only. The libraries draw their random initial state from the seed
+of the run, like the rest of the model.
+
+With the RTL files of the pipeline or of the regionizer passed in place of a
+netlist, both runs passed, so the swap alone changes nothing that the test
+sees. That was before the regionizer netlist was cut, and the cut has not
+been run on RTL.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
 ``brm_tm_distributor`` on their netlists from ``brm_top.v``. Any unit testbench
@@ -735,9 +751,8 @@ Verilator does not take the UDP tables of the platform's flop models, so
 ``run_gate.sh`` builds with cell models that Yosys writes from the liberty
 functions, and with the project's macro model. The resident memory of the
 whole build is watched, and a build past ``GATE_MEMORY_GB`` (10 GB by default)
-is stopped and fails. The hierarchical blocks are verilated two at a time,
-and each of those runs reads every source, the whole netlist included, so the
-size of the netlist file sets the memory of the build.
+is stopped and fails. The regionizer libraries are built ``GATE_JOBS`` at a
+time (2 by default).
 
 ``make xstart`` runs ``dv/gate/run_xstart.sh`` in Icarus with the platform's
 own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
@@ -1008,7 +1023,9 @@ of an earlier run, whose modules are the same in ``brm_top.v``, and none of
 the three units has changed since. Every other run used the RTL of this
 release. The ``instance`` and ``regionizer`` parts of its full-size run
 (``syn/synth_full.sh instance regionizer``) were passed as ``GATE_NETLIST``
-and ``REGIONIZER_SOURCE``. No ``top`` part was synthesized for this release,
+and ``REGIONIZER_SOURCE``, and the regionizer netlist that ``make
+synth-full`` wrote from them was passed to ``make gate`` as
+``REGIONIZER_NETLIST``. No ``top`` part was synthesized for this release,
 so the ``chip_units`` bench ran on the flat netlists of ``make synth`` for its
 three units (``syn/synth.sh brm_tm_distributor brm_tm_collector brm_csr``),
 joined into one file and passed as ``CHIP_NETLIST``. The four Icarus rows
@@ -1052,21 +1069,33 @@ wall time and the peak resident set of the largest process.
      - ``brm_region_pipe`` (sector 0), 448,528 cells, in Verilator
      - pass, 300 events checked, latency 295 cycles for every event, 122
        register checks
-     - 2,198 s and 2,987 MB (7,096 MB for the whole build), 201 s and 55 MB
+     - 2,621 s and 2,986 MB (7,151 MB for the whole build), 156 s and 55 MB
+   * - ``inst_random`` with the regionizer netlist (``make gate-regionizer``)
+     - ``brm_regionizer``, 1,976,545 cells, in Verilator as 23 libraries and
+       the top of the netlist
+     - pass, 300 events checked, latency 295 cycles for every event, 122
+       register checks
+     - 2,584 s and 1,791 MB (2,095 MB for the whole build), 161 s and 42 MB
 
 The regionizer at three regions was synthesized with its hierarchy and one
 module per parameter set, as in the full-size run (35 modules), in 2,021 s and
 2.1 GB. A flat synthesis of it did not get through ABC within its hour.
 
-The instance test with the regionizer netlist (``make gate-regionizer``,
-1,976,545 cells) does not fit in the 10 GB we allow a build, so ``make gate``
-fails on it. The top-level verilation alone reached 8.5 GB, and the build was
-stopped twice while two of its 28 hierarchical blocks were being verilated,
-at 10,773 MB with ``GATE_JOBS`` at 2 and at 11,198 MB after 161 s with
-``GATE_JOBS`` at 1, which make did not pass down to the verilation of the
-blocks. Each of those runs reads the whole 53 MB netlist again. The
-regionizer netlist has therefore not run the instance test, and the five
-other region pipelines have not run it at gate level either.
+The regionizer row is the first build of ``make gate-regionizer`` on this
+tree, which started with an empty compiler cache. Its 23 libraries took 34
+minutes, two at a time, and the largest of them, the track region output
+(363,468 lines), took 1,022 MB in Verilator. ``make gate`` then passed both
+of its runs in one call, and the pipeline row comes from that call. In it the
+regionizer run rebuilt in 679 s from the compiler cache (1,737 MB for the
+whole build) and ran in 157 s. Every build here had ``GATE_JOBS`` at 2 and
+``GATE_MEMORY_GB`` at 9.
+
+To check that the libraries are what runs, we rebuilt the library of the muon
+region output from a copy of its netlist with one line changed, so that the
+second valid bit into its store copied the first, and relinked the regionizer
+run with it. The scoreboard stopped the run at its first mismatch (stream 2,
+beat 18). A swap of the two lowest pT bits of the first muon at the same
+point was not seen by the test.
 
 Register copies
 ~~~~~~~~~~~~~~~
