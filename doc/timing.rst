@@ -1088,7 +1088,11 @@ minutes, two at a time, and the largest of them, the track region output
 of its runs in one call, and the pipeline row comes from that call. In it the
 regionizer run rebuilt in 679 s from the compiler cache (1,737 MB for the
 whole build) and ran in 157 s. Every build here had ``GATE_JOBS`` at 2 and
-``GATE_MEMORY_GB`` at 9.
+``GATE_MEMORY_GB`` at 9. After the instance and chip testbenches moved to one
+shared file list, ``make gate-regionizer`` was run once more on this tree and
+passed with the same figures of the test, rebuilt in 829 s from the compiler
+cache (1,915 MB for the whole build) and run in 144 s. ``make gate-pipe`` has
+not been rerun with that file list.
 
 To check that the libraries are what runs, we rebuilt the library of the muon
 region output from a copy of its netlist with one line changed, so that the
