@@ -1811,7 +1811,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - stopped in placement
    * - ``brm_tm_collector``
      - –
      - –
@@ -1882,6 +1882,16 @@ slow corner, against 314.6 ps after synthesis.
 272, 7 and 0 violations) and finished about a minute inside its time-out of
 4800 s. The first pass had 81 spacing violations on M1, which the later passes
 cleared.
+
+``brm_pipe_load`` was stopped in global placement after 91 minutes of flow,
+to keep the memory of the layout runs on the shared machine within 6 GB. Its
+30,173 instances (4,267 µm² after synthesis) sit on a die 379 µm on a side at
+3% utilization. The first timing-driven pass of global placement reported a
+worst setup slack of −500 ps on its estimated wires, and the placer had
+started its third routability pass with 0.55% of its routing tiles still
+overflowed. After the floorplan, with no wire delay yet, the worst setup path
+runs straight from port to port (``in_slot`` to ``m_bank_pop``) with
+1,257.9 ps left.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
