@@ -1795,14 +1795,14 @@ reached routing had an unrouted net.
      - –
      - not run
    * - ``brm_packer``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 20,459
+     - 7201.4
+     - 42%
+     - 1004.8 / 1496.1
+     - 71.4 / 32.0
+     - 21,413
+     - 0
+     - pass
    * - ``brm_pipe_load``
      - –
      - –
@@ -1882,6 +1882,17 @@ slow corner, against 314.6 ps after synthesis.
 272, 7 and 0 violations) and finished about a minute inside its time-out of
 4800 s. The first pass had 81 spacing violations on M1, which the later passes
 cleared.
+
+``brm_packer`` needed six passes of the detailed router (5,736, 774, 441, 11,
+3 and 0 violations), in 2 hours 15 minutes of detailed routing at a load of 6
+to 22. Most violations of the first pass were end-of-line rules on M2, as on
+``brm_concentrator``. The whole flow up to routing took 186 minutes, well past
+the time-out of 3600 s that the list gave it then, so it was run without one.
+The list now gives it 14,400 s. Global routing spent 27 of its 34 minutes on
+pin access, and the detailed router reached 7.3 GB. The clock leaves of
+``brm_packer`` spread over 18.8 ps at the fast corner, more than the 16 ps
+that the minimum input delay allows for, but its worst hold path at that
+corner (a flop of ``m_axis_tuser`` to its port) still has 32.0 ps left.
 
 ``brm_pipe_load`` was stopped in global placement after 91 minutes of flow,
 to keep the memory of the layout runs on the shared machine within 6 GB. Its
