@@ -1895,14 +1895,21 @@ that the minimum input delay allows for, but its worst hold path at that
 corner (a flop of ``m_axis_tuser`` to its port) still has 32.0 ps left.
 
 ``brm_pipe_load`` was stopped in global placement after 91 minutes of flow,
-to keep the memory of the layout runs on the shared machine within 6 GB. Its
-30,173 instances (4,267 µm² after synthesis) sit on a die 379 µm on a side at
+when the detailed router of ``brm_packer`` beside it had passed 5 GB and the
+two runs together the 6 GB we allow layout on the shared machine. Its 30,173
+instances (4,267 µm² after synthesis) sit on a die 379 µm on a side at
 3% utilization. The first timing-driven pass of global placement reported a
 worst setup slack of −500 ps on its estimated wires, and the placer had
 started its third routability pass with 0.55% of its routing tiles still
 overflowed. After the floorplan, with no wire delay yet, the worst setup path
 runs straight from port to port (``in_slot`` to ``m_bank_pop``) with
 1,257.9 ps left.
+
+``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store`` and
+``brm_spy`` were not run. Each has 30,000 cells or more, against the 20,459 of
+``brm_packer``, whose flow took 186 minutes and whose detailed router alone
+needed 7.3 GB. None of them could have finished in the time these runs had,
+and each would need more memory than we allow layout on the shared machine.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
