@@ -1828,14 +1828,14 @@ reached routing had an unrouted net.
      - –
      - not run
    * - ``brm_packer``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 20,459
+     - 7201.4
+     - 42%
+     - 1004.8 / 1496.1
+     - 71.4 / 32.0
+     - 21,413
+     - 0
+     - pass
    * - ``brm_pipe_load``
      - –
      - –
@@ -1844,7 +1844,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - stopped in placement
    * - ``brm_tm_collector``
      - –
      - –
@@ -1915,6 +1915,34 @@ slow corner, against 314.6 ps after synthesis.
 272, 7 and 0 violations) and finished about a minute inside its time-out of
 4800 s. The first pass had 81 spacing violations on M1, which the later passes
 cleared.
+
+``brm_packer`` needed six passes of the detailed router (5,736, 774, 441, 11,
+3 and 0 violations), in 2 hours 15 minutes of detailed routing at a load of 6
+to 22. Most violations of the first pass were end-of-line rules on M2, as on
+``brm_concentrator``. The whole flow up to routing took 186 minutes, well past
+the time-out of 3600 s that the list gave it then, so it was run without one.
+The list now gives it 14,400 s. Global routing spent 27 of its 34 minutes on
+pin access, and the detailed router reached 7.3 GB. The clock leaves of
+``brm_packer`` spread over 18.8 ps at the fast corner, more than the 16 ps
+that the minimum input delay allows for, but its worst hold path at that
+corner (a flop of ``m_axis_tuser`` to its port) still has 32.0 ps left.
+
+``brm_pipe_load`` was stopped in global placement after 91 minutes of flow,
+when the detailed router of ``brm_packer`` beside it had passed 5 GB and the
+two runs together the 6 GB we allow layout on the shared machine. Its 30,173
+instances (4,267 µm² after synthesis) sit on a die 379 µm on a side at
+3% utilization. The first timing-driven pass of global placement reported a
+worst setup slack of −500 ps on its estimated wires, and the placer had
+started its third routability pass with 0.55% of its routing tiles still
+overflowed. After the floorplan, with no wire delay yet, the worst setup path
+runs straight from port to port (``in_slot`` to ``m_bank_pop``) with
+1,257.9 ps left.
+
+``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store`` and
+``brm_spy`` were not run. Each has 30,000 cells or more, against the 20,459 of
+``brm_packer``, whose flow took 186 minutes and whose detailed router alone
+needed 7.3 GB. None of them could have finished in the time these runs had,
+and each would need more memory than we allow layout on the shared machine.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
