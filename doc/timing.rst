@@ -1741,14 +1741,14 @@ reached routing had an unrouted net.
      - –
      - not run
    * - ``brm_ingress.mu``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 7,898
+     - 2780.6
+     - 41%
+     - 854.0 / 1479.0
+     - 47.1 / 39.0
+     - 7,917
+     - 0
+     - pass
    * - ``brm_tm_lane``
      - –
      - –
@@ -1882,6 +1882,12 @@ slow corner, against 314.6 ps after synthesis.
 272, 7 and 0 violations) and finished about a minute inside its time-out of
 4800 s. The first pass had 81 spacing violations on M1, which the later passes
 cleared.
+
+``brm_ingress.mu`` routed in one run with the settings of the list. The flow
+up to routing took 6,685 s at a load of 13 to 23 on six cores, more than the
+5,400 s that the list gave it, so its limit is now 10,800 s. Detailed routing
+took 84 minutes over six passes (1,556, 150, 50, 1, 1 and 0 violations) and
+peaked at 3.5 GB.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
