@@ -1732,14 +1732,14 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_sort_layer``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 10,569
+     - 5251.6
+     - 18%
+     - 685.5 / 1133.5
+     - 131.9 / 63.0
+     - 12,233
+     - 0
+     - pass
    * - ``brm_ingress.mu``
      - 7,898
      - 2780.6
@@ -1882,6 +1882,16 @@ slow corner, against 314.6 ps after synthesis.
 272, 7 and 0 violations) and finished about a minute inside its time-out of
 4800 s. The first pass had 81 spacing violations on M1, which the later passes
 cleared.
+
+``brm_sort_layer`` took two runs. The first stopped at pin placement, because
+its 3,328 port bits need a die perimeter of 319.5 µm at every other track of
+M4 and M5 and the die at 14% has 298.6 µm. The second run kept 14% and had
+spread pins, which use four layers. It routed after 76 minutes of detailed
+routing in five passes (4,125, 532, 444, 6 and 0 violations). Of the first
+pass, 1,503 violations were end-of-line keep-outs on M2. The flow up to
+routing took 6,543 s, so its limit is now 7,200 s. The layer has no flop, so
+its port delays count from the ideal clock edge and every path runs from
+port to port.
 
 ``brm_ingress.mu`` routed in one run with the settings of the list. The flow
 up to routing took 6,685 s at a load of 13 to 23 on six cores, more than the
