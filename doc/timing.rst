@@ -1757,7 +1757,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - not finished
    * - ``brm_pf_builder.small``
      - –
      - –
@@ -1898,6 +1898,16 @@ up to routing took 6,685 s at a load of 13 to 23 on six cores, more than the
 5,400 s that the list gave it, so its limit is now 10,800 s. Detailed routing
 took 84 minutes over six passes (1,556, 150, 50, 1, 1 and 0 violations) and
 peaked at 3.5 GB.
+
+``brm_tm_lane`` ran once with the settings of the list (18% and pins placed by
+wire length) and did not finish. Global routing left no overflow, with 14.7%
+of the routing resources in use (26.6% on M2). Detailed routing started after
+26 minutes, and its first pass ended after 60 minutes with 5,553 violations,
+2,541 of them end-of-line keep-outs on M2. The router then held 6.3 GB, more
+than this run could have beside the other jobs of the machine, so we stopped
+it at the start of the second pass. No later pass has been run. Its old limit
+of 2,400 s would have ended the run during pin access, so the limit is now
+10,800 s.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
