@@ -1784,7 +1784,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - not finished
    * - ``brm_ingress``
      - –
      - –
@@ -1908,6 +1908,14 @@ than this run could have beside the other jobs of the machine, so we stopped
 it at the start of the second pass. No later pass has been run. Its old limit
 of 2,400 s would have ended the run during pin access, so the limit is now
 10,800 s.
+
+``brm_pu_back`` has 4,019 port bits. At its listed 22% the die has room for
+about 3,770 of them at every other track of M4 and M5, so it is now listed
+with spread pins. One run was made with that setting. The pins were placed,
+and global routing left no overflow, with 14.1% of the routing resources in
+use (28.6% on M2) for 20,088 cells. We stopped it 2 minutes into the first
+pass of detailed routing, when the router had grown to 5.1 GB beside the run
+of ``brm_pf_builder.small``, so it has no routed result.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
