@@ -1766,7 +1766,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - not finished
    * - ``brm_spy``
      - –
      - –
@@ -1908,6 +1908,15 @@ than this run could have beside the other jobs of the machine, so we stopped
 it at the start of the second pass. No later pass has been run. Its old limit
 of 2,400 s would have ended the run during pin access, so the limit is now
 10,800 s.
+
+``brm_pf_builder.small`` ran at its listed 20% with spread pins, the first run
+in that setting. Its 4,932 port bits fit, and global routing left no overflow,
+with 14.4% of the routing resources in use (26.7% on M2) for 12,840 cells.
+The first two passes of detailed routing ended with 2,552 and 287
+violations (1,107 and 150 of them end-of-line keep-outs on M2), and the third
+pass was at 263 when we stopped the run for time, 59 minutes after it
+started. The router peaked at 6.1 GB. A first run in the same setting was stopped
+in global routing, because it shared its memory with ``brm_tm_lane``.
 
 ``brm_pu_back`` has 4,019 port bits. At its listed 22% the die has room for
 about 3,770 of them at every other track of M4 and M5, so it is now listed

@@ -132,7 +132,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,825,590 cells per instance. Slow-corner slack 908.2 ps for the regionizer alone and 1,078.6 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Largest flop-driven fanout 3,943 pins (a weight-table index, see `doc/timing.rst`). The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 9,365 s, peak 1.9 GB. | `make synth-full` (instance and regionizer parts) |
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,198 s with 7.1 GB resident, run in 201 s. The same test with the regionizer netlist does not fit in 10 GB (see known issues). The `tm_distributor` and `tm_collector` unit tests pass on their netlists. | `make gate-pipe`, `make gate` (which fails on `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 21 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_tm_lane` and `brm_pu_back` did not finish and 8 units have not been run on this tree (see known issues). | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 21 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_tm_lane`, `brm_pf_builder.small` and `brm_pu_back` did not finish and 7 units have not been run on this tree (see known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, and under 100 minutes on two cores | 187 CPU-minutes (user and system) and 97 minutes on six cores of a machine shared with other jobs, passing, on the tree with the build cuts before the register copies were merged. On two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores) the tree with the register copies merged took 94.6 minutes and 180 CPU-minutes, and failed, because `inst_regs` fails when built with `--unroll-count 4` and coverage failed with it (see known issues). The unit testbenches now keep the default unrolling, and a whole run of this tree has not been measured. | `.ci/run` |
 
 `make pnr` places and routes units up to 40,000 cells whole. The larger ones
@@ -167,7 +167,7 @@ known weakness. None of them corrupts data or hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 21 of the 31 units of its list | `brm_pf_builder.small`, `brm_spy`, `brm_ingress`, `brm_packer`, `brm_pipe_load`, `brm_tm_collector`, `brm_region_out.clu` and `brm_trunc_store` have not been run on this tree. At a machine load of 20 to 27 a unit of about 6,000 cells took an hour, and the list did not fit in the time it was given. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length. It is now listed at 20% with spread pins, which has not been tried. `brm_tm_lane` did not finish. Its first pass of detailed routing left 5,553 violations, and the run was stopped when the router held 6.3 GB. `brm_pu_back`, now with spread pins because its 4,019 port bits do not fit at every other track of M4 and M5, passed global routing without overflow and was stopped early in detailed routing for memory (see `doc/timing.rst`). |
+| `make pnr` has signed off 21 of the 31 units of its list | `brm_spy`, `brm_ingress`, `brm_packer`, `brm_pipe_load`, `brm_tm_collector`, `brm_region_out.clu` and `brm_trunc_store` have not been run on this tree. At a machine load of 20 to 27 a unit of about 6,000 cells took an hour, and the list did not fit in the time it was given. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length. At 20% with spread pins it did not finish. Its detailed router was down from 2,552 to 263 violations in its third pass when the run was stopped for time. `brm_tm_lane` did not finish. Its first pass of detailed routing left 5,553 violations, and the run was stopped when the router held 6.3 GB. `brm_pu_back`, now with spread pins because its 4,019 port bits do not fit at every other track of M4 and M5, passed global routing without overflow and was stopped early in detailed routing for memory (see `doc/timing.rst`). |
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB, and a run on this tree with a 20 GB limit was stopped by the kernel at 11,478 MB when other jobs had taken the rest of the machine. The regionizer is timed alone and the rest of the instance with the regionizer as a black box. `syn/boundary.py` finds every path from the regionizer into the region pipelines starting at a flop, so those paths need only the port budgets. Two ports, 36 bits, have logic on both sides, so `make synth-full` fails its boundary check: `s_bank_pop` (decode in `brm_instance`, reset gate in the regionizer) and `rpt_overrun` (an OR on each side). Their regionizer side is timed against the 500 ps port budget, and their instance side is not timed. |
 | The start from X covers the instance in pieces | The whole instance (4,825,591 cells) would need about 45 GB in Icarus and the whole regionizer (1,976,545 cells) about 18 GB, over the 10 GB we allow a run. `make xstart` therefore runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions from the same RTL (`N_REGIONS`). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has not run with the regionizer netlist | Its Verilator build (1,976,545 cells of netlist) passed the 10 GB we allow a build and was stopped, at 10,773 MB and at 11,198 MB in two attempts, because every hierarchical block is verilated from the whole 53 MB netlist and the top-level verilation alone takes 8.5 GB. `make gate` therefore fails on `gate-regionizer`. The instance test has run at gate level with one of the six region pipelines only. |
