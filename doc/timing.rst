@@ -1765,23 +1765,23 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_sort_layer``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 10,569
+     - 5251.6
+     - 18%
+     - 685.5 / 1133.5
+     - 131.9 / 63.0
+     - 12,233
+     - 0
+     - pass
    * - ``brm_ingress.mu``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 7,898
+     - 2780.6
+     - 41%
+     - 854.0 / 1479.0
+     - 47.1 / 39.0
+     - 7,917
+     - 0
+     - pass
    * - ``brm_tm_lane``
      - –
      - –
@@ -1790,7 +1790,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - not finished
    * - ``brm_pf_builder.small``
      - –
      - –
@@ -1799,7 +1799,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - not finished
    * - ``brm_spy``
      - –
      - –
@@ -1817,7 +1817,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - not finished
    * - ``brm_ingress``
      - –
      - –
@@ -1943,6 +1943,49 @@ runs straight from port to port (``in_slot`` to ``m_bank_pop``) with
 ``brm_packer``, whose flow took 186 minutes and whose detailed router alone
 needed 7.3 GB. None of them could have finished in the time these runs had,
 and each would need more memory than we allow layout on the shared machine.
+
+``brm_sort_layer`` took two runs. The first stopped at pin placement, because
+its 3,328 port bits need a die perimeter of 319.5 µm at every other track of
+M4 and M5 and the die at 14% has 298.6 µm. The second run kept 14% and had
+spread pins, which use four layers. It routed after 76 minutes of detailed
+routing in five passes (4,125, 532, 444, 6 and 0 violations). Of the first
+pass, 1,503 violations were end-of-line keep-outs on M2. The flow up to
+routing took 6,543 s, so its limit is now 7,200 s. The layer has no flop, so
+its port delays count from the ideal clock edge and every path runs from
+port to port.
+
+``brm_ingress.mu`` routed in one run with the settings of the list. The flow
+up to routing took 6,685 s at a load of 13 to 23 on six cores, more than the
+5,400 s that the list gave it, so its limit is now 10,800 s. Detailed routing
+took 84 minutes over six passes (1,556, 150, 50, 1, 1 and 0 violations) and
+peaked at 3.5 GB.
+
+``brm_tm_lane`` ran once with the settings of the list (18% and pins placed by
+wire length) and did not finish. Global routing left no overflow, with 14.7%
+of the routing resources in use (26.6% on M2). Detailed routing started after
+26 minutes, and its first pass ended after 60 minutes with 5,553 violations,
+2,541 of them end-of-line keep-outs on M2. The router then held 6.3 GB, more
+than this run could have beside the other jobs of the machine, so we stopped
+it at the start of the second pass. No later pass has been run. Its old limit
+of 2,400 s would have ended the run during pin access, so the limit is now
+10,800 s.
+
+``brm_pf_builder.small`` ran at its listed 20% with spread pins, the first run
+in that setting. Its 4,932 port bits fit, and global routing left no overflow,
+with 14.4% of the routing resources in use (26.7% on M2) for 12,840 cells.
+The first two passes of detailed routing ended with 2,552 and 287
+violations (1,107 and 150 of them end-of-line keep-outs on M2), and the third
+pass was at 263 when we stopped the run for time, 59 minutes after it
+started. The router peaked at 6.1 GB. A first run in the same setting was stopped
+in global routing, because it shared its memory with ``brm_tm_lane``.
+
+``brm_pu_back`` has 4,019 port bits. At its listed 22% the die has room for
+about 3,770 of them at every other track of M4 and M5, so it is now listed
+with spread pins. One run was made with that setting. The pins were placed,
+and global routing left no overflow, with 14.1% of the routing resources in
+use (28.6% on M2) for 20,088 cells. We stopped it 2 minutes into the first
+pass of detailed routing, when the router had grown to 5.1 GB beside the run
+of ``brm_pf_builder.small``, so it has no routed result.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
