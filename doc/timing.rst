@@ -1091,8 +1091,9 @@ whole build) and ran in 157 s. Every build here had ``GATE_JOBS`` at 2 and
 ``GATE_MEMORY_GB`` at 9. After the instance and chip testbenches moved to one
 shared file list, ``make gate-regionizer`` was run once more on this tree and
 passed with the same figures of the test, rebuilt in 829 s from the compiler
-cache (1,915 MB for the whole build) and run in 144 s. ``make gate-pipe`` has
-not been rerun with that file list.
+cache (1,915 MB for the whole build) and run in 144 s. ``make gate-pipe`` was
+also run again with that file list and passed, rebuilt in 1,217 s, partly from
+the compiler cache (7,176 MB for the whole build), and run in 169 s.
 
 To check that the libraries are what runs, we rebuilt the library of the muon
 region output from a copy of its netlist with one line changed, so that the
@@ -1990,12 +1991,13 @@ of ``brm_pf_builder.small``, so it has no routed result.
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs.
 
-The spread of the clock leaves within a unit is at most 14.3 ps at the fast
-corner (``brm_concentrator``), within the 16 ps that the minimum input delay
-allows for. At the slow corner it reaches 20.9 ps on ``brm_region_out.mu``,
+The spread of the clock leaves within a unit is within the 16 ps that the
+minimum input delay allows for at the fast corner on every unit but
+``brm_packer``, where it reaches 18.8 ps and its worst hold path still has
+32.0 ps left. At the slow corner it reaches 20.9 ps on ``brm_region_out.mu``,
 more than the allowance, but there the flop's clock-to-output delay is far
-above the fast-corner figure that the 30 ps rests on, and every unit run so
-far meets hold at both corners.
+above the fast-corner figure that the 30 ps rests on. Every unit routed so far
+meets hold at both corners.
 
 ``brm_region_filter`` and ``brm_pu_normalize`` have no flop, so their port
 delays count from the ideal clock edge.
