@@ -1951,7 +1951,10 @@ M4 and M5 and the die at 14% has 298.6 µm. The second run kept 14% and had
 spread pins, which use four layers. It routed after 76 minutes of detailed
 routing in five passes (4,125, 532, 444, 6 and 0 violations). Of the first
 pass, 1,503 violations were end-of-line keep-outs on M2. The flow up to
-routing took 6,543 s, so its limit is now 7,200 s. The layer has no flop, so
+routing took 6,543 s, so its limit is now 7,200 s. Like the run of
+``brm_ingress.mu`` below, it ran past its old time-out, which was lifted
+while it ran, and its sign-off was run afterwards with the command that
+``syn/pnr.sh`` uses, so its pass line comes from ``syn/pnr.sh --report``. The layer has no flop, so
 its port delays count from the ideal clock edge and every path runs from
 port to port.
 
