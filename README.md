@@ -133,7 +133,7 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. The `tm_distributor` and `tm_collector` unit tests pass on their netlists. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 22 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_tm_lane`, `brm_pf_builder.small` and `brm_pu_back` were stopped in detailed routing, `brm_pipe_load` in placement, and 5 units have not been run on this tree (see known issues). | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 67.8 minutes and 130.9 CPU-minutes (7,375 s user and 477 s system) on two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores), passing: 36 of 36 tests, coverage, 52 mutants killed and 4 proved equivalent. Measured on the tree before the last documentation commits and the layout results, which change no file that CI reads. A run on more than two cores has not been measured on this tree. | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 67.8 minutes and 130.9 CPU-minutes (7,375 s user and 477 s system) on two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores), passing: 36 of 36 tests, coverage, 52 mutants killed and 4 proved equivalent. Measured on the tree before the last documentation commits and the layout results, which change no file that CI reads. On eight cores of the same machine, on a clean clone of this tree with an empty HOME: 21.3 minutes and 132.8 CPU-minutes, passing. | `.ci/run` |
 
 `make pnr` places and routes units up to 40,000 cells whole. The larger ones
 are covered through their sub-units or at reduced size: `brm_region_out` by
@@ -172,7 +172,7 @@ known weakness. None of them corrupts data or hangs the block.
 | The start from X covers the instance in pieces | The whole instance (4,825,591 cells) would need about 45 GB in Icarus and the whole regionizer (1,976,545 cells) about 18 GB, over the 10 GB we allow a run. `make xstart` therefore runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions from the same RTL (`N_REGIONS`). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
-| `.ci/run` takes more than half an hour on two cores | The whole run takes 67.8 minutes and 130.9 CPU-minutes on two cores. The largest costs are the top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput run and the two accuracy runs), the instance and chip testbench builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes with their builds). The testbench module of the chip build compiles as one coroutine of about 480,000 lines, because Verilator refuses to keep its tasks out of line. |
+| `.ci/run` takes more than half an hour on two cores | The whole run takes 21.3 minutes on eight cores, but 67.8 minutes and 130.9 CPU-minutes on two cores. The largest costs are the top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput run and the two accuracy runs), the instance and chip testbench builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes with their builds). The testbench module of the chip build compiles as one coroutine of about 480,000 lines, because Verilator refuses to keep its tasks out of line. |
 | Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
