@@ -760,8 +760,9 @@ own ``*RVT*.v`` cell models, in which every flop starts at X. The benches in
 release them and watch the outputs for three event periods (180 cycles). A
 control output that is X or Z at the end of reset or at any edge after it
 fails the run, and so does a run that does not print its result line or a
-port whose width differs from the netlist's. The whole instance does not fit
-in Icarus here, so ``make xstart`` takes it in pieces:
+port whose width differs from the netlist's. The whole instance would need
+about 45 GB in Icarus, over the 10 GB we allow a run, so ``make xstart`` takes
+it in pieces:
 
 .. list-table::
    :header-rows: 1
@@ -1974,8 +1975,10 @@ it at the start of the second pass. No later pass has been run. Its old limit
 of 2,400 s would have ended the run during pin access, so the limit is now
 10,800 s.
 
-``brm_pf_builder.small`` ran at its listed 20% with spread pins, the first run
-in that setting. Its 4,932 port bits fit, and global routing left no overflow,
+On an earlier tree ``brm_pf_builder.small`` failed detailed routing with
+about 2,700 violations at 10% utilization and pins placed by wire length. On
+this tree it ran at its listed 20% with spread pins, the first run in that
+setting. Its 4,932 port bits fit, and global routing left no overflow,
 with 14.4% of the routing resources in use (26.7% on M2) for 12,840 cells.
 The first two passes of detailed routing ended with 2,552 and 287
 violations (1,107 and 150 of them end-of-line keep-outs on M2), and the third
@@ -1992,7 +1995,9 @@ pass of detailed routing, when the router had grown to 5.1 GB beside the run
 of ``brm_pf_builder.small``, so it has no routed result.
 
 The rows marked "not run" have no layout on this tree. They were left out
-for time, at about an hour per 6,000 cells under the load of these runs.
+for time, at about an hour per 6,000 cells under the load of these runs. At a
+load of 13 to 23 on six cores, units of 8,000 to 10,000 cells took close to
+two hours up to routing.
 
 The spread of the clock leaves within a unit is within the 16 ps that the
 minimum input delay allows for at the fast corner on every unit but

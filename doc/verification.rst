@@ -15,6 +15,13 @@ job does not stop the others, and make still exits non-zero. A target of a
 single test, such as ``make test-inst_corner`` or ``make test-regionizer``,
 builds only what it needs.
 
+A unit testbench is a folder ``dv/unit/NAME`` with a ``files.f`` and a top
+module ``tb_NAME``, and it is picked up without further changes. A top-level
+test is a line of ``dv/top_tests.txt`` with its name, its runner and the
+runner's arguments. ``make test`` ends with a count of passed and failed
+tests. A test with no result, for example because its build failed, counts as
+failed unless ``dv/known_failures.txt`` lists it with its reason.
+
 Builds
 ------
 
@@ -27,16 +34,17 @@ All builds of a run share one ccache folder (``build/ccache``), and
 ``.ci/run`` prints its hits and misses at the end.
 
 The instance and chip testbenches both verilate ``brm_instance``, the linker
-and the particle-flow builder as hierarchical blocks, and we make the second
-build take those compiles from the cache. Verilator puts every package of the
-file list into every block, and every checker bound inside a block becomes
-part of its code, so both testbenches read one list, ``dv/tb/bench.f``, with
-both testbench modules in it, and run Verilator with the same options. The
-model class reaches ``dv/tb/brm_main.cpp`` through the build's own makefile
-rather than ``-CFLAGS``, which would go into every compile. The blocks of the
-two builds then differ only in a few setup files, which hold a hash of each
-nested block's library and coverage points that name the build folder. In the
-last two-core ``.ci/run`` before this change, the chip build spent 524
+and the particle-flow builder as hierarchical blocks, and the second build
+takes those compiles from the cache. For that the blocks of the two builds
+must match. Verilator puts every package of the file list into every block,
+and every checker bound inside a block becomes part of its code, so both
+testbenches read one list (``dv/tb/bench.f``) with both testbench modules in
+it and run Verilator with the same options. The model class reaches
+``dv/tb/brm_main.cpp`` through the build's own makefile rather than
+``-CFLAGS``, which would go into every compile. The blocks of the two builds
+then differ only in a few setup files, which hold a hash of each nested
+block's library and coverage points that name the build folder. In the last
+two-core ``.ci/run`` with separate file lists, the chip build spent 524
 CPU-seconds on the compile of its ``brm_instance`` block and 61 on the other
 two blocks. Note that the chip testbench therefore binds the same checkers as
 the instance testbench, the region output checker and the accuracy monitor
@@ -73,25 +81,6 @@ minute instead of eight. Loops are slow without optimization, which is why
 the regionizer testbench with coverage, whose test runs for minutes, is
 compiled at ``-O1``. The other unit tests run for seconds.
 
-Verilator 5.052 can call ``$urandom`` more or fewer times than the source
-says, and a testbench can then draw different stimulus with different loop
-options. It calls ``$urandom`` once for each 32-bit word when the result is
-assigned straight to a field of a vector wider than 64 bits and the field
-crosses a word boundary. It also evaluates equal conditions of adjacent
-statements once, even when they call ``$urandom``, and an unrolled loop makes
-such statements, and it can move such a condition past the draws of the next
-iteration (the cone override in the ``linker`` testbench). We therefore draw
-into a narrow variable and assign the field
-from it (``ev_drops`` in the ``inst_regs`` testbench is an example).
-Two calls in one concatenation (``{$urandom, $urandom}``) become one 64-bit
-draw when the result goes to a 64-bit variable. Into a field of a wide vector
-the count depends on the loop options, because an unrolled loop over the
-fields makes one draw per word of the whole vector and a rolled loop one per
-field. Such a field therefore takes each half from its own 32-bit variable
-(``live_tdata`` in the ``spy`` testbench).
-A vector filled 32 bits at a time on word boundaries gets exactly one draw
-per call. ``$urandom_range`` is not affected.
-
 The testbench module of the instance and chip builds is one coroutine, because
 Verilator inlines every task into its initial block, and no split can cut it.
 It is compiled at ``-O0``. The chip's is about 480,000 lines and takes about
@@ -102,13 +91,41 @@ only, written by Yosys from the RTL, because Verilator would otherwise
 elaborate each of the six instances on its own. The instance itself is linted
 whole.
 
-A unit testbench is a folder ``dv/unit/NAME`` with a ``files.f`` and a top
-module ``tb_NAME``, and it is picked up without further changes. A top-level
-test is a line of ``dv/top_tests.txt`` with its name, its runner and the
-runner's arguments. ``make test`` ends with a count of
-passed and failed tests. A test with no result, for example because its build
-failed, counts as failed unless ``dv/known_failures.txt`` lists it with its
-reason.
+Run time
+--------
+
+In the two-core ``.ci/run`` of the README's results table, the largest costs
+are the top-level test runs (about 45 CPU-minutes, with the 3,200-event
+throughput run and the two accuracy runs), the instance and chip testbench
+builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes
+with their builds).
+
+Random draws
+------------
+
+Verilator 5.052 can call ``$urandom`` more or fewer times than the source
+says, so a testbench can draw different stimulus when only its loop options
+change. It does so in these cases:
+
+- A draw assigned straight to a field of a vector wider than 64 bits, where
+  the field crosses a word boundary, calls ``$urandom`` once for each 32-bit
+  word.
+- Equal conditions of adjacent statements are evaluated once, even when they
+  call ``$urandom``. An unrolled loop makes such statements, and Verilator can
+  move such a condition past the draws of the next iteration (the cone
+  override in the ``linker`` testbench).
+- Two calls in one concatenation (``{$urandom, $urandom}``) become one 64-bit
+  draw when the result goes to a 64-bit variable. Into a field of a wide
+  vector the count depends on the loop options, because an unrolled loop over
+  the fields makes one draw per word of the whole vector and a rolled loop
+  one per field.
+
+We therefore draw into a narrow variable and assign the field from it
+(``ev_drops`` in the ``inst_regs`` testbench), and a field of a wide vector
+that needs two calls takes each half from its own 32-bit variable
+(``live_tdata`` in the ``spy`` testbench). A vector filled 32 bits at a time
+on word boundaries gets exactly one draw per call, and ``$urandom_range`` is
+not affected.
 
 Accuracy runs
 -------------
@@ -123,6 +140,12 @@ The random and accuracy events of both testbenches clear the vertex valid bit
 in one event of sixteen, drawn from the seeded stream, and every track of such
 an event must be tagged primary. The summary of the instance testbench and the
 model's listing count these events.
+
+In the accuracy runs of the README's results table, every miss of the
+weighted-pT target is a neutral whose alpha lies less than 0.13 above its
+band's median. Its weight there is below 0.025 and its weighted pT only a few
+LSBs of 1/256 GeV, so the rounding of the output word alone exceeds 3 %. The
+model's listing prints each miss.
 
 Formal proofs
 -------------
@@ -151,10 +174,11 @@ its unit testbench and runs it. A mutant starts after its unit's own build, so
 the unit tests get the cores first. Mutants are built without coverage and at
 ``-O0``, because a killed mutant stops at its first failed check. The mutants
 of one unit run one after another, so that each rebuild finds in the cache
-the compiled files that its change leaves alone. How many that is depends on
-the module. Verilator inlines small modules into their parents, so a fault in
-a module with many instances changes most of the generated code of the
-regionizer testbench. The regionizer mutants are therefore built with the
+the compiled files that its change leaves alone.
+
+How many files a row leaves alone depends on the module. Verilator inlines
+small modules into their parents, so a fault in a module with many instances
+changes most of the generated code of the regionizer testbench. The regionizer mutants are therefore built with the
 modules that the table mutates kept out of line (``dv/mutants/regionizer.vlt``
 and ``MUTANT_VFLAGS_regionizer`` in the Makefile). Each such module is then a
 class of its own, and a row changes only the files of its module, unless
@@ -162,9 +186,10 @@ Verilator can fold the fault through the module boundary, as in the region
 filter rows. Between an ingress row and a concentrator row, for example, 26 of
 175 files (17 of 100 MB) differ. These builds also skip Verilator's DFG
 optimization, which takes the regionizer from 60 to 44 CPU-seconds of
-Verilator time. A mutant
-that the test does not fail survives. A survivor needs a new test, or
-a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
-equivalent to the original, listed with its reason in
-``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
+Verilator time.
+
+A mutant that its test does not fail survives. A survivor needs a new test,
+or a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple``
+and ``equiv_induct``) that it is equivalent to the original, listed with its
+reason in ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
 waived rows, each with its reason.

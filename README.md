@@ -10,10 +10,6 @@ for pile-up, and sends the 16 highest weighted-pT candidates per region on six
 output streams, exactly 300 cycles after the event's first input word. The
 links are never stalled.
 
-This tree is the candidate for release 1.0. It has every feature of the
-requirements, but it does not yet pass `make pnr` on every unit (see the known
-issues). Every figure below was measured on it unless its row says otherwise.
-
 ```
   6 input lanes x 21 links (s_axis)
             |
@@ -78,7 +74,7 @@ issues). Every figure below was measured on it unless its row says otherwise.
 | `doc/spec.rst` | The design, unit by unit |
 | `doc/design_review.rst` | Faults found in review and how each is covered |
 | `doc/testplan.rst` | Features against tests and cover points, coverage, formal proofs |
-| `doc/verification.rst` | How CI, the testbenches, the mutants and the proofs run |
+| `doc/verification.rst` | How CI, the builds, the accuracy runs, the mutants and the proofs run |
 | `doc/timing.rst` | Synthesis, full-size synthesis, gate-level runs and layout |
 | `sw/brm_regs.h` | Register header for software |
 
@@ -96,8 +92,7 @@ runs `.ci/run`, which installs what is missing and then runs:
 make -k JOBS=$(nproc) lint test coverage elab formal mutants
 ```
 
-`JOBS` bounds every build and run of one make, and the default is two. A
-single test builds only what it needs, for example `make test-inst_corner`.
+A single test builds only what it needs, for example `make test-inst_corner`.
 
 | Target | What it runs |
 |---|---|
@@ -115,6 +110,10 @@ single test builds only what it needs, for example `make test-inst_corner`.
 
 ## Measured results
 
+Every figure was measured on this tree, the candidate for release 1.0, unless
+its row says otherwise. The layout row also counts 13 passing units from
+earlier runs whose RTL has not changed since.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of every chip mode (151 to 1,226 events in each of the 11 modes) | `make test` (`chip_*`) |
@@ -128,52 +127,40 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded: crosspoint credits, the regionizer slice (delivery once and order), the concentrator, the truncating store, the configuration epochs, the spy memory port and the collector lanes. Each was shown to fail on a deliberate test bug. | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.9 % (687 of 688 points) and branches 99.7 % (1,242 of 1,246) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
 | Mutants killed | 30 drawn | 56 rows in the table (ids 1 to 62, six retired because their lines are gone). In the two-core run, 52 killed and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured before `brm_pf_builder` took its size parameters | `make synth` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,825,590 cells per instance. Slow-corner slack 908.2 ps for the regionizer alone and 1,078.6 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Largest flop-driven fanout 3,943 pins (a weight-table index, see `doc/timing.rst`). The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 9,365 s, peak 1.9 GB. | `make synth-full` (instance and regionizer parts) |
-| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. The `tm_distributor` and `tm_collector` unit tests pass on their netlists. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 22 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_tm_lane`, `brm_pf_builder.small` and `brm_pu_back` were stopped in detailed routing, `brm_pipe_load` in placement, and 5 units have not been run on this tree (see known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 67.8 minutes and 130.9 CPU-minutes (7,375 s user and 477 s system) on two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores), passing: 36 of 36 tests, coverage, 52 mutants killed and 4 proved equivalent. Measured on the tree before the last documentation commits and the layout results, which change no file that CI reads. On eight cores of the same machine, on a clean clone of this tree with an empty HOME: 21.3 minutes and 132.8 CPU-minutes, passing. | `.ci/run` |
 
-`make pnr` places and routes units up to 40,000 cells whole. The larger ones
-are covered through their sub-units or at reduced size: `brm_region_out` by
-its `.clu` and `.mu` variants, `brm_crosspoint`, `brm_concentrator` and
+`make pnr` lays out units up to 40,000 cells whole. The larger ones are
+covered through their sub-units or at reduced size: `brm_region_out` by its
+`.clu` and `.mu` variants, `brm_crosspoint`, `brm_concentrator` and
 `brm_trunc_store`, `brm_linker` by `brm_link_lane` and `brm_min_tree`,
 `brm_pu_weight` by `brm_pu_lane`, `brm_pu_sum`, `brm_pu_back` and
 `brm_pu_normalize`, `brm_sorter` by `brm_sort_layer`, `brm_inst_regs` by
 `brm_counter`, `brm_tm_distributor` by `brm_tm_lane`, `brm_tm_slot` and
 `brm_tm_pulses`, and `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
 4 clusters). `brm_strobe_copy.pipe`, the widest strobe copy, stands for the
-others. The per-unit layout figures are in `doc/timing.rst`.
-
-The rows of `make synth` and `make gate-units` were measured on the RTL
-before the registered reset and strobe copies and before two earlier changes
-of this release, the size parameters of `brm_pf_builder` (its default size is
-unchanged) and the collector's count of cut events. The instance and
-regionizer figures of `make synth-full` were measured on this tree and its
-chip-level figures before the copies. The `make pnr` row counts 13 units from
-earlier runs whose RTL has not changed since and the rest from runs on this
-tree. Every other row was measured on this tree.
-
-Every miss of the weighted-pT figure is a neutral whose alpha lies less than
-0.13 above the band's median, where its weight is below 0.025 and its
-weighted pT is a few LSBs of 1/256 GeV, so the rounding of the output word
-alone exceeds 3 %. The model's listing prints each of them.
+others.
 
 ## Known issues
 
-Each line is a missed or unmeasured target, a check that does not run, or a
-known weakness. None of them corrupts data or hangs the block.
+The tree has every feature of the requirements, but it does not yet pass
+`make pnr` on every unit. Each line below is a missed or unmeasured target, a
+check that does not run, or a known weakness. None of them corrupts data or
+hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree. On a machine shared with other jobs, at a load of 13 to 23 on six cores, `brm_packer` (20,459 cells, passing) took 186 minutes of flow and 7.3 GB in its detailed router, and units of 8,000 to 10,000 cells took close to two hours up to routing, so the larger units did not fit the time or the memory these runs had. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length. At 20% with spread pins its detailed router was down from 2,552 to 263 violations in its third pass when the run was stopped for time. `brm_tm_lane` left 5,553 violations after its first pass of detailed routing, and the run was stopped when the router held 6.3 GB. `brm_pu_back`, now with spread pins because its 4,019 port bits do not fit at every other track of M4 and M5, passed global routing without overflow and was stopped early in detailed routing for memory. `brm_pipe_load` was stopped in global placement for memory, and its worst path in timing-driven placement ran from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires, which needs a look before it is run again. Each of these has had one run on this tree (see `doc/timing.rst`). |
-| The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB, and a run on this tree with a 20 GB limit was stopped by the kernel at 11,478 MB when other jobs had taken the rest of the machine. The regionizer is timed alone and the rest of the instance with the regionizer as a black box. `syn/boundary.py` finds every path from the regionizer into the region pipelines starting at a flop, so those paths need only the port budgets. Two ports, 36 bits, have logic on both sides, so `make synth-full` fails its boundary check: `s_bank_pop` (decode in `brm_instance`, reset gate in the regionizer) and `rpt_overrun` (an OR on each side). Their regionizer side is timed against the 500 ps port budget, and their instance side is not timed. |
-| The start from X covers the instance in pieces | The whole instance (4,825,591 cells) would need about 45 GB in Icarus and the whole regionizer (1,976,545 cells) about 18 GB, over the 10 GB we allow a run. `make xstart` therefore runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions from the same RTL (`N_REGIONS`). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
+| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree, because on the shared machine they would not have fitted the time or the memory these runs had. `brm_pf_builder.small`, `brm_tm_lane` and `brm_pu_back` were stopped in detailed routing and `brm_pipe_load` in global placement, each for time or memory. The worst path of `brm_pipe_load` in timing-driven placement ran from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires, which needs a look before it is run again (see `doc/timing.rst`, Place and route). |
+| The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts at a flop except on two ports (`s_bank_pop` and `rpt_overrun`, 36 bits), whose instance side is not timed, so `make synth-full` fails its boundary check (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
+| The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
-| `.ci/run` takes more than half an hour on two cores | The whole run takes 21.3 minutes on eight cores, but 67.8 minutes and 130.9 CPU-minutes on two cores. The largest costs are the top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput run and the two accuracy runs), the instance and chip testbench builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes with their builds). The testbench module of the chip build compiles as one coroutine of about 480,000 lines, because Verilator refuses to keep its tasks out of line. |
-| Formal proofs run at reduced sizes | The truncating store is proved at a cap of two, two inputs a cycle and 2-bit pT and keys, and the regionizer slice with two-deep crosspoints and ingress queues, each crosspoint as its own task. Larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
+| `.ci/run` takes more than half an hour on two cores | The whole run takes 21.3 minutes on eight cores, but 67.8 minutes and 130.9 CPU-minutes on two cores. Most of it goes into the top-level test runs, the instance and chip testbench builds and the mutants (see `doc/verification.rst`, Run time). |
+| Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (see `doc/testplan.rst`, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
 | A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
