@@ -16,10 +16,10 @@ when ``+dump`` names a folder, which only the accuracy runs of the instance
 testbench do, because the six instances of the chip would write the same
 files.
 
-The tables below list the block's features in the order an event meets them.
-For each feature they name the unit tests, the top-level tests and the cover
-points. A cover point is a ``cover property`` named after its row, and it sits
-in the checker of the unit that sees the condition.
+Features are listed in the order an event meets them, each with its unit
+tests, top-level tests and cover points. A cover point is a ``cover
+property`` named after its row, and it sits in the checker of the unit that
+sees the condition.
 
 The top-level column is read from each test's own coverage data of ``make
 test``, so it names the tests that hit the row's cover points when they run
@@ -367,16 +367,16 @@ The instance and chip testbenches run from their own main loop,
 generated loop writes the coverage data after ``final()``, but ``final()``
 deletes the models of the hierarchical blocks (``brm_instance``,
 ``brm_linker`` and ``brm_pf_builder``) and their counters with them, so the
-write read freed memory and the instance testbench ended in a segmentation
-fault in ``VerilatedCovImp::write``. Our loop writes the data first. A small
-design can survive the stale read and write plausible counts, but valgrind
-reports it there too.
+write reads freed memory. With the generated loop the instance testbench
+ended in a segmentation fault in ``VerilatedCovImp::write``. Our loop writes
+the data first. A small design can survive the stale read and write
+plausible counts, but valgrind reports it there too.
 
 The target is 90 % of the lines and of the branches, both in total and for
-``brm_instance.v`` on its own. ``brm_top.v`` has no flop of its own, because
-each instance registers its own reset copies, so it counts as structural. Exclusions are listed in
-``dv/coverage/exclusions.txt``, one a line with the file, a source line or
-range, and the reason. ``make coverage`` fails when:
+``brm_instance.v`` on its own. ``brm_top.v`` has no flop, because each
+instance registers its own reset copies, so it counts as structural.
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with the
+file, a source line or range, and the reason. ``make coverage`` fails when:
 
 - a test did not pass or left no data, or a line of its data cannot be parsed
 - a line of the exclusions cannot be parsed, or an exclusion matches no point
@@ -404,9 +404,8 @@ Regionizer slice
 
 The regionizer slice (``brm_region_slice``) holds the filters, ingress
 queues, crosspoints, concentrators and truncating stores of two links and two
-regions.
-We use regions 0 and 1, which share sector 0, so an object can go to both and
-the sector's halo crosses the phi wrap. The ingress queues and the
+regions. We use regions 0 and 1, which share sector 0, so an object can go
+to both and the sector's halo crosses the phi wrap. The ingress queues and the
 crosspoints hold two items each, each concentrator has one output and each
 store a cap of two. The two links then compete for the one concentrator
 output, and the store overflows from the third object of an event. The
@@ -431,7 +430,7 @@ alone ran for minutes.
      - Proof
      - Engine and depth
      - SVA
-     - Test bug
+     - Test bug and reported failure
    * - Every object accepted for a region reaches that region's store exactly
        once or is counted as a late drop. It never reaches a region outside
        its mask, and once popped from its crosspoint it is in the next
@@ -506,7 +505,7 @@ and its late drops have shown on ``m_late_drops``.
 
    * - Property
      - Proof
-     - Engine, depth
+     - Engine and depth
      - SVA
      - Test bug and reported failure
    * - No crosspoint is popped while its head is empty
@@ -578,8 +577,8 @@ and its late drops have shown on ``m_late_drops``.
 Each test bug was applied to a copy of the unit outside the repository and run
 against a copy of the ``.sby`` file. The store proof does not cover bundles of
 four objects, caps above two or events of more than four objects, which the
-checker sees only in simulation. The ``regionizer`` unit test was run with the
-new checker properties. The pointer and tie-break bugs were also simulated
+checker sees only in simulation. The ``regionizer`` unit test was run with
+these checker properties. The pointer and tie-break bugs were also simulated
 against the checkers alone with random stimulus, where ``progress_bound`` and
 ``keep_ranked`` fired. The instance testbench binds the same checkers but was
 not rerun for them.
@@ -614,7 +613,7 @@ keeps the events in flight with their age and id and no counter of the unit.
      - Proof
      - Engine and depth
      - SVA
-     - Deliberate test bug
+     - Test bug and reported failure
    * - A bank is written only when no event of its epoch parity started in
        the last 304 cycles without a datapath reset since
      - ``brm_inst_regs.sby``, ``prove``
