@@ -5,7 +5,7 @@ name=${1:?usage: run_accuracy.sh <name> [plusargs]}
 shift
 cd "$(dirname "$0")/../.."
 
-dump=${TB_BUILD:-build/tb}/instance/$name
+dump=${TB_BUILD:-${BUILD:-build}/tb}/instance/$name
 rm -rf "$dump"
 mkdir -p "$dump"
 
