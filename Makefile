@@ -212,28 +212,40 @@ xstart: $(INST_UNITS_NETLIST) $(SMALL_REGIONIZER_NETLIST) $(PIPE_NETLIST)
 xstart-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
 
+# Only the default netlist paths have rules. A netlist named on the command
+# line or in the environment is used as it is, because a rule would rebuild it
+# whenever the scripts or the synthesis result are newer than the file.
+#
 # The small regionizer keeps its hierarchy with one module per parameter set,
 # as in make synth-full, because the flat one did not get through ABC in an
 # hour. Only its netlist is used, not its timing.
+ifeq ($(origin SMALL_REGIONIZER_NETLIST),file)
 $(SMALL_REGIONIZER_NETLIST): $(wildcard rtl/*.v rtl/*.vh rtl/*.f) syn/units.txt syn/config.mk syn/share_modules.py
 	@SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/share_modules.tcl \
 	  SYNTH_BUILD=$(BUILD)/gate/synth SYNTH_MEMORY_GB=8 bash syn/synth.sh brm_regionizer.gate; \
 	  cat $(BUILD)/gate/synth/brm_regionizer.gate/result.txt; test -s $@
+endif
 
+ifeq ($(origin PIPE_NETLIST),file)
 $(PIPE_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	python3 syn/extract_netlist.py $(GATE_NETLIST) brm_region_pipe $@
+endif
 
+ifeq ($(origin REGIONIZER_NETLIST),file)
 $(REGIONIZER_NETLIST): $(REGIONIZER_SOURCE) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	python3 syn/extract_netlist.py $(REGIONIZER_SOURCE) brm_regionizer $@
+endif
 
+ifeq ($(origin INST_UNITS_NETLIST),file)
 $(INST_UNITS_NETLIST): $(GATE_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	@rm -f $@ $@.part
 	for unit in brm_link_rx brm_vtx_rx brm_event_seq brm_spy brm_inst_regs; do \
 	  python3 syn/extract_netlist.py $(GATE_NETLIST) $$unit $@.$$unit && cat $@.$$unit >> $@.part || exit 1; \
 	done; mv $@.part $@; rm -f $@.brm_*
+endif
 
 # Layout of the units of syn/pnr_units.txt, one at a time (outside CI)
 .PHONY: pnr

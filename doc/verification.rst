@@ -168,3 +168,49 @@ a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple`` and `
 equivalent to the original, listed with its reason in
 ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
 waived rows, each with its reason.
+
+Gate-level netlists
+-------------------
+
+The gate-level targets (``make gate``, ``make gate-pipe``, ``make
+gate-regionizer``, ``make gate-units``, ``make xstart`` and ``make
+xstart-pipe``) run outside CI and read the netlists below. By default make
+cuts each unit out of the ``make synth-full`` result with
+``syn/extract_netlist.py``, and does so again whenever that result or the
+scripts are newer than the cut file. The small regionizer is synthesized on its
+own by ``syn/synth.sh brm_regionizer.gate``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Read by
+   * - ``GATE_NETLIST``
+     - ``build/synth_full/brm_instance.v``
+     - the rules that cut out ``PIPE_NETLIST`` and ``INST_UNITS_NETLIST``
+   * - ``REGIONIZER_SOURCE``
+     - ``GATE_NETLIST``
+     - the rule that cuts out ``REGIONIZER_NETLIST``
+   * - ``CHIP_NETLIST``
+     - ``build/synth_full/brm_top.v``
+     - ``gate-units``, ``xstart``
+   * - ``PIPE_NETLIST``
+     - ``build/gate/brm_region_pipe.v``
+     - ``gate-pipe``, ``xstart``, ``xstart-pipe``
+   * - ``REGIONIZER_NETLIST``
+     - ``build/gate/brm_regionizer.v``
+     - ``gate-regionizer``
+   * - ``INST_UNITS_NETLIST``
+     - ``build/gate/inst_units.v``
+     - ``xstart``
+   * - ``SMALL_REGIONIZER_NETLIST``
+     - the ``1_2_yosys.v`` of ``build/gate/synth/brm_regionizer.gate``
+     - ``xstart``
+
+The default paths follow ``BUILD``. A netlist named on the command line or in
+the environment has no rule and is used as it is, even when it is older than
+the scripts. For example, ``make gate-regionizer
+REGIONIZER_NETLIST=regionizer.v`` runs the test on ``regionizer.v`` without
+reading the ``make synth-full`` result. A named file that does not exist
+stops make with ``No rule to make target``.

@@ -113,6 +113,8 @@ single test builds only what it needs, for example `make test-inst_corner`.
 | `make gate-units`, `make gate` (`gate-pipe` and `gate-regionizer`), `make xstart`, `make xstart-pipe` | Gate-level unit and instance tests in Verilator, and the start from X in Icarus (outside CI) |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners (outside CI) |
 
+A gate-level target takes a netlist given on the command line as it is, without rebuilding it (for example `make gate-regionizer REGIONIZER_NETLIST=regionizer.v`).
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
