@@ -769,6 +769,38 @@ Resets clear counts, and no count of an event is ever made up later:
   every event in flight are lost, including a SUBSTITUTED or ORDER_ERRORS
   count still waiting behind another lane's.
 
+Interrupt timing
+~~~~~~~~~~~~~~~~
+
+IRQ_STATUS bit ``i`` (0 to 5) is set by the strobe that adds to FLAGGED of
+instance ``i``, and bits 8, 9 and 10 by the strobes of TM_ERRORS,
+ORDER_ERRORS and SUBSTITUTED. A bit therefore reads 1 from the cycle in which
+its counter first holds the new value, as given in Counter timing (``G +
+251`` for a flagged event), and ``irq`` is asserted in that same cycle when
+the bit is unmasked. Bit 11 is set in the first cycle in which COMMIT reads 0
+after a commit.
+
+An IRQ_STATUS read with its access phase beginning in cycle ``X`` returns the
+bits held in cycle ``X``, as for a chip counter. An instance counter is read
+one cycle later, so FLAGGED can show a count one cycle before its bit does.
+For example, a flagged event of instance 2 with ``G = 1000`` sets bit 2 in
+cycle 1251. A read of IRQ_STATUS whose access phase begins in cycle 1250
+returns bit 2 clear, while a read of FLAGGED beginning in cycle 1250 already
+returns the new count.
+
+A write to IRQ_STATUS with its access phase beginning in cycle ``A`` clears
+the bits it names from cycle ``A + 1``. A bit that is set again in cycle
+``A + 1`` stays set, because a new event wins over the clear. A write to
+IRQ_MASK takes effect from cycle ``A + 1`` as well.
+
+The bits follow the strobes, not the counter values. CNT_CLEAR does not change
+IRQ_STATUS, and a saturated counter still sets its bit. A count that a reset
+removes in the cycle in which it would land (the first cycle in which the
+counter reads zero after ``rst_n`` or a soft reset) still sets its bit, and
+the counts that the reset removes after that set none. ``s_apb_presetn`` low
+in cycles ``X`` to ``Y - 1`` clears IRQ_STATUS and IRQ_MASK from cycle
+``X + 1``, and a bit that would be set in cycles ``X + 1`` to ``Y`` is lost.
+
 Spy memory
 ----------
 

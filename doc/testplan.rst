@@ -328,9 +328,11 @@ SOFT_RESET prints how many did.
 ``chip_soft_apb_reset`` runs on three seeds (``chip_soft_apb_reset_s2`` and
 ``chip_soft_apb_reset_s3`` are the other two) and checks IRQ_STATUS before
 and after ``s_apb_presetn``. The model sets an IRQ_STATUS bit in the cycle
-its count lands. The interface gives no cycle for the bit, so a read within a
-cycle of such a landing is repeated a few cycles later, and the end of
-``s_apb_presetn`` is placed clear of every landing.
+its count lands, as the interface gives it. A read within a cycle of such a
+landing is still repeated a few cycles later, and the end of
+``s_apb_presetn`` is placed clear of every landing, so the bench does not
+check a bit in the cycles next to its landing. The model also sets no bit for a
+FLAGGED count that a soft reset removes in its landing cycle.
 
 Coverage
 --------
