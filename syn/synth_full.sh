@@ -15,7 +15,7 @@ for tool in yosys sta python3 pstree; do
   command -v "$tool" > /dev/null || { echo "FAIL synth-full: $tool not found"; exit 1; }
 done
 
-build=${SYNTH_FULL_BUILD:-build/synth_full}
+build=${SYNTH_FULL_BUILD:-${BUILD:-build}/synth_full}
 [[ $build == /* ]] || build=$root/$build
 memory_limit_gb=${SYNTH_FULL_MEMORY_GB:-10}
 time_limit=${SYNTH_FULL_TIMEOUT:-10800}

@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 root=$PWD
 export TMPDIR=/tmp
 
-build=${SYNTH_FULL_BUILD:-build/synth_full}
+build=${SYNTH_FULL_BUILD:-${BUILD:-build}/synth_full}
 [[ $build == /* ]] || build=$root/$build
 summary=$build/summary.txt
 : > "$summary"
