@@ -1,13 +1,5 @@
 `include "brm_defs.vh"
 
-// The bank pops of the region pipelines are left unused (pipe_bank_pop).
-// Verible cannot parse a pragma inside a module, so the slang check of nets
-// that are set and never read is off for this whole module.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
-// verilog_format: on
-
 // One correlator instance. Twenty link receivers and a vertex receiver check
 // and forward one event every 60 cycles, the regionizer sorts the objects into
 // 18 regions, and six region pipelines turn three regions each into 16
@@ -160,12 +152,6 @@ module brm_instance (
   wire [            `BRM_N_LINKS-1:0] regs_link_framing;
   wire [            `BRM_N_LINKS-1:0] regs_link_id;
   wire                                regs_drops_valid;
-
-  // The pipelines' own bank pops would reach the regionizer's copies a cycle
-  // late, so the pops are decoded from the sequencer's load strobe instead.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [               N_REGIONS-1:0] pipe_bank_pop;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset copies. rst_n is the unregistered reset request, and every unit
   // registers its own copy of it, so a unit is in reset from the second cycle
@@ -474,7 +460,6 @@ module brm_instance (
           .s_bank_trk_cnt(bank_trk_cnt[pipe*3*5+:3*5]),
           .s_bank_clu_cnt(bank_clu_cnt[pipe*3*5+:3*5]),
           .s_bank_mu_cnt (bank_mu_cnt[pipe*3*3+:3*3]),
-          .m_bank_pop    (pipe_bank_pop[pipe*3+:3]),
           .load_start    (start),
           .load_slot     (slot),
           .load_ctx      (ctx),
@@ -557,7 +542,3 @@ module brm_instance (
   );
 
 endmodule
-
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on

@@ -17,7 +17,6 @@ module brm_pipe_load #(
     input  wire [                       3*5-1:0] s_bank_trk_cnt,
     input  wire [                       3*5-1:0] s_bank_clu_cnt,
     input  wire [                       3*3-1:0] s_bank_mu_cnt,
-    output wire [                           2:0] m_bank_pop,
     input  wire                                  in_start,
     input  wire [                           1:0] in_slot,
     input  wire [                `BRM_CTX_W-1:0] in_ctx,
@@ -86,9 +85,7 @@ module brm_pipe_load #(
     end
   endfunction
 
-  // Bank pop and capture
-  assign m_bank_pop = in_start ? (3'b001 << in_slot) : 3'b000;
-
+  // Bank capture
   reg [TRK_BANK_W-1:0] trk_bank_reg;
   reg [CLU_BANK_W-1:0] clu_bank_reg;
   reg [ MU_BANK_W-1:0] mu_bank_reg;

@@ -7,7 +7,7 @@ module tb_xstart_region_pipe;
   localparam integer EventPeriod = 60;
   localparam integer WatchEvents = 3;
   localparam integer NBands = `BRM_N_BANDS;
-  localparam integer NControls = 2 + `BRM_FLAGS_W + NBands;
+  localparam integer NControls = 2 + `BRM_FLAGS_W;
 
   reg clk = 1'b0;
   always #1.25 clk = ~clk;
@@ -18,7 +18,6 @@ module tb_xstart_region_pipe;
   wire tvalid;
   wire tlast;
   wire [`BRM_TUSER_W-1:0] tuser;
-  wire [NBands-1:0] bank_pop;
 
   brm_region_pipe u_dut (
       .clk           (clk),
@@ -29,7 +28,6 @@ module tb_xstart_region_pipe;
       .s_bank_trk_cnt({(NBands * 5) {1'b0}}),
       .s_bank_clu_cnt({(NBands * 5) {1'b0}}),
       .s_bank_mu_cnt ({(NBands * 3) {1'b0}}),
-      .m_bank_pop    (bank_pop),
       .load_start    (1'b0),
       .load_slot     (2'd0),
       .load_ctx      ({`BRM_CTX_W{1'b0}}),
@@ -48,8 +46,8 @@ module tb_xstart_region_pipe;
       .m_axis_tuser  (tuser)
   );
 
-  // TVALID, TLAST, the whole TUSER flag field and the bank pop strobes
-  wire [NControls-1:0] controls = {tvalid, tlast, tuser[`BRM_TUSER_FLAGS], bank_pop};
+  // TVALID, TLAST and the whole TUSER flag field
+  wire [NControls-1:0] controls = {tvalid, tlast, tuser[`BRM_TUSER_FLAGS]};
 
   integer cycle;
   integer failures;

@@ -53,7 +53,6 @@ module tb_pf_front;
   logic [          NumSlots*5-1:0] bank_trk_cnt          [NumDut];
   logic [          NumSlots*5-1:0] bank_clu_cnt          [NumDut];
   logic [          NumSlots*3-1:0] bank_mu_cnt           [NumDut];
-  logic [                     2:0] bank_pop              [NumDut];
   logic                            load_start = 1'b0;
   logic [                     1:0] load_slot = '0;
   logic [          `BRM_CTX_W-1:0] load_ctx = '0;
@@ -78,7 +77,6 @@ module tb_pf_front;
         .s_bank_trk_cnt(bank_trk_cnt[d]),
         .s_bank_clu_cnt(bank_clu_cnt[d]),
         .s_bank_mu_cnt (bank_mu_cnt[d]),
-        .m_bank_pop    (bank_pop[d]),
         .load_start    (load_start),
         .load_slot     (load_slot),
         .load_ctx      (load_ctx),
@@ -631,21 +629,6 @@ module tb_pf_front;
     load(rc, 0);
     drain();
   endtask
-
-  // Pop follows the load combinationally
-  always @(negedge clk)
-    if (rst_n)
-      for (int d = 0; d < NumDut; d++)
-        if (bank_pop[d] !== (load_start ? 3'b001 << load_slot : 3'b000))
-          $fatal(
-              1,
-              "dut %0d bank pop %b with load_start %0b slot %0d in cycle %0d",
-              d,
-              bank_pop[d],
-              load_start,
-              load_slot,
-              cycle
-          );
 
   task automatic drain();
     bit busy;

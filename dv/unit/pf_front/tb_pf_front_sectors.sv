@@ -71,7 +71,6 @@ module tb_pf_front_sectors (
   logic load_epoch = 1'b0;
   logic [CFG_W-1:0] cfg_bank[2];
 
-  logic [2:0] bank_pop[N_DUT];
   logic dut_start[N_DUT];
   logic [5:0] dut_tok[N_DUT];
   logic [N_CAND*CAND_W-1:0] dut_cand[N_DUT];
@@ -87,7 +86,6 @@ module tb_pf_front_sectors (
       .s_bank_trk_cnt(bank_trk_cnt),
       .s_bank_clu_cnt(bank_clu_cnt),
       .s_bank_mu_cnt (bank_mu_cnt),
-      .m_bank_pop    (bank_pop[0]),
       .load_start    (load_start),
       .load_slot     (load_slot),
       .load_ctx      (load_ctx),
@@ -112,7 +110,6 @@ module tb_pf_front_sectors (
       .s_bank_trk_cnt(bank_trk_cnt),
       .s_bank_clu_cnt(bank_clu_cnt),
       .s_bank_mu_cnt (bank_mu_cnt),
-      .m_bank_pop    (bank_pop[1]),
       .load_start    (load_start),
       .load_slot     (load_slot),
       .load_ctx      (load_ctx),
