@@ -161,11 +161,12 @@ list with ``SYNTH_JOBS=2``, on a machine shared with other builds at a load
 of about 15 on eight cores. Every unit finished, none has negative slack, and
 the roll-up is complete. Slack is the worst setup slack at the slow corner.
 The run time covers synthesis and timing of the unit, and the whole list
-took about 62 minutes. Two units changed after that run. ``brm_spy`` gained
-flop copies of its first rows and was run again on its own
-(``syn/synth.sh brm_spy``), and its row and the roll-up below carry that
-figure. ``brm_tm_collector`` lost one flop per lane and has not been run
-again.
+took about 62 minutes. Three units changed after that run. ``brm_spy``
+gained flop copies of its first rows and ``brm_pipe_load`` lost its bank pop
+outputs. Both were run again on their own (``syn/synth.sh brm_spy`` and
+``syn/synth.sh brm_pipe_load``), and their rows and the roll-up below carry
+those figures. ``brm_tm_collector`` lost one flop per lane and has not been
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -241,10 +242,10 @@ again.
      - 40
      - ``s_close`` to ``u_store.list_reg[221]``
    * - ``brm_pipe_load``
-     - 30,173
-     - 1257.9
-     - 168
-     - ``in_slot[1]`` to ``m_bank_pop[0]``
+     - 30,282
+     - 1665.7
+     - 151
+     - ``in_slot[1]`` to ``trk_bank_reg[1315]``
    * - ``brm_link_lane``
      - 1,763
      - 1466.1
@@ -355,7 +356,7 @@ The worst slack of the list is 314.6 ps on ``brm_concentrator``, and no unit
 has a path under 200 ps. ``brm_trunc_store`` and ``brm_region_out``, which
 earlier ran past a 1800 s time-out on a more heavily loaded machine, took
 974 s and 1091 s here. Both spend nearly all of it in ABC, while
-``brm_pipe_load``, of about the same size, takes 168 s. The largest peak
+``brm_pipe_load``, of about the same size, takes 151 s. The largest peak
 memory of any unit was 0.83 GB (``brm_pu_weight``).
 
 Cell roll-up
@@ -424,10 +425,10 @@ The roll-up multiplies the cells of each unit by its copies in
      - 0
      - 124,668
    * - ``brm_pipe_load``
-     - 30,173
+     - 30,282
      - 6
      - 0
-     - 181,038
+     - 181,692
    * - ``brm_linker``
      - 78,751
      - 6
@@ -479,9 +480,9 @@ The roll-up multiplies the cells of each unit by its copies in
      - 1
      - 0
 
-One instance comes to 4,715,336 cells, and the distributor, collector and
-CSR block add 121,005 at chip level, so the chip is 6 x 4,715,336 + 121,005
-= 28,413,021 cells. The regionizer stores are the largest share, with the
+One instance comes to 4,715,990 cells, and the distributor, collector and
+CSR block add 121,005 at chip level, so the chip is 6 x 4,715,990 + 121,005
+= 28,416,945 cells. The regionizer stores are the largest share, with the
 three ``brm_region_out`` variants at 1,612,098 cells (34% of an instance),
 followed by the weight engines at 1,167,936 cells (25%). The macros of
 ``brm_spy`` count as six cells, and the wiring flops of the containers and
@@ -796,8 +797,7 @@ in Icarus here, so ``make xstart`` takes it in pieces:
        report strobe
    * - ``region_pipe``
      - ``brm_region_pipe`` (sector 0) from the instance netlist
-     - TVALID, TLAST and TUSER bits 47:32 of the output stream, and the
-       three ``m_bank_pop`` strobes
+     - TVALID, TLAST and TUSER bits 47:32 of the output stream
 
 Ids, slots, contexts, per-link error bits and other fields that travel with a
 strobe count as data, and so do the banks of the regionizer. The ``inst_units``
@@ -1938,6 +1938,31 @@ started its third routability pass with 0.55% of its routing tiles still
 overflowed. After the floorplan, with no wire delay yet, the worst setup path
 runs straight from port to port (``in_slot`` to ``m_bank_pop``) with
 1,257.9 ps left.
+
+That path had only 1,500 ps between the two port budgets, and ``in_slot``
+also selects the bank of every capture flop, so even after synthesis the
+decode sat three buffers deep in the tree of that net (242 ps with no wire
+load). The bank pop outputs
+had no receiver, because the instance decodes the regionizer's pops itself
+from the sequencer's load strobe, a cycle ahead of the pipeline's copy
+(Broome-PFC specification, section Strobes and resets). We therefore removed
+them from the load stage and its containers, so the unit now has no path from
+port to port, and no cycle of the schedule moves. After synthesis its worst
+path runs from ``in_slot[1]`` into the bank capture (``trk_bank_reg[1315]``)
+with 1665.7 ps left (``syn/synth.sh brm_pipe_load``).
+
+The die size is set by the pins. The unit has 14,254 port bits, and 9,102 of
+them are connected. The configuration banks alone bring 3,912 bits, of which
+the load stage reads 80, and the 1,320 key bits of the three banks are
+overwritten. Pins placed by wire length take two tracks of M4 or M5 each and
+need 1,368 µm of die perimeter, so at 4,275 µm² of cells 3% was the highest
+utilization that fits. Spread pins put half of each edge on M6 or M7 instead,
+whose 64 nm pitch is the limit. Each of those layers then holds 1,782 pins
+per edge, which needs 228.1 µm of core edge and allows up to 8%. The list now
+gives the unit 7% with spread pins, a die of about 249 µm on a side against
+379 µm, and a time-out of 21,600 s, because the earlier run was still in
+global placement after 91 minutes and ``brm_packer``, with two thirds of its
+cells, took 186 minutes up to routing. This setting has not been run yet.
 
 ``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store`` and
 ``brm_spy`` were not run. Each has 30,000 cells or more, against the 20,459 of

@@ -167,7 +167,7 @@ known weakness. None of them corrupts data or hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree. On a machine shared with other jobs, at a load of 13 to 23 on six cores, `brm_packer` (20,459 cells, passing) took 186 minutes of flow and 7.3 GB in its detailed router, and units of 8,000 to 10,000 cells took close to two hours up to routing, so the larger units did not fit the time or the memory these runs had. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length. At 20% with spread pins its detailed router was down from 2,552 to 263 violations in its third pass when the run was stopped for time. `brm_tm_lane` left 5,553 violations after its first pass of detailed routing, and the run was stopped when the router held 6.3 GB. `brm_pu_back`, now with spread pins because its 4,019 port bits do not fit at every other track of M4 and M5, passed global routing without overflow and was stopped early in detailed routing for memory. `brm_pipe_load` was stopped in global placement for memory, and its worst path in timing-driven placement ran from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires, which needs a look before it is run again. Each of these has had one run on this tree (see `doc/timing.rst`). |
+| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree. On a machine shared with other jobs, at a load of 13 to 23 on six cores, `brm_packer` (20,459 cells, passing) took 186 minutes of flow and 7.3 GB in its detailed router, and units of 8,000 to 10,000 cells took close to two hours up to routing, so the larger units did not fit the time or the memory these runs had. `brm_pf_builder.small` failed detailed routing on an earlier tree with about 2,700 violations at 10% utilization and pins placed by wire length. At 20% with spread pins its detailed router was down from 2,552 to 263 violations in its third pass when the run was stopped for time. `brm_tm_lane` left 5,553 violations after its first pass of detailed routing, and the run was stopped when the router held 6.3 GB. `brm_pu_back`, now with spread pins because its 4,019 port bits do not fit at every other track of M4 and M5, passed global routing without overflow and was stopped early in detailed routing for memory. `brm_pipe_load` was stopped in global placement for memory at 3% utilization, with its worst path in timing-driven placement from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires. Those bank pop outputs had no receiver and have been removed, and the unit is now listed at 7% with spread pins, which has not been run. Each of these has had one run on this tree (see `doc/timing.rst`). |
 | The whole instance is not timed as one netlist | OpenSTA ran out of its 10 GB at 10,224 MB, and a run on this tree with a 20 GB limit was stopped by the kernel at 11,478 MB when other jobs had taken the rest of the machine. The regionizer is timed alone and the rest of the instance with the regionizer as a black box. `syn/boundary.py` finds every path from the regionizer into the region pipelines starting at a flop, so those paths need only the port budgets. Two ports, 36 bits, have logic on both sides, so `make synth-full` fails its boundary check: `s_bank_pop` (decode in `brm_instance`, reset gate in the regionizer) and `rpt_overrun` (an OR on each side). Their regionizer side is timed against the 500 ps port budget, and their instance side is not timed. |
 | The start from X covers the instance in pieces | The whole instance (4,825,591 cells) would need about 45 GB in Icarus and the whole regionizer (1,976,545 cells) about 18 GB, over the 10 GB we allow a run. `make xstart` therefore runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions from the same RTL (`N_REGIONS`). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
