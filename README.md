@@ -156,7 +156,7 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree, because on the shared machine they would not have fitted the time or the memory these runs had. `brm_pf_builder.small`, `brm_tm_lane` and `brm_pu_back` were stopped in detailed routing and `brm_pipe_load` in global placement, each for time or memory. The worst path of `brm_pipe_load` in timing-driven placement ran from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires, which needs a look before it is run again (see `doc/timing.rst`, Place and route). |
+| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree, because on the shared machine they would not have fitted the time or the memory these runs had. `brm_pf_builder.small`, `brm_tm_lane` and `brm_pu_back` were stopped in detailed routing and `brm_pipe_load` in global placement, each for time or memory. The worst path of `brm_pipe_load` in timing-driven placement ran from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires. Those bank pop outputs had no receiver and have been removed, and the unit is now listed at 7% with spread pins (see `doc/timing.rst`, Place and route). |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts at a flop except on two ports (`s_bank_pop` and `rpt_overrun`, 36 bits), whose instance side is not timed, so `make synth-full` fails its boundary check (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
