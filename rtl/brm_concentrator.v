@@ -33,7 +33,7 @@ module brm_concentrator #(
   reg [N_SEL*W-1:0] data_reg;
   reg complete_reg;
 
-  // markers and completion
+  // Markers and completion
   reg [N_XP-1:0] head_marker;
   integer i;
 
@@ -46,7 +46,7 @@ module brm_concentrator #(
   wire complete = all_done && !s_full;
   wire [N_XP-1:0] eligible = s_head_valid & ~head_marker & (~done_reg | {N_XP{complete}});
 
-  // round-robin pick of up to N_SEL heads
+  // Round-robin pick of up to N_SEL heads
   reg [N_XP-1:0] rotated;
   reg [N_XP-1:0] rotated_pick;
   reg [N_XP*SLOT_W-1:0] rotated_slot;
@@ -89,7 +89,7 @@ module brm_concentrator #(
     ptr_next = (taken != {SLOT_W{1'b0}}) ? ptr_sum[PTR_W-1:0] : ptr_reg;
   end
 
-  // bundle
+  // Bundle
   reg [N_SEL*W-1:0] bundle;
   reg [N_SEL-1:0] bundle_valid;
   reg [SLOT_W-1:0] slot;

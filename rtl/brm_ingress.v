@@ -38,7 +38,7 @@ module brm_ingress #(
   localparam [CREDIT_W-1:0] CREDIT_INIT = XP_DEPTH[CREDIT_W-1:0];
   localparam [`BRM_LINK_W-1:0] LINK_ID = LINK[`BRM_LINK_W-1:0];
 
-  // queue storage
+  // Queue storage
   reg  [ENTRY_W-1:0] queue_mem                                    [0:DEPTH-1];
   reg  [  PTR_W-1:0] wr_ptr_reg;
   reg  [  PTR_W-1:0] rd_ptr_reg;
@@ -55,14 +55,14 @@ module brm_ingress #(
     if (push) queue_mem[wr_ptr_reg] <= in_entry;
   end
 
-  // head
+  // Head
   wire [ENTRY_W-1:0] head = queue_mem[rd_ptr_reg];
   wire head_valid = count_reg != {COUNT_W{1'b0}};
   wire head_marker = head[MARKER_BIT];
   wire [N_REGIONS-1:0] head_mask = head_marker ? {N_REGIONS{1'b1}} : head[CORE_LSB-1:MASK_LSB];
   wire [REGION_W-1:0] head_core = head[MARKER_BIT-1:CORE_LSB];
 
-  // dispatch against credits
+  // Dispatch against credits
   reg [N_REGIONS-1:0] sent_reg;
   reg [N_REGIONS*CREDIT_W-1:0] credit_reg;
   reg [N_REGIONS*CREDIT_W-1:0] credit_next;
@@ -85,7 +85,7 @@ module brm_ingress #(
     end
   end
 
-  // pointers and credits
+  // Pointers and credits
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg <= {PTR_W{1'b0}};

@@ -39,7 +39,7 @@ module brm_packer (
   localparam WORD_INDEX_W = 4;
   localparam [BEAT_W-1:0] LAST_BEAT = BEATS - 1;
 
-  // word formatting
+  // Word formatting
   wire [WORD_W-1:0] region_word[0:N_OUT-1];
 
   genvar i;
@@ -64,7 +64,7 @@ module brm_packer (
     end
   endgenerate
 
-  // ring write, word w of entry e at address 16e + w
+  // Ring write, word w of entry e at address 16e + w
   reg     [ WORD_W-1:0] ring_reg                     [0:RING*N_OUT-1];
   reg     [  TOK_W-1:0] entry_tok_reg                [      0:RING-1];
   reg     [   RING-1:0] entry_valid_reg;
@@ -96,7 +96,7 @@ module brm_packer (
     end
   end
 
-  // read selection at out_start
+  // Read selection at out_start
   reg  [ENTRY_W-1:0] read_entry_reg                           [0:N_SLOTS-1];
   reg  [N_SLOTS-1:0] read_ok_reg;
   wire [N_SLOTS-1:0] slot_fresh;
@@ -148,7 +148,7 @@ module brm_packer (
     end
   end
 
-  // beat sequencer
+  // Beat sequencer
   reg                     sending_reg;
   reg                     sending_next;
   reg  [      BEAT_W-1:0] beat_reg;

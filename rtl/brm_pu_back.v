@@ -74,7 +74,7 @@ module brm_pu_back (
   function [N_LEAD*BASE_W-1:0] octave_table;
     input integer count;
     integer b;
-    // the table keeps the low 27 bits of each entry
+    // The table keeps the low 27 bits of each entry
     /* verilator lint_off UNUSEDSIGNAL */
     integer value;
     /* verilator lint_on UNUSEDSIGNAL */

@@ -1,7 +1,7 @@
 `include "brm_defs.vh"
 
 // Saturating sum of the 24 lane terms of one neutral. A carry-save tree of
-// seven 3:2 levels takes two cycles, four levels then three, and the third
+// seven 3:2 levels takes two cycles (four levels, then three), and the third
 // cycle adds the final pair and saturates at 2^48 - 1.
 module brm_pu_sum (
     input  wire                                  clk,

@@ -29,7 +29,7 @@ module brm_region_filter (
     else q = $unsigned(shifted);
   end
 
-  // sectors
+  // Sectors
   wire [NSEC-1:0] sector_hold;
   wire [NSEC-1:0] sector_core;
 
@@ -60,7 +60,7 @@ module brm_region_filter (
     end
   endgenerate
 
-  // bands
+  // Bands
   localparam integer LOW_CORE_RAW = -SPLIT;
   localparam integer LOW_HOLD_RAW = HALO - SPLIT;
   localparam integer HIGH_HOLD_RAW = SPLIT - HALO;
@@ -83,7 +83,7 @@ module brm_region_filter (
   assign band_core[1] = (s_eta >= LOW_CORE) && (s_eta < HIGH_CORE);
   assign band_core[2] = s_eta >= HIGH_CORE;
 
-  // regions
+  // Regions
   reg     [`BRM_N_REGIONS-1:0] mask;
   reg     [               4:0] core;
   integer                      sec;

@@ -37,7 +37,7 @@ module brm_region_pipe #(
   localparam N_CAND = `BRM_N_CAND;
   localparam N_OUT = `BRM_N_OUT_CAND;
 
-  // load, linker, builder
+  // Load, linker and builder
   wire                          weight_start;
   wire [             TOK_W-1:0] weight_tok;
   wire [N_CAND*`BRM_CAND_W-1:0] weight_cand;
@@ -67,7 +67,7 @@ module brm_region_pipe #(
       .m_cand        (weight_cand)
   );
 
-  // pile-up weights
+  // Pile-up weights
   wire                           sort_start;
   wire [              TOK_W-1:0] sort_tok;
   wire [N_CAND*`BRM_WCAND_W-1:0] sort_wcand;
@@ -85,7 +85,7 @@ module brm_region_pipe #(
       .m_wcand  (sort_wcand)
   );
 
-  // top 16
+  // Top-16 sorter
   wire                          pack_start;
   wire [             TOK_W-1:0] pack_tok;
   wire [N_OUT*`BRM_WCAND_W-1:0] pack_rank;
@@ -103,7 +103,7 @@ module brm_region_pipe #(
       .m_rank_valid(pack_rank_valid)
   );
 
-  // output ring and stream
+  // Output ring and stream
   brm_packer u_packer (
       .clk          (clk),
       .rst_n        (rst_n),

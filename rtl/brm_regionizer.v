@@ -51,7 +51,7 @@ module brm_regionizer #(
   wire [  NL*NR-1:0] xp_pop;
   wire [NL*XP_W-1:0] link_data;
 
-  // filters and ingress queues
+  // Filters and ingress queues
   genvar l;
   genvar r;
   generate
@@ -122,7 +122,7 @@ module brm_regionizer #(
       .m_data(rpt_valid)
   );
 
-  // region outputs
+  // Region outputs
   generate
     for (r = 0; r < NR; r = r + 1) begin : g_region
       wire [NT-1:0] trk_push;

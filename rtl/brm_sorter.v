@@ -48,7 +48,7 @@ module brm_sorter (
   localparam RESULT_CYCLE = MERGE2_CYCLE + MERGE_STAGES;
   localparam FETCH_LOAD_CYCLE = LATENCY - 1;
 
-  // start delay line, bit k high at S+1+k
+  // Start delay line, bit k high at S+1+k
   reg  [FETCH_LOAD_CYCLE-1:0] delay_reg;
   reg  [FETCH_LOAD_CYCLE-1:0] delay_next;
   reg                         out_start_reg;
@@ -83,14 +83,14 @@ module brm_sorter (
     end
   end
 
-  // keys
+  // Keys
   wire [KEY_W-1:0] cand_key[0:N_CAND-1];
 
   genvar i;
   generate
     for (i = 0; i < N_CAND; i = i + 1) begin : g_key
       /* verilator lint_off UNUSEDSIGNAL */
-      // the key uses three fields, the rest is fetched by index
+      // The key uses three fields, the rest is fetched by index
       wire [WCAND_W-1:0] wcand = s_wcand[WCAND_W*i+:WCAND_W];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [WPT_W-1:0] wpt = wcand[`BRM_WCAND_WPT];
@@ -101,7 +101,7 @@ module brm_sorter (
     end
   endgenerate
 
-  // one group of 16 a cycle
+  // One group of 16 a cycle
   wire [GROUP_KEYS_W-1:0] group_key;
 
   generate
@@ -118,7 +118,7 @@ module brm_sorter (
     end
   endgenerate
 
-  // sort of 16, descending, two layers a stage
+  // Sort of 16, descending, two layers a stage
   wire [GROUP_KEYS_W-1:0] sort_a1;
   wire [GROUP_KEYS_W-1:0] sort_a2;
   wire [GROUP_KEYS_W-1:0] sort_b1;
@@ -209,7 +209,7 @@ module brm_sorter (
     end
   endgenerate
 
-  // bitonic merge of 16, shared by the sort and the merge passes
+  // Bitonic merge of 16, shared by the sort and the merge passes
   brm_sort_layer #(
       .PLACES(GROUP),
       .BLOCK (GROUP),
@@ -261,7 +261,7 @@ module brm_sorter (
     held_reg  <= sort5_reg;
   end
 
-  // fetch tags, valid and index of every rank, two leave a cycle
+  // Fetch tags, valid and index of every rank, two leave a cycle
   reg  [N_OUT*TAG_W-1:0] tag_reg;
   wire [N_OUT*TAG_W-1:0] tag_result;
 

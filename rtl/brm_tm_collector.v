@@ -172,10 +172,10 @@ module brm_tm_collector (
       wire [        N_STREAMS-1:0] changed = stream_ok_reg & cand_valid_reg & ~same_reg;
       wire                         id_change = busy_reg & (|changed);
 
-      // An event counts once, at its first null beat, whether it is null from
-      // beat 0 or cut short later. Later null beats follow a dropped stream.
-      // A stream that stops is no order error, because a reset of the instance
-      // stops it too, but one that goes on with another id is, once an event.
+      // An event is counted once, at its first null beat, whether it is null
+      // from beat 0 or cut short later. A stream that stops is not an order
+      // error, because a reset of the instance stops it too. A stream that goes
+      // on with another id is one order error per event.
       assign lane_subst[s] = drop & (start | &stream_ok_reg);
       assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) :
           (rise | (id_change & ~order_seen_reg));

@@ -29,8 +29,8 @@ module brm_tm_pulses #(
     total = {1'b0, pending_reg} + {1'b0, arrivals};
   end
 
-  // The pending count saturates, which only a burst far beyond the event rate
-  // could reach.
+  // The pending count saturates. Only a burst far above the event rate can
+  // fill it.
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg <= {PENDING_W{1'b0}};

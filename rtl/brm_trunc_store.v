@@ -39,7 +39,7 @@ module brm_trunc_store #(
   localparam [DROP_W-1:0] DROP_MAX = {DROP_W{1'b1}};
   localparam integer LATE_W = `BRM_LATE_W;
 
-  // higher rank key ranks first, so the tie-break key is inverted
+  // A lower tie-break key wins a tie, so it is inverted below the pT
   function [KEY_W-1:0] rank_key;
     input [`BRM_PT_W-1:0] pt;
     input [`BRM_KEY_W-1:0] key;
@@ -48,12 +48,12 @@ module brm_trunc_store #(
     end
   endfunction
 
-  // filling list
+  // Filling list
   reg     [     LIST_W-1:0] list_reg;
   reg     [      CNT_W-1:0] count_reg;
   reg     [     DROP_W-1:0] arrivals_reg;
 
-  // closed banks, bank 0 is the head
+  // Closed banks, bank 0 is the head
   reg     [     LIST_W-1:0] bank0_reg;
   reg     [     LIST_W-1:0] bank1_reg;
   reg     [      CNT_W-1:0] bank0_cnt_reg;
@@ -65,10 +65,10 @@ module brm_trunc_store #(
   reg     [            1:0] banks_reg;
   reg                       shown_reg;
 
-  // force-closed events still to complete
+  // Force-closed events still to complete
   reg     [            1:0] owed_reg;
 
-  // bank hand-over
+  // Bank hand-over
   wire                      owing = owed_reg != 2'd0;
   wire                      push_normal = s_complete && !owing;
   wire                      unshown = (banks_reg > {1'b0, shown_reg}) || push_normal;
@@ -82,7 +82,7 @@ module brm_trunc_store #(
   wire    [     DROP_W-1:0] push_drops = arrivals_reg - {{(DROP_W - CNT_W) {1'b0}}, count_reg};
   wire    [            1:0] banks_after_pop = banks_reg - {1'b0, pop};
 
-  // merge
+  // Merge
   reg     [        CAP-1:0] base_valid;
   reg     [       N_IN-1:0] new_ok;
   reg     [   CAP*N_IN-1:0] new_above;
@@ -108,7 +108,7 @@ module brm_trunc_store #(
     for (i = 0; i < CAP; i = i + 1) base_valid[i] = i[CNT_W-1:0] < count_base;
     for (j = 0; j < N_IN; j = j + 1) new_ok[j] = s_valid[j] && !drop_bundle;
 
-    // one compare layer
+    // One compare layer
     for (i = 0; i < CAP; i = i + 1) begin
       for (j = 0; j < N_IN; j = j + 1) begin
         new_above[i*N_IN+j] = rank_key(s_data[j*W+:`BRM_PT_W], s_data[j*W+KEY_LSB+:`BRM_KEY_W]) >
@@ -116,7 +116,7 @@ module brm_trunc_store #(
       end
     end
 
-    // rank of each new object
+    // Rank of each new object
     for (j = 0; j < N_IN; j = j + 1) begin
       rank = {RANK_W{1'b0}};
       for (i = 0; i < CAP; i = i + 1) begin
@@ -133,7 +133,7 @@ module brm_trunc_store #(
       new_rank[j*RANK_W+:RANK_W] = rank;
     end
 
-    // every place takes the entry or new object of its rank
+    // Every place takes the entry or new object of its rank
     list_next = {LIST_W{1'b0}};
     p_rank = {RANK_W{1'b0}};
     for (p = 0; p < CAP; p = p + 1) begin
@@ -156,7 +156,7 @@ module brm_trunc_store #(
       list_next[p*W+:W] = place;
     end
 
-    // counts
+    // Counts
     new_count = {1'b0, count_base};
     for (j = 0; j < N_IN; j = j + 1) begin
       if (new_ok[j]) new_count = new_count + 1'b1;
@@ -170,7 +170,7 @@ module brm_trunc_store #(
     arrivals_next = arrivals_sum[DROP_W] ? DROP_MAX : arrivals_sum[DROP_W-1:0];
   end
 
-  // late objects of force-closed events
+  // Late objects of force-closed events
   reg     [LATE_W-1:0] late_next;
   reg     [LATE_W-1:0] late_reg;
   integer              n;
@@ -190,7 +190,7 @@ module brm_trunc_store #(
     end
   end
 
-  // list and bank FIFO
+  // List and bank FIFO
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg    <= {CNT_W{1'b0}};
