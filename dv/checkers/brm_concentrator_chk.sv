@@ -68,7 +68,7 @@ module brm_concentrator_chk #(
     else $error("crosspoint %0d head not served after %0d cycles", x, wait_q[x]);
   end
 
-  // outside the completion cycle only unfinished crosspoints are served
+  // Outside the completion cycle only unfinished crosspoints are served
   parked_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !complete |-> ((pick & done_reg) == '0));
 

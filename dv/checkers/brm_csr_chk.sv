@@ -30,7 +30,7 @@ module brm_csr_chk (
   assert property (@(posedge clk) disable iff (!presetn) pslverr |-> prdata == 32'd0)
   else $error("PRDATA not zero with PSLVERR");
 
-  // Master side: setup then access, everything stable until PREADY
+  // Setup then access, stable until PREADY
   a_transfer_stable :
   assert property (@(posedge clk) disable iff (!presetn)
       psel && !(penable && pready) |=> psel && penable && $stable(

@@ -32,7 +32,7 @@ module brm_ingress_chk #(
   for (genvar r = 0; r < N_REGIONS; r++) begin : g_region
     wire  [CREDIT_W-1:0] credit = credit_reg[r*CREDIT_W+:CREDIT_W];
 
-    // items accepted for this region and not yet sent to its crosspoint
+    // Accepted for this region, not yet sent to its crosspoint
     logic [BacklogW-1:0] backlog_reg;
 
     always_ff @(posedge clk) begin

@@ -20,9 +20,9 @@ module brm_inst_regs_chk (
   localparam int Drain = `BRM_COMMIT_DRAIN;
   localparam int CountW = 9;
 
-  // Drain as the interface gives it: cycles since the last copy made outside
-  // reset, ended early by a datapath reset. Each bank has the cycles since an
-  // event could last have started on its parity.
+  // The drain is counted from the last copy made outside reset, and a
+  // datapath reset ends it early. Each bank also counts the cycles since an
+  // event of its parity could last have started.
   logic              reset_seen = 1'b0;
   logic              checking;
   logic              epoch_q;

@@ -1,6 +1,6 @@
 `include "brm_defs.vh"
 
-// Bound checks of the linker: schedule, token, held inputs and outputs, link sanity
+// Bound checks of the linker
 module brm_linker_chk (
     input logic                      clk,
     input logic                      rst_n,

@@ -1,6 +1,6 @@
 `include "brm_defs.vh"
 
-// Bound checks of the output packer: ring occupancy, schedule and stream framing
+// Bound checks of the output packer
 module brm_packer_chk (
     input logic                    clk,
     input logic                    rst_n,
@@ -63,7 +63,7 @@ module brm_packer_chk (
         event_error <= out_flags[`BRM_FLAG_ERROR];
       end
 
-      // region writes
+      // Region writes
       if (in_start) begin
         pending[write_ptr] <= 1'b1;
         since_write        <= 1;

@@ -1,6 +1,6 @@
 `include "brm_defs.vh"
 
-// Bound checks of the pipeline front: bank pops, schedule, token and candidate records
+// Bound checks of the pipeline front
 module brm_pf_front_chk (
     input logic                               clk,
     input logic                               rst_n,

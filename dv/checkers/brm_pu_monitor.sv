@@ -1,6 +1,6 @@
 `include "brm_defs.vh"
 
-// Accuracy dump of one region pipeline: link decisions and weighted candidates per region
+// Accuracy dump of one region pipeline
 module brm_pu_monitor #(
     parameter int SECTOR = 0
 ) (
@@ -37,8 +37,8 @@ module brm_pu_monitor #(
   int outs = 0;
   int ctx_event [N_CTX];
 
-  // The pipeline's reset copy holds a random level until the first clock
-  // edge, so nothing is written before the reset has been seen
+  // The reset copy of the pipeline holds a random level until the first clock
+  // edge, so nothing is written before the reset has been seen.
   bit reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
@@ -53,8 +53,8 @@ module brm_pu_monitor #(
 
   final if (fd != 0) $fclose(fd);
 
-  // Sign extension by hand: Verilator prints garbage upper bits for %d of
-  // $signed on a slice of a wide vector
+  // We sign-extend by hand, because Verilator prints wrong upper bits for %d
+  // of $signed on a slice of a wide vector.
   function automatic int signed_field(int value, int width);
     return (value >= (1 << (width - 1))) ? value - (1 << width) : value;
   endfunction

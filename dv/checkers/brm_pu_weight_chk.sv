@@ -1,6 +1,6 @@
 `include "brm_defs.vh"
 
-// Bound checks of the pile-up weight engine: schedule, token, held data and weight rules
+// Bound checks of the pile-up weight engine
 module brm_pu_weight_chk (
     input logic                                clk,
     input logic                                rst_n,
@@ -59,8 +59,8 @@ module brm_pu_weight_chk (
     return 1'b1;
   endfunction
 
-  // Primary charged: weight 1.0 and 64 x pT. Pile-up charged and null
-  // candidates: zero weight and weighted pT.
+  // A primary charged candidate gets weight 1.0 and 64 x pT. Pile-up charged
+  // and null candidates get zero weight and zero weighted pT.
   function automatic logic charged_ok(logic [N_CAND*WCAND_W-1:0] wcand);
     for (int i = 0; i < N_CAND; i++) begin
       logic [WCAND_W-1:0] rec = wcand[WCAND_W*i+:WCAND_W];
@@ -75,8 +75,8 @@ module brm_pu_weight_chk (
     return 1'b1;
   endfunction
 
-  // A neutral's weighted pT must fit its weight field: the field is
-  // (w + 32) >> 6, so w lies within 32 of 64 times the field.
+  // The weight field of a neutral is (w + 32) >> 6, so its weighted pT w
+  // lies within 32 of 64 times the field.
   function automatic logic neutral_consistent(logic [N_CAND*WCAND_W-1:0] wcand);
     for (int i = N_TRK; i < N_CAND; i++) begin
       logic [WCAND_W-1:0] rec = wcand[WCAND_W*i+:WCAND_W];
@@ -145,7 +145,7 @@ module brm_pu_weight_chk (
     end
   end
 
-  // Regions in flight: at most two, because the latency is below two periods
+  // At most two regions in flight, because the latency is below two periods
   logic [N_CAND*CAND_W-1:0] flight_cand [2];
   logic                     flight_lone [2];
   int                       flight_w0   [2];

@@ -1,4 +1,4 @@
-// Region output: watched objects from crosspoint push to store input
+// Watched objects through one region output, from crosspoint push to store input
 `include "brm_defs.vh"
 
 module brm_region_out_chk #(
@@ -90,7 +90,8 @@ module brm_region_out_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) (seen_now != 0) |-> (seen_reg == 0 && seen_now == 1))
     else $error("crosspoint %0d object %h reached the store twice", x, watched_reg);
 
-    // the antecedent is registered, as a |=> attempt is not cancelled by reset
+    // The antecedent is registered, because a |=> attempt is not cancelled by
+    // reset.
     a_watch_next_bundle :
     assert property (@(posedge clk) disable iff (!rst_n) popped_now_reg |-> (seen_now == 1))
     else $error("crosspoint %0d object %h popped but not in the next bundle", x, watched_reg);

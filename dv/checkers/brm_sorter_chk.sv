@@ -1,6 +1,6 @@
 `include "brm_defs.vh"
 
-// Bound checks of the region sorter: schedule, token, and ranked output
+// Bound checks of the region sorter
 module brm_sorter_chk (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -81,7 +81,7 @@ module brm_sorter_chk (
     return 1'b0;
   endfunction
 
-  // cycles since the last start, saturating
+  // Cycles since the last start, saturating
   int unsigned since_start;
   logic        started;
 
@@ -97,7 +97,7 @@ module brm_sorter_chk (
     end
   end
 
-  // start and token history, index k holds the value of k cycles ago
+  // Start and token history, index k is k cycles ago
   logic [LATENCY:1] start_history;
   logic [      5:0] tok_history   [1:LATENCY];
 
@@ -120,7 +120,7 @@ module brm_sorter_chk (
     end
   end
 
-  // fetch cycles since the ranks were taken from the network
+  // Fetch cycles since the ranks left the network
   int unsigned since_result;
   always_ff @(posedge clk) begin
     if (!rst_n) since_result <= 1000;

@@ -32,9 +32,8 @@ module brm_tm_collector_chk (
   localparam int DEPTH = 8;
   localparam logic [FLAGS_W-1:0] SUBST_FLAGS = FLAGS_W'((1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST));
 
-  // Beat 0 leaves 250 cycles after the grid point as the schedule gives it
-  // (start cycle less offset), the chip's 253 less the distributor's three
-  // stages
+  // Beat 0 leaves 250 cycles after the grid point (start cycle less offset).
+  // That is cycle 253 of the chip, less the three distributor stages.
   localparam int FIRST_BEAT = `BRM_LATENCY - `BRM_D_IN - `BRM_OUT_BEATS + 1;
   localparam int LAST_BEAT = FIRST_BEAT + `BRM_OUT_BEATS - 1;
   localparam int SLOTS = 6;
@@ -148,8 +147,8 @@ module brm_tm_collector_chk (
       c_collector_reset_in_output :
       cover property (!rst_n && open);
 
-      // Instance beats of two and three cycles ago, the ones behind this
-      // cycle's output beat and the cycle before it
+      // Instance beats of two and three cycles ago, behind the output beat of
+      // this cycle and of the cycle before
       logic [N_STREAMS-1:0] in_valid_q1, in_valid_q2, in_valid_q3;
       logic [N_STREAMS-1:0][USER_W-1:0] in_user_q1, in_user_q2;
       logic [N_STREAMS-1:0][DATA_W-1:0] in_data_q1, in_data_q2;

@@ -1,4 +1,4 @@
-// Truncating store: ranked keep set, drop accounting, bank FIFO bounds
+// Bound checks of the truncating store
 `include "brm_defs.vh"
 
 module brm_trunc_store_chk #(
@@ -27,8 +27,8 @@ module brm_trunc_store_chk #(
     input logic                        truncated
 );
 
-  // events are numbered by completions, a bundle with s_complete already
-  // belongs to the next event
+  // Events are numbered by completions. A bundle that comes with s_complete
+  // already belongs to the next event.
   logic [15:0] filled_q;
   logic [15:0] closed_q;
   wire  [15:0] bundle_event = filled_q + 16'(s_complete);
@@ -44,9 +44,8 @@ module brm_trunc_store_chk #(
     end
   end
 
-  // Port-level event ledger. Events are numbered by completions, a close
-  // names the oldest unclosed event, and a bundle that arrives once its
-  // event is closed is late.
+  // Port-level event ledger. A close names the oldest unclosed event, and a
+  // bundle that arrives once its event is closed is late.
   localparam int W = `BRM_ROBJ_W;
   localparam int PT_W = `BRM_PT_W;
   localparam int KEY_W = `BRM_KEY_W;
@@ -110,7 +109,7 @@ module brm_trunc_store_chk #(
       last_late_q = 1'b0;
       report_q = 1'b0;
     end else begin
-      // report of the previous cycle's close
+      // Report of the previous cycle's close
       if (report_q) begin
         objects = entered_q[report_event_q];
         count = objects.size();
@@ -135,10 +134,10 @@ module brm_trunc_store_chk #(
         reported_q[report_event_q] = 1'b1;
       end
 
-      // late drops show a cycle after their bundle
+      // Late drops show a cycle after their bundle
       if (last_late_q) late_out_q[last_event_q] += m_late_drops;
 
-      // an event settles once reported, completed and its late drops counted
+      // Settled once reported, completed and late drops counted
       if (reported_q.exists(settle_q) && completes_q > settle_q) begin
         settle_check = 1'b1;
         sum_ok = kept_dropped_q[settle_q] + late_out_q[settle_q] ==
@@ -151,7 +150,7 @@ module brm_trunc_store_chk #(
         settle_q++;
       end
 
-      // this cycle's bundle
+      // This cycle's bundle
       bundle_event = completes_q + (s_complete ? 1 : 0);
       late = closes_q + (s_close ? 1 : 0) > bundle_event;
       last_late_q = 1'b0;
@@ -169,7 +168,7 @@ module brm_trunc_store_chk #(
         end
       end
 
-      // this cycle's close
+      // This cycle's close
       report_q = s_close;
       if (s_close) begin
         report_event_q = closes_q;
@@ -223,7 +222,7 @@ module brm_trunc_store_chk #(
   owed_no_saturation :
   assert property (@(posedge clk) disable iff (!rst_n) owed_reg != 2'd3);
 
-  // an object that is not merged is counted as a late drop in the next cycle
+  // An object that is not merged is counted as a late drop in the next cycle
   logic [`BRM_LATE_W-1:0] unmerged_reg;
 
   always_ff @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Concentrator proof harness: pops, selection width, completion and progress
+// Concentrator proof harness
 `include "brm_defs.vh"
 
 module brm_concentrator_formal #(

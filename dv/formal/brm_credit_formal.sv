@@ -1,4 +1,4 @@
-// Crosspoint credit proof harness: two links, two regions
+// Crosspoint credit proof harness at two links by two regions
 `include "brm_defs.vh"
 
 module brm_credit_formal #(
@@ -67,7 +67,7 @@ module brm_credit_formal #(
     end
   end
 
-  // Occupancy seen from the dispatcher: pushes minus credit returns
+  // Occupancy as the dispatcher sees it, pushes minus credit returns
   logic [CountW-1:0] held[NumLinks*NumRegions];
   logic started = 1'b0;
 
@@ -78,7 +78,7 @@ module brm_credit_formal #(
     else held[x] <= held[x] + CountW'(push[x]) - CountW'(pop[x]);
   end
 
-  // Environment: receiver items and concentrator pops
+  // Receiver items and concentrator pops
   always_comb begin
     if (!started) assume (!rst_n);
     for (int l = 0; l < NumLinks; l++) begin

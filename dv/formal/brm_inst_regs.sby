@@ -1,4 +1,4 @@
-# Configuration epochs of one instance: bank safety and the copy cycle
+# Configuration epochs of one instance
 [tasks]
 prove
 

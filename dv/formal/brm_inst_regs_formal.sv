@@ -88,7 +88,7 @@ module brm_inst_regs_formal (
   logic copied;
   assign copied = started && cfg_rst_n_q && (epoch != epoch_q);
 
-  // Drain model: cycles since the last copy made outside reset. A datapath
+  // Drain model, in cycles since the last copy made outside reset. A datapath
   // reset ends the drain from the next cycle on.
   logic [CountW-1:0] since_copy_reg;
   logic [CountW-1:0] since_copy;
@@ -97,7 +97,7 @@ module brm_inst_regs_formal (
   assign since_copy = copied ? (rst_n_q ? CountW'(1) : CountW'(Drain)) : since_copy_reg;
   assign ready = since_copy >= CountW'(Drain);
 
-  // Bank age: cycles since an event could last have started on each parity
+  // Cycles since an event of each parity could last have started
   logic [CountW-1:0] age_reg[2];
   logic [1:0] free;
 

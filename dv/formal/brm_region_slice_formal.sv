@@ -1,4 +1,4 @@
-// Regionizer slice proof harness: filters to store inputs of two regions
+// Regionizer slice proof harness, from the filters to the stores of two regions
 `include "brm_defs.vh"
 
 module brm_region_slice_formal #(
@@ -235,7 +235,7 @@ module brm_region_slice_formal #(
     end
   end
 
-  // Environment: receiver items within the queue, reset first
+  // Reset first, then receiver items within the queue
   always_comb begin
     if (!started) assume (!rst_n);
     for (int l = 0; l < NumLinks; l++) begin
@@ -247,17 +247,17 @@ module brm_region_slice_formal #(
   // Properties
   always_comb begin
     if (started && rst_n && ProveOrder == 0) begin
-      // nothing duplicated, nothing sent to a region outside the mask
+      // Nothing duplicated or sent to a region outside the mask
       assert (seen_reg <= 2'(held_reg));
 
-      // a popped object is in the next bundle of its region
+      // A popped object is in the next bundle of its region
       if (popped_now_reg) assert (tags_seen == 2'd1);
 
-      // listed by the store, or counted as a late drop
+      // Listed by the store or counted as a late drop
       if (unlisted_reg) assert (late_drops != 0);
     end
 
-    // a later object of the link never leaves the crosspoint first
+    // A later object of the link never leaves the crosspoint first
     if (started && rst_n && ProveOrder == 1) if (xp_pop && head_later) assert (popped_reg);
   end
 

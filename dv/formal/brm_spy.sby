@@ -1,4 +1,4 @@
-# Spy memory port: one access kind per owner, window only while idle
+# Spy memory port
 [tasks]
 prove
 

@@ -1,4 +1,4 @@
-# Collector output per lane: order, ids, 48 beats at the fixed latency
+# Collector output, one task per lane
 [tasks]
 lane0
 lane1

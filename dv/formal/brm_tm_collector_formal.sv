@@ -1,4 +1,4 @@
-// Collector proof harness: grid order, ids, per-beat forwarding and counts of one lane
+// Collector proof harness for one output lane
 `include "brm_defs.vh"
 
 module brm_tm_collector_formal #(
@@ -20,9 +20,8 @@ module brm_tm_collector_formal #(
   localparam int Period = `BRM_EVENT_PERIOD;
   localparam int HeaderWindow = `BRM_HDR_WINDOW;
 
-  // Beat 0 leaves 250 cycles after the grid point as the schedule gives it
-  // (start cycle less offset), the chip's 253 less the distributor's three
-  // stages.
+  // Beat 0 leaves 250 cycles after the grid point (start cycle less offset).
+  // That is cycle 253 of the chip, less the three distributor stages.
   localparam int FirstBeat = `BRM_LATENCY - `BRM_D_IN - `BRM_OUT_BEATS + 1;
   localparam int LastBeat = FirstBeat + `BRM_OUT_BEATS - 1;
   localparam int TimeW = 9;
@@ -224,8 +223,7 @@ module brm_tm_collector_formal #(
     end
   end
 
-  // Induction lemmas: the schedule queue, the beat counter and the id
-  // registers of the lane against the events
+  // Induction lemmas on the schedule queue, beat counter and id registers
   logic [      2:0] ahead;
   logic [TimeW-1:0] queue_age[8];
   logic [      2:0] entry    [8];

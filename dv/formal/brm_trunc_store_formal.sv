@@ -1,4 +1,4 @@
-// Truncating store proof harness: ranked keep set and drop accounting
+// Truncating store proof harness
 `include "brm_defs.vh"
 
 module brm_trunc_store_formal #(
