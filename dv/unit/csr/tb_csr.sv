@@ -33,7 +33,7 @@ module tb_csr;
   localparam logic [31:0] CHIP_ID = 32'h4252_4D31;
   localparam int IRQ_COMMIT = 11;
 
-  // Configuration registers added for vertex association and pile-up weights
+  // Vertex association and pile-up weight registers
   localparam int N_RES = 16;
   localparam int N_DZ = 4;
   localparam int N_BANDS = 3;
@@ -497,8 +497,8 @@ module tb_csr;
       $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
   endtask
 
-  // Transfer whose register-bus answer the bench delays by `delay` cycles and
-  // refuses if asked. A positive `cut` asserts rst_n that many cycles after
+  // Transfer whose register-bus answer the bench delays by delay cycles and
+  // refuses if asked. A positive cut asserts rst_n that many cycles after
   // the first access cycle, so 1 meets the cycle in which the strobe is
   // issued. Only an access that waits for an instance fails then.
   task automatic slow_access(input logic [15:0] a, input logic write, input int delay,
@@ -764,7 +764,7 @@ module tb_csr;
     wr(A_IRQ_STATUS, 32'hFFFF_FFFF, 4'h2);
     rd(A_IRQ_STATUS);
 
-    // Soft reset: the instance refuses, the others answer
+    // Soft reset of one instance, which refuses while the others answer
     wr(A_SOFT_RESET, 32'h0000_0004);
     random_pulses(10);
     for (int i = 0; i < N_INST; i++) begin
@@ -865,7 +865,7 @@ module tb_csr;
     wr(A_IRQ_MASK, 32'h0000_0F00);
     rd(A_IRQ_MASK);
 
-    // Datapath reset: datapath registers refuse, configuration still works
+    // Datapath registers refuse during a datapath reset, configuration works
     random_pulses(20);
     rst_n = 1'b0;
     idle(2);
@@ -924,8 +924,8 @@ module tb_csr;
     slow_access(inst_addr(3, L_EVENTS), 1'b0, 0, 1'b1, -1, waits);
     rd(inst_addr(3, L_EVENTS));
 
-    // rst_n in the cycle that issues the strobe: the instance access fails
-    // there, the configuration read is still answered
+    // An rst_n in the cycle that issues the strobe fails the instance access,
+    // while a configuration read is still answered
     slow_access(inst_addr(3, L_EVENTS), 1'b0, 0, 1'b0, 1, waits);
     rst_n = 1'b1;
     rd(inst_addr(3, L_EVENTS));
@@ -995,7 +995,7 @@ module tb_csr;
         if ($urandom % 2) rd(random_addr());
         rst_n = 1'b1;
         if ($urandom % 2) rd(random_addr());
-        // instance resets are registered in the top, so events wait a cycle
+        // Instance resets are registered in the top, so events wait a cycle
         idle(1);
       end else if (kind < 72) begin
         presetn = 1'b0;

@@ -150,7 +150,7 @@ module tb_event_seq;
   // Model state
   event_rec events              [$];
   bit       rst_hist            [int];
-  int       cur = 0;
+  int       cycle_count = 0;
   int       last_t0 = -1;
   int       next_t0 = 0;
   int       next_start = -1;
@@ -173,7 +173,8 @@ module tb_event_seq;
     return v;
   endfunction
 
-  // Next start: mode 0 on the 60-cycle grid, mode 1 with gaps, mode 2 also too close
+  // Next start. Mode 0 keeps the 60-cycle grid, mode 1 adds gaps and mode 2
+  // also places starts closer than the period.
   function automatic void plan_next();
     int spacing;
     case (mode)
@@ -187,7 +188,7 @@ module tb_event_seq;
   endfunction
 
   task automatic fail(string what, string detail);
-    $display("FAIL cycle %0d: %s: %s", cur, what, detail);
+    $display("FAIL cycle %0d: %s: %s", cycle_count, what, detail);
     $fatal(1, "tb_event_seq mismatch");
   endtask
 
@@ -429,7 +430,7 @@ module tb_event_seq;
       end
     end
 
-    // Event start, with junk fields between starts
+    // Event start, with random fields between starts
     s_evt_valid  <= 1'b0;
     s_evt_id     <= $urandom;
     s_evt_slot   <= 3'($urandom);
@@ -463,10 +464,10 @@ module tb_event_seq;
   task automatic step();
     @(posedge clk);
     // Outputs hold their random initial state until the first reset edge
-    if (cur > 0) check_cycle(cur);
-    cur++;
-    if (cur > Watchdog) $fatal(1, "tb_event_seq watchdog at cycle %0d", cur);
-    drive_cycle(cur);
+    if (cycle_count > 0) check_cycle(cycle_count);
+    cycle_count++;
+    if (cycle_count > Watchdog) $fatal(1, "tb_event_seq watchdog at cycle %0d", cycle_count);
+    drive_cycle(cycle_count);
   endtask
 
   task automatic run_until(int accepted);
@@ -515,7 +516,7 @@ module tb_event_seq;
     if (n_ignored == 0 || n_resets == 0) $fatal(1, "tb_event_seq: phase coverage missing");
     $display(
         "TEST PASSED %0d starts, %0d accepted, %0d ignored, %0d outputs (%0d flagged), %0d resets (%0d events lost), %0d cycles",
-        n_starts, n_accepted, n_ignored, n_outputs, n_flagged, n_resets, n_lost, cur);
+        n_starts, n_accepted, n_ignored, n_outputs, n_flagged, n_resets, n_lost, cycle_count);
     $finish;
   end
 

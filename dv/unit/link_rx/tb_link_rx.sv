@@ -103,7 +103,7 @@ module tb_link_rx;
   } rx_state_e;
 
   function automatic rx_outcome model_rx(link_event ev, int limit);
-    rx_outcome exp = new();
+    rx_outcome expected = new();
     rx_state_e state = RX_WAIT;
     logic [31:0] crc = `BRM_CRC32_INIT;
     int pos = 0;
@@ -114,42 +114,42 @@ module tb_link_rx;
       logic last = ev.beat_last[i];
       logic [7:0] marker = word[`BRM_HDR_MARK];
       if (ev.beat_time[i] > EvtLast) begin
-        exp.framing = 1;
+        expected.framing = 1;
         continue;
       end
       case (state)
         RX_WAIT: begin
           if (marker == `BRM_HDR_MARKER && ev.beat_time[i] <= HdrLast) begin
             if (last) begin
-              exp.framing = 1;
+              expected.framing = 1;
               state = RX_CLOSED;
               close_beat = ev.beat_time[i];
             end else begin
-              if (word[`BRM_HDR_ID] != ev.id || word[`BRM_HDR_SLOT] != ev.slot) exp.id = 1;
+              if (word[`BRM_HDR_ID] != ev.id || word[`BRM_HDR_SLOT] != ev.slot) expected.id = 1;
               crc = crc32_word(`BRM_CRC32_INIT, word);
               state = RX_BODY;
             end
           end else if (marker == `BRM_HDR_MARKER) begin
-            exp.framing = 1;
+            expected.framing = 1;
             state = last ? RX_CLOSED : RX_DISCARD;
             if (last) close_beat = ev.beat_time[i];
           end else begin
-            exp.framing = 1;
+            expected.framing = 1;
           end
         end
         RX_BODY: begin
           if (last) begin
-            if (word[`BRM_TRL_MARK] != `BRM_TRL_MARKER) exp.framing = 1;
-            if (word[`BRM_TRL_CRC] != crc) exp.crc = 1;
+            if (word[`BRM_TRL_MARK] != `BRM_TRL_MARKER) expected.framing = 1;
+            if (word[`BRM_TRL_CRC] != crc) expected.crc = 1;
             state = RX_CLOSED;
             close_beat = ev.beat_time[i];
           end else if (pos < limit) begin
-            exp.obj_data.push_back(word[`BRM_OBJ_PAYLOAD]);
-            exp.obj_pos.push_back(pos);
+            expected.obj_data.push_back(word[`BRM_OBJ_PAYLOAD]);
+            expected.obj_pos.push_back(pos);
             pos++;
             crc = crc32_word(crc, word);
           end else begin
-            exp.framing = 1;
+            expected.framing = 1;
             state = RX_DISCARD;
           end
         end
@@ -159,16 +159,16 @@ module tb_link_rx;
             close_beat = ev.beat_time[i];
           end
         end
-        default: exp.framing = 1;
+        default: expected.framing = 1;
       endcase
     end
-    if (state != RX_CLOSED) exp.framing = 1;
-    exp.closes = 1;
+    if (state != RX_CLOSED) expected.framing = 1;
+    expected.closes = 1;
 
     // A beat takes two cycles to reach the flag register, and the close
     // marker leaves with it
-    exp.close_time = close_beat + BeatDelay;
-    return exp;
+    expected.close_time = close_beat + BeatDelay;
+    return expected;
   endfunction
 
   // Word builders
@@ -471,25 +471,27 @@ module tb_link_rx;
   int forwarded_objects = 0;
   int latest_close = 0;
 
-  function automatic void fail(int dut, link_event ev, rx_outcome exp, rx_outcome obs, string what);
+  function automatic void fail(int dut, link_event ev, rx_outcome expected, rx_outcome obs,
+                               string what);
     $display("MISMATCH (%s) receiver with MAX_OBJ=%0d: %s", what, dut_limit[dut], ev.describe());
-    $display("  expected: %s", exp.describe());
+    $display("  expected: %s", expected.describe());
     $display("  observed: %s", obs.describe());
     $fatal(1, "link receiver mismatch");
   endfunction
 
   function automatic void compare(int dut, link_event ev);
-    rx_outcome exp = model_rx(ev, dut_limit[dut]);
+    rx_outcome expected = model_rx(ev, dut_limit[dut]);
     rx_outcome obs = observed[dut];
-    if (obs.crc != exp.crc || obs.framing != exp.framing || obs.id != exp.id)
-      fail(dut, ev, exp, obs, "flags at t=36");
-    if (obs.closes != 1) fail(dut, ev, exp, obs, "close count");
-    if (obs.close_time != exp.close_time) fail(dut, ev, exp, obs, "close time");
-    if (obs.obj_after_close || obs.obj_with_close) fail(dut, ev, exp, obs, "close order");
-    if (obs.obj_data.size() != exp.obj_data.size()) fail(dut, ev, exp, obs, "object count");
-    foreach (exp.obj_data[i])
-      if (obs.obj_data[i] !== exp.obj_data[i] || obs.obj_pos[i] != exp.obj_pos[i])
-        fail(dut, ev, exp, obs, "object data or position");
+    if (obs.crc != expected.crc || obs.framing != expected.framing || obs.id != expected.id)
+      fail(dut, ev, expected, obs, "flags at t=36");
+    if (obs.closes != 1) fail(dut, ev, expected, obs, "close count");
+    if (obs.close_time != expected.close_time) fail(dut, ev, expected, obs, "close time");
+    if (obs.obj_after_close || obs.obj_with_close) fail(dut, ev, expected, obs, "close order");
+    if (obs.obj_data.size() != expected.obj_data.size())
+      fail(dut, ev, expected, obs, "object count");
+    foreach (expected.obj_data[i])
+      if (obs.obj_data[i] !== expected.obj_data[i] || obs.obj_pos[i] != expected.obj_pos[i])
+        fail(dut, ev, expected, obs, "object data or position");
     forwarded_objects += obs.obj_data.size();
     if (obs.close_time > latest_close) latest_close = obs.close_time;
   endfunction
@@ -512,9 +514,9 @@ module tb_link_rx;
                              e > 0 && events[e-1].reset_time == Period - 3);
       case_count[kind]++;
       if (kind != CASE_CLEAN && kind != CASE_RESET) begin
-        rx_outcome exp;
-        exp = model_rx(events[e], `BRM_MAX_OBJ);
-        if (!(exp.crc || exp.framing || exp.id))
+        rx_outcome expected;
+        expected = model_rx(events[e], `BRM_MAX_OBJ);
+        if (!(expected.crc || expected.framing || expected.id))
           $fatal(1, "stimulus error: case leaves the event clean: %s", events[e].describe());
       end
     end

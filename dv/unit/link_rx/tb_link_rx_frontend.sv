@@ -254,7 +254,7 @@ module tb_link_rx_frontend (
   bit            exp_eoe           [int];
   flags_t        exp_flags         [int];
   logic   [10:0] exp_zpv           [int];
-  int            cur = 0;
+  int            cycle_count = 0;
   int            n_objects = 0;
   int            n_closes = 0;
   int            n_flag_checks = 0;
@@ -485,7 +485,7 @@ module tb_link_rx_frontend (
   endtask
 
   task automatic fail(string what, string detail);
-    $display("FAIL cycle %0d: %s: %s", cur, what, detail);
+    $display("FAIL cycle %0d: %s: %s", cycle_count, what, detail);
     $fatal(1, "tb_link_rx_frontend mismatch");
   endtask
 
@@ -575,13 +575,13 @@ module tb_link_rx_frontend (
     void'($urandom(Seed));
     build_events();
     drive_cycle(0);
-    while (cur < Watchdog) begin
+    while (cycle_count < Watchdog) begin
       @(posedge clk);
       // Outputs hold their random initial state until the reset has passed
       // the reset copies
-      if (cur > 1) check_cycle(cur);
-      cur++;
-      drive_cycle(cur);
+      if (cycle_count > 1) check_cycle(cycle_count);
+      cycle_count++;
+      drive_cycle(cycle_count);
     end
     if (n_flag_checks != NEvents - n_resets)
       $fatal(1, "tb_link_rx_frontend: %0d flag checks", n_flag_checks);

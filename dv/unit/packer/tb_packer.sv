@@ -97,7 +97,7 @@ module tb_packer;
     write_ptr = (write_ptr + 1) % RING;
   endfunction
 
-  // expected beats of the event in flight
+  // Expected beats of the event in flight
   logic [63:0] expected_word [$];
   logic [47:0] expected_user;
   int          sent_slots;
@@ -118,7 +118,7 @@ module tb_packer;
     expected_user = {flags, id};
   endfunction
 
-  // output check
+  // Output check
   int beats_checked = 0;
   always @(negedge clk) begin
     if (rst_n && tvalid) begin

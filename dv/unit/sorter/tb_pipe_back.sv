@@ -32,17 +32,17 @@ module tb_pipe_back (
   logic rst_n = 1'b0;
   always #5 if (start && !done) clk = ~clk;
 
-  // weight stage input
-  logic                      w_start;
-  logic [               5:0] w_tok;
-  logic [ N_CAND*CAND_W-1:0] w_cand;
-  logic                      s_start;
-  logic [               5:0] s_tok;
-  logic [N_CAND*WCAND_W-1:0] s_wcand;
-  logic                      p_start;
-  logic [               5:0] p_tok;
-  logic [ N_OUT*WCAND_W-1:0] p_rank;
-  logic [         N_OUT-1:0] p_rank_valid;
+  // Stage connections
+  logic                      weight_start;
+  logic [               5:0] weight_tok;
+  logic [ N_CAND*CAND_W-1:0] weight_cand;
+  logic                      sort_start;
+  logic [               5:0] sort_tok;
+  logic [N_CAND*WCAND_W-1:0] sort_wcand;
+  logic                      pack_start;
+  logic [               5:0] pack_tok;
+  logic [ N_OUT*WCAND_W-1:0] pack_rank;
+  logic [         N_OUT-1:0] pack_rank_valid;
   logic                      out_start;
   logic [    `BRM_CTX_W-1:0] out_ctx;
   logic [     `BRM_ID_W-1:0] out_id;
@@ -65,35 +65,35 @@ module tb_pipe_back (
   brm_pu_weight u_weight (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_start (w_start),
-      .in_tok   (w_tok),
-      .s_cand   (w_cand),
+      .in_start (weight_start),
+      .in_tok   (weight_tok),
+      .s_cand   (weight_cand),
       .cfg_bank0(cfg_flat),
       .cfg_bank1(cfg_flat),
-      .out_start(s_start),
-      .out_tok  (s_tok),
-      .m_wcand  (s_wcand)
+      .out_start(sort_start),
+      .out_tok  (sort_tok),
+      .m_wcand  (sort_wcand)
   );
 
   brm_sorter u_sorter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_start    (s_start),
-      .in_tok      (s_tok),
-      .s_wcand     (s_wcand),
-      .out_start   (p_start),
-      .out_tok     (p_tok),
-      .m_rank      (p_rank),
-      .m_rank_valid(p_rank_valid)
+      .in_start    (sort_start),
+      .in_tok      (sort_tok),
+      .s_wcand     (sort_wcand),
+      .out_start   (pack_start),
+      .out_tok     (pack_tok),
+      .m_rank      (pack_rank),
+      .m_rank_valid(pack_rank_valid)
   );
 
   brm_packer u_packer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_start     (p_start),
-      .in_tok       (p_tok),
-      .s_rank       (p_rank),
-      .s_rank_valid (p_rank_valid),
+      .in_start     (pack_start),
+      .in_tok       (pack_tok),
+      .s_rank       (pack_rank),
+      .s_rank_valid (pack_rank_valid),
       .out_start    (out_start),
       .out_ctx      (out_ctx),
       .out_id       (out_id),
@@ -104,7 +104,7 @@ module tb_pipe_back (
       .m_axis_tuser (tuser)
   );
 
-  // stimulus store
+  // Stimulus store
   logic [CAND_W-1:0] cand_store [N_REGIONS] [N_CAND];
   int                case_of    [N_REGIONS];
   int                event_t0   [ N_EVENTS];
@@ -140,9 +140,9 @@ module tb_pipe_back (
     for (int i = 0; i < N_CAND; i++)
       cand_store[region][i] = make_cand(1'b0, 1'b0, 14'($urandom), i);
     case (kind)
-      // nothing valid
+      // Nothing valid
       0: ;
-      // few core candidates
+      // Few core candidates
       1, 2, 3: begin
         int n = (kind == 1) ? 5 : (kind == 2) ? 16 : 17;
         for (int i = 0; i < N_CAND; i++) picked.push_back(i);
@@ -152,20 +152,20 @@ module tb_pipe_back (
           cand_store[region][i] = make_cand(1'b1, k < n, 14'($urandom_range(1, 16383)), i);
         end
       end
-      // full region
+      // Full region
       4:
       for (int i = 0; i < N_CAND; i++)
         cand_store[region][i] = make_cand(1'b1, 1'b1, 14'($urandom_range(1, 16383)), i);
-      // all equal weighted pT
+      // All equal weighted pT
       5: for (int i = 0; i < N_CAND; i++) cand_store[region][i] = make_cand(1'b1, 1'b1, 14'd100, i);
-      // hard halo, soft core
+      // Hard halo, soft core
       6:
       for (int i = 0; i < N_CAND; i++) begin
         logic core = (i % 4) == 1;
         cand_store[region][i] = make_cand(
             1'b1, core, core ? 14'($urandom_range(1, 50)) : 14'($urandom_range(10000, 16383)), i);
       end
-      // zero pT and invalid core candidates
+      // Zero pT and invalid core candidates
       7:
       for (int i = 0; i < N_CAND; i++) begin
         case (i % 3)
@@ -174,11 +174,11 @@ module tb_pipe_back (
           default: cand_store[region][i] = make_cand(1'b1, 1'b1, 14'($urandom_range(1, 16383)), i);
         endcase
       end
-      // saturated pT
+      // Saturated pT
       8:
       for (int i = 0; i < N_CAND; i++)
         cand_store[region][i] = make_cand(1'b1, 1'b1, (i % 2 == 0) ? 14'h3fff : 14'($urandom), i);
-      // random with many ties
+      // Random with many ties
       default:
       for (int i = 0; i < N_CAND; i++)
         cand_store[region][i] = make_cand($urandom_range(0, 9) < 7, $urandom_range(0, 9) < 6,
@@ -186,7 +186,7 @@ module tb_pipe_back (
     endcase
   endtask
 
-  // model
+  // Model
   function automatic logic [19:0] model_wpt(logic [CAND_W-1:0] cand);
     int unsigned weight = cand[`BRM_CAND_VALID] ? 512 : 0;
     int unsigned wpt = (int'(cand[`BRM_CAND_PT]) * weight + 4) >> 3;
@@ -203,7 +203,7 @@ module tb_pipe_back (
       logic [CAND_W-1:0] c = cand_store[region][i];
       if (c[`BRM_CAND_VALID] && c[`BRM_CAND_CORE] && model_wpt(c) != 0) order.push_back(i);
     end
-    // descending weighted pT, ties to the lower index
+    // Descending weighted pT, ties to the lower index
     for (int a = 1; a < order.size(); a++) begin
       int b = a;
       while (b > 0 && (model_wpt(
@@ -233,15 +233,15 @@ module tb_pipe_back (
     end
   endtask
 
-  // schedule lookups
-  function automatic int weight_region_at(int cyc, output int slot, output int event_index);
+  // Schedule lookups
+  function automatic int weight_region_at(int cycle, output int slot, output int event_index);
     for (int e = 0; e < N_EVENTS; e++) begin
       for (int j = 0; j < N_SLOTS; j++) begin
         int s = event_t0[e] + T_WEIGHT + SLOT_PERIOD * j;
-        if (cyc >= s && cyc < s + SLOT_PERIOD && !(e == MISSING_EVENT && j == MISSING_SLOT)) begin
+        if (cycle >= s && cycle < s + SLOT_PERIOD && !(e == MISSING_EVENT && j == MISSING_SLOT)) begin
           slot = j;
           event_index = e;
-          return cyc - s;
+          return cycle - s;
         end
       end
     end
@@ -249,18 +249,18 @@ module tb_pipe_back (
   endfunction
 
   function automatic logic event_live(int e);
-    // events cut by the reset are not driven at all
+    // Events cut by the reset are not driven at all
     if (e < N_EVENTS_A) return event_t0[e] + T_OUT_START < reset_at;
     return 1'b1;
   endfunction
 
-  int cyc = 0;
+  int cycle = 0;
   int beats_checked = 0;
   int events_checked = 0;
   int regions_checked = 0;
   int weight_checked = 0;
-  int cur_event = -1;
-  int cur_beat = BEATS;
+  int current_event = -1;
+  int current_beat = BEATS;
   logic null_event = 1'b0;
   logic [47:0] null_tuser;
   int reset_null_beats = 0;
@@ -273,7 +273,7 @@ module tb_pipe_back (
     for (int e = 0; e < N_EVENTS_A; e++) event_t0[e] = BASE_A + PERIOD * e;
     reset_at  = event_t0[N_EVENTS_A-1] + 200;
     reset_end = reset_at + RESET_LEN;
-    // first weight start of the second run on the first cycle out of reset
+    // First weight start of the second run on the first cycle out of reset
     for (int e = N_EVENTS_A; e < N_EVENTS; e++)
     event_t0[e] = reset_end - T_WEIGHT + PERIOD * (e - N_EVENTS_A);
     for (int e = 0; e < N_EVENTS; e++) begin
@@ -294,62 +294,63 @@ module tb_pipe_back (
     null_tuser = {16'h0200, 32'hdead_beef};
   end
 
-  // check the outputs of cycle cyc, then set its inputs
+  // Check the outputs of this cycle, then set its inputs
   always @(negedge clk) begin
     int slot;
     int e;
     int offset;
 
-    cyc <= cyc + 1;
-    if (cyc > WATCHDOG) $fatal(1, "watchdog: cycle %0d", cyc);
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: cycle %0d", cycle);
 
-    // output stream
-    if (!rst_n && tvalid) $fatal(1, "TVALID high in reset at cycle %0d", cyc);
+    // Output stream
+    if (!rst_n && tvalid) $fatal(1, "TVALID high in reset at cycle %0d", cycle);
     if (tvalid) begin
-      logic [63:0] exp_word;
-      logic [47:0] exp_user;
-      if (cur_beat >= BEATS) $fatal(1, "beat outside an event at cycle %0d", cyc);
-      exp_word = null_event ? 64'd0 : expected[cur_event][cur_beat];
-      exp_user = null_event ? null_tuser : {event_flags[cur_event], event_id[cur_event]};
-      if (tdata !== exp_word || tuser !== exp_user || tlast !== (cur_beat == BEATS - 1))
+      logic [63:0] expected_word;
+      logic [47:0] expected_user;
+      if (current_beat >= BEATS) $fatal(1, "beat outside an event at cycle %0d", cycle);
+      expected_word = null_event ? 64'd0 : expected[current_event][current_beat];
+      expected_user = null_event ? null_tuser : {event_flags[current_event], event_id[current_event]};
+      if (tdata !== expected_word || tuser !== expected_user || tlast !== (current_beat == BEATS - 1))
         $fatal(
             1,
             "event %0d beat %0d cycle %0d region case %0d: expected %h/%h/%b, got %h/%h/%b",
-            cur_event,
-            cur_beat,
-            cyc,
-            null_event ? -1 : case_of[N_SLOTS*cur_event+cur_beat/N_OUT],
-            exp_word,
-            exp_user,
-            cur_beat == BEATS - 1,
+            current_event,
+            current_beat,
+            cycle,
+            null_event ? -1 : case_of[N_SLOTS*current_event+current_beat/N_OUT],
+            expected_word,
+            expected_user,
+            current_beat == BEATS - 1,
             tdata,
             tuser,
             tlast
         );
       beats_checked++;
       if (null_event) reset_null_beats++;
-      if (cur_beat % N_OUT == N_OUT - 1 && !null_event) begin
+      if (current_beat % N_OUT == N_OUT - 1 && !null_event) begin
         regions_checked++;
-        case_hits[case_of[N_SLOTS*cur_event+cur_beat/N_OUT]]++;
+        case_hits[case_of[N_SLOTS*current_event+current_beat/N_OUT]]++;
       end
-      if (cur_beat == BEATS - 1 && !null_event) events_checked++;
-      cur_beat++;
-    end else if (cur_beat < BEATS && rst_n) begin
-      $fatal(1, "TVALID low at beat %0d of event %0d, cycle %0d", cur_beat, cur_event, cyc);
+      if (current_beat == BEATS - 1 && !null_event) events_checked++;
+      current_beat++;
+    end else if (current_beat < BEATS && rst_n) begin
+      $fatal(1, "TVALID low at beat %0d of event %0d, cycle %0d", current_beat, current_event,
+             cycle);
     end
 
-    // weight stage output against the model
-    if (s_start) begin
-      offset = weight_region_at(cyc - L_WEIGHT, slot, e);
+    // Weight stage output against the model
+    if (sort_start) begin
+      offset = weight_region_at(cycle - L_WEIGHT, slot, e);
       if (offset != 0)
-        $fatal(1, "weight output at cycle %0d without a start %0d cycles before", cyc, L_WEIGHT);
-      if (s_tok !== {event_flags[e][`BRM_FLAG_EPOCH], 3'(e % 8), 2'(slot)})
-        $fatal(1, "weight token %h at cycle %0d", s_tok, cyc);
+        $fatal(1, "weight output at cycle %0d without a start %0d cycles before", cycle, L_WEIGHT);
+      if (sort_tok !== {event_flags[e][`BRM_FLAG_EPOCH], 3'(e % 8), 2'(slot)})
+        $fatal(1, "weight token %h at cycle %0d", sort_tok, cycle);
       for (int i = 0; i < N_CAND; i++) begin
         logic [ CAND_W-1:0] c;
         logic [WCAND_W-1:0] got;
         c   = cand_store[N_SLOTS*e+slot][i];
-        got = s_wcand[WCAND_W*i+:WCAND_W];
+        got = sort_wcand[WCAND_W*i+:WCAND_W];
         if (got !== {model_wpt(c), model_weight(c), c})
           $fatal(
               1,
@@ -366,22 +367,23 @@ module tb_pipe_back (
       weight_checked++;
     end
 
-    // reset in mid-traffic
-    if (cyc == 4) rst_n <= 1'b1;
-    if (cyc == reset_at) rst_n <= 1'b0;
-    if (cyc == reset_end) rst_n <= 1'b1;
+    // Reset in mid-traffic
+    if (cycle == 4) rst_n <= 1'b1;
+    if (cycle == reset_at) rst_n <= 1'b0;
+    if (cycle == reset_end) rst_n <= 1'b1;
 
-    // inputs
-    w_start   <= 1'b0;
+    // Inputs
+    weight_start <= 1'b0;
     out_start <= 1'b0;
-    offset = weight_region_at(cyc, slot, e);
-    if (cyc < 4 || (cyc >= reset_at && cyc < reset_end)) offset = -1;
+    offset = weight_region_at(cycle, slot, e);
+    if (cycle < 4 || (cycle >= reset_at && cycle < reset_end)) offset = -1;
     if (offset >= 0 && event_live(e)) begin
-      w_start <= offset == 0;
-      w_tok   <= {event_flags[e][`BRM_FLAG_EPOCH], 3'(e % 8), 2'(slot)};
-      for (int i = 0; i < N_CAND; i++) w_cand[CAND_W*i+:CAND_W] <= cand_store[N_SLOTS*e+slot][i];
+      weight_start <= offset == 0;
+      weight_tok   <= {event_flags[e][`BRM_FLAG_EPOCH], 3'(e % 8), 2'(slot)};
+      for (int i = 0; i < N_CAND; i++)
+      weight_cand[CAND_W*i+:CAND_W] <= cand_store[N_SLOTS*e+slot][i];
     end else begin
-      w_tok <= 6'($urandom);
+      weight_tok <= 6'($urandom);
 
       // Filler goes through narrow variables, because Verilator 5.052 folds the
       // unrolled loop into one wide draw with one word fewer than the calls
@@ -390,35 +392,35 @@ module tb_pipe_back (
         logic [31:0] low;
         high = $urandom;
         low  = $urandom;
-        w_cand[CAND_W*i+:CAND_W] <= CAND_W'({high, low});
+        weight_cand[CAND_W*i+:CAND_W] <= CAND_W'({high, low});
       end
     end
 
     // An output window on the first cycle out of reset finds an empty ring.
-    if (cyc == reset_end) begin
+    if (cycle == reset_end) begin
       out_start <= 1'b1;
       out_ctx <= 3'($urandom);
       out_id <= null_tuser[31:0];
       out_flags <= null_tuser[47:32];
       null_event <= 1'b1;
-      cur_beat <= 0;
+      current_beat <= 0;
     end
     for (int k = 0; k < N_EVENTS; k++) begin
-      if (cyc == event_t0[k] + T_OUT_START && event_live(
+      if (cycle == event_t0[k] + T_OUT_START && event_live(
               k
-          ) && (k >= N_EVENTS_A || cyc < reset_at)) begin
+          ) && (k >= N_EVENTS_A || cycle < reset_at)) begin
         out_start <= 1'b1;
         out_ctx <= 3'(k % 8);
         out_id <= event_id[k];
         out_flags <= event_flags[k];
-        cur_event <= k;
+        current_event <= k;
         null_event <= 1'b0;
-        cur_beat <= 0;
+        current_beat <= 0;
       end
     end
-    if (cyc == reset_at) cur_beat <= BEATS;
+    if (cycle == reset_at) current_beat <= BEATS;
 
-    if (cyc > event_t0[N_EVENTS-1] + T_OUT_START + BEATS + 10) begin
+    if (cycle > event_t0[N_EVENTS-1] + T_OUT_START + BEATS + 10) begin
       if (events_checked != N_EVENTS - 1 - 1 || reset_null_beats != BEATS)
         $fatal(1, "ended with %0d events and %0d null beats", events_checked, reset_null_beats);
       for (int k = 0; k < 10; k++)

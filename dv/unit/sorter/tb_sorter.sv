@@ -43,7 +43,7 @@ module tb_sorter;
 
   always #5 if (!unit_done) clk = ~clk;
 
-  // Weight slot, sorter and packer on the event schedule, once the unit cases are done
+  // Weight stage, sorter and packer on the event schedule, once the unit cases are done
   tb_pipe_back u_pipe_back (
       .start(unit_done),
       .done (pipe_back_done)

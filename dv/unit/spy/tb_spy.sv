@@ -1,4 +1,4 @@
-// Unit test of brm_spy: captures, playbacks at every start offset, register window
+// Unit test of brm_spy
 `include "brm_defs.vh"
 
 module tb_spy;

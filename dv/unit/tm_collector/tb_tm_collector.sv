@@ -9,7 +9,7 @@ module tb_tm_collector;
   localparam int BEATS = `BRM_OUT_BEATS;
   localparam int DUE = `BRM_T_OUT_FIRST;
   localparam int D_OUT = `BRM_D_OUT;
-  localparam int MAXC = 1400;
+  localparam int MAX_CYCLES = 1400;
   localparam int WATCHDOG = 100000;
   localparam logic [15:0] SUBST_FLAGS = (16'd1 << `BRM_FLAG_ERROR) | (16'd1 << `BRM_FLAG_SUBST);
 
@@ -50,17 +50,17 @@ module tb_tm_collector;
   );
 
   // Stimulus and expected outputs by cycle
-  bit sched_valid[MAXC][N_LANES];
-  int sched_id[MAXC][N_LANES];
-  int sched_offset[MAXC][N_LANES];
-  bit inst_valid[MAXC][N_OUT];
-  logic [63:0] inst_data[MAXC][N_OUT];
-  logic [47:0] inst_user[MAXC][N_OUT];
-  bit exp_valid[MAXC][N_OUT];
-  logic [63:0] exp_data[MAXC][N_OUT];
-  logic [47:0] exp_user[MAXC][N_OUT];
-  bit exp_last[MAXC][N_OUT];
-  bit reset_low[MAXC];
+  bit sched_valid[MAX_CYCLES][N_LANES];
+  int sched_id[MAX_CYCLES][N_LANES];
+  int sched_offset[MAX_CYCLES][N_LANES];
+  bit inst_valid[MAX_CYCLES][N_OUT];
+  logic [63:0] inst_data[MAX_CYCLES][N_OUT];
+  logic [47:0] inst_user[MAX_CYCLES][N_OUT];
+  bit exp_valid[MAX_CYCLES][N_OUT];
+  logic [63:0] exp_data[MAX_CYCLES][N_OUT];
+  logic [47:0] exp_user[MAX_CYCLES][N_OUT];
+  bit exp_last[MAX_CYCLES][N_OUT];
+  bit reset_low[MAX_CYCLES];
 
   // Loop bounds held in variables so that Verilator keeps the loops rolled
   int lanes = N_LANES;
@@ -80,7 +80,7 @@ module tb_tm_collector;
   localparam int MODE_LATE = 4;
 
   function automatic void clear_case();
-    for (int c = 0; c < MAXC; c++) begin
+    for (int c = 0; c < MAX_CYCLES; c++) begin
       reset_low[c] = 1'b0;
       for (int s = 0; s < lanes; s++) begin
         sched_valid[c][s] = 1'b0;
@@ -105,7 +105,7 @@ module tb_tm_collector;
     for (int b = 0; b < beats; b++) begin
       for (int p = 0; p < streams; p++) begin
         int o = lane * N_STREAMS + p;
-        if (start + b >= MAXC || (drop_stream >= 0 && (p == drop_stream || drop_stream == N_STREAMS) &&
+        if (start + b >= MAX_CYCLES || (drop_stream >= 0 && (p == drop_stream || drop_stream == N_STREAMS) &&
                                   b >= drop_beat))
           continue;
         inst_valid[start+b][o] = 1'b1;
@@ -118,7 +118,7 @@ module tb_tm_collector;
   // Expected output of the event due at cycle due, from the instance beats
   // already written. Beat 0 decides for every stream, and from beat 1 on a
   // stream is cut at its first beat that is missing or shows another id.
-  function automatic void expect_event(int lane, int due, int id, int reset_at = MAXC);
+  function automatic void expect_event(int lane, int due, int id, int reset_at = MAX_CYCLES);
     bit start_ok = 1'b1;
     for (int q = 0; q < streams; q++) begin
       int oq = lane * N_STREAMS + q;
@@ -130,7 +130,7 @@ module tb_tm_collector;
       logic [15:0] cut_flags = 16'd0;
       for (int b = 0; b < beats; b++) begin
         int c = due + D_OUT + b;
-        if (c >= reset_at || c >= MAXC) break;
+        if (c >= reset_at || c >= MAX_CYCLES) break;
         if (forward && !(inst_valid[due+b][o] && inst_user[due+b][o][31:0] == id[31:0])) begin
           forward   = 1'b0;
           cut_flags = inst_user[due+b-1][o][47:32];
@@ -146,7 +146,7 @@ module tb_tm_collector;
   // One scheduled event: schedule, instance behaviour and the expected output
   // written from the rules of the collector
   function automatic void add_event(int lane, int cycle, int id, int offset, int mode,
-                                    int other = 0, int reset_at = MAXC);
+                                    int other = 0, int reset_at = MAX_CYCLES);
     int due = cycle - offset + DUE;
     logic [15:0] flags = 16'(($urandom_range(
         0, 1
@@ -176,7 +176,7 @@ module tb_tm_collector;
     int events = 0;
     int exp_events = 0;
     int mismatches = 0;
-    for (int c = 0; c < MAXC; c++) begin
+    for (int c = 0; c < MAX_CYCLES; c++) begin
       for (int s = 0; s < lanes; s++) exp_events += exp_last[c][s*N_STREAMS];
     end
     for (int c = 0; c < n_cycles; c++) begin
@@ -418,7 +418,7 @@ module tb_tm_collector;
           int due = cycle - 4 + DUE;
           if (due < reset_first) begin
             add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER, 0, reset_first + 1);
-            for (int c = reset_first; c < MAXC; c++) begin
+            for (int c = reset_first; c < MAX_CYCLES; c++) begin
               for (int p = 0; p < streams; p++) inst_valid[c][s*N_STREAMS+p] = 1'b0;
             end
           end else begin

@@ -11,7 +11,7 @@ module tb_tm_distributor;
   localparam int PERIOD = `BRM_EVENT_PERIOD;
   localparam int EVT_LAST = `BRM_EVT_WINDOW - 1;
   localparam int D_IN = `BRM_D_IN;
-  localparam int MAXC = 1600;
+  localparam int MAX_CYCLES = 1600;
   localparam int WATCHDOG = 200000;
 
   logic clk = 1'b0;
@@ -68,10 +68,10 @@ module tb_tm_distributor;
   );
 
   // Stimulus by input cycle and flat link index
-  logic [63:0] stim_data[MAXC][N_FLAT];
-  bit stim_valid[MAXC][N_FLAT];
-  bit stim_last[MAXC][N_FLAT];
-  bit reset_low[MAXC];
+  logic [63:0] stim_data[MAX_CYCLES][N_FLAT];
+  bit stim_valid[MAX_CYCLES][N_FLAT];
+  bit stim_last[MAX_CYCLES][N_FLAT];
+  bit reset_low[MAX_CYCLES];
 
   // Expected event starts
   typedef struct {
@@ -92,7 +92,7 @@ module tb_tm_distributor;
 
   // Stimulus helpers
   function automatic void clear_case();
-    for (int c = 0; c < MAXC; c++) begin
+    for (int c = 0; c < MAX_CYCLES; c++) begin
       reset_low[c] = 1'b0;
       for (int i = 0; i < N_FLAT; i++) begin
         stim_data[c][i]  = 64'd0;
@@ -104,7 +104,7 @@ module tb_tm_distributor;
   endfunction
 
   function automatic void put(int c, int index, logic [63:0] data, bit last);
-    if (c >= MAXC) return;
+    if (c >= MAX_CYCLES) return;
     if (stim_valid[c][index])
       $fatal(1, "%s: testbench overlap at cycle %0d link %0d", case_name, c, index);
     stim_data[c][index]  = data;
@@ -170,7 +170,7 @@ module tb_tm_distributor;
   endfunction
 
   function automatic void expect_event(int slot, int lane, int grid, int offset, int id,
-                                       int cut = MAXC);
+                                       int cut = MAX_CYCLES);
     exp_event_t e;
     e.slot = slot;
     e.lane = lane;
@@ -194,7 +194,7 @@ module tb_tm_distributor;
   // Expected state seen at the outputs
   function automatic bit reset_free(int first, int last);
     for (int c = first; c <= last; c++) begin
-      if (c < 0 || c >= MAXC || reset_low[c]) return 1'b0;
+      if (c < 0 || c >= MAX_CYCLES || reset_low[c]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -223,11 +223,11 @@ module tb_tm_distributor;
     int starts = 0;
     for (int c = 0; c < n_cycles + 8; c++) begin
       @(negedge clk);
-      rst_n = (c < MAXC) ? !reset_low[c] : 1'b1;
+      rst_n = (c < MAX_CYCLES) ? !reset_low[c] : 1'b1;
       for (int i = 0; i < N_FLAT; i++) begin
-        s_tvalid[i] = (c < MAXC) ? stim_valid[c][i] : 1'b0;
-        s_tlast[i] = (c < MAXC) ? stim_last[c][i] : 1'b0;
-        s_tdata[i*64+:64] = (c < MAXC) ? stim_data[c][i] : 64'd0;
+        s_tvalid[i] = (c < MAX_CYCLES) ? stim_valid[c][i] : 1'b0;
+        s_tlast[i] = (c < MAX_CYCLES) ? stim_last[c][i] : 1'b0;
+        s_tdata[i*64+:64] = (c < MAX_CYCLES) ? stim_data[c][i] : 64'd0;
       end
       #1;
 
@@ -236,7 +236,7 @@ module tb_tm_distributor;
         $fatal(1, "%s: cycle %0d TREADY %0h with rst_n %0b", case_name, c, s_tready, rst_n);
 
       // Accepted words that no event holds
-      if (c < MAXC && reset_free(c, c + 4)) begin
+      if (c < MAX_CYCLES && reset_free(c, c + 4)) begin
         for (int l = 0; l < N_LANES; l++) begin
           if (!lane_steered(l, c)) begin
             for (int k = 0; k < N_LINKS; k++) model_discards += stim_valid[c][l*N_LINKS+k];
@@ -317,10 +317,10 @@ module tb_tm_distributor;
     n_events += starts;
   endtask
 
-  localparam int G0 = 20;
+  localparam int FIRST_GRID = 20;
 
   function automatic int grid_of(int slot, int n);
-    return G0 + 10 * slot + PERIOD * n;
+    return FIRST_GRID + 10 * slot + PERIOD * n;
   endfunction
 
   // Steady traffic with lane = slot, ids base + slot + 6n

@@ -85,31 +85,31 @@ module tb_vtx_rx;
 
   // Vertex receiver rules
   function automatic vtx_outcome model_vtx(vtx_event ev);
-    vtx_outcome exp = new();
+    vtx_outcome expected = new();
     int in_window = 0;
-    exp.check_zpv = 1;
+    expected.check_zpv = 1;
     foreach (ev.beat_time[i]) begin
       logic [63:0] word = ev.beat_data[i];
       if (ev.beat_time[i] > EvtLast) begin
-        exp.framing = 1;
+        expected.framing = 1;
       end else if (in_window > 0) begin
-        exp.framing = 1;
-        exp.check_zpv = 0;
+        expected.framing = 1;
+        expected.check_zpv = 0;
         in_window++;
       end else begin
         in_window++;
         if (!ev.beat_last[i]) begin
-          exp.framing = 1;
-          exp.check_zpv = 0;
+          expected.framing = 1;
+          expected.check_zpv = 0;
         end
-        if (crc8(word[`BRM_VTX_CRC_COVER]) != word[`BRM_VTX_CRC]) exp.crc = 1;
-        if (word[`BRM_VTX_ID] != ev.id[7:0]) exp.id = 1;
-        exp.zpv_valid = !exp.crc && !exp.id && ev.beat_last[i] && word[`BRM_VTX_VALID];
-        exp.zpv = word[`BRM_VTX_Z0];
+        if (crc8(word[`BRM_VTX_CRC_COVER]) != word[`BRM_VTX_CRC]) expected.crc = 1;
+        if (word[`BRM_VTX_ID] != ev.id[7:0]) expected.id = 1;
+        expected.zpv_valid = !expected.crc && !expected.id && ev.beat_last[i] && word[`BRM_VTX_VALID];
+        expected.zpv = word[`BRM_VTX_Z0];
       end
     end
-    if (in_window == 0) exp.framing = 1;
-    return exp;
+    if (in_window == 0) expected.framing = 1;
+    return expected;
   endfunction
 
   function automatic vtx_event make_event(case_e kind, int index, logic [31:0] id, bit at_start);
@@ -223,10 +223,10 @@ module tb_vtx_rx;
       // Flags and vertex at t = 36
       if (c >= FirstT0 && (c - FirstT0) / Period < NumEvents &&
           (c - FirstT0) % Period == FlagTime) begin
-        vtx_outcome exp;
+        vtx_outcome expected;
         vtx_outcome obs;
         ev = events[(c-FirstT0)/Period];
-        exp = model_vtx(ev);
+        expected = model_vtx(ev);
         obs = new();
         obs.crc = m_err_crc;
         obs.framing = m_err_framing;
@@ -234,16 +234,17 @@ module tb_vtx_rx;
         obs.zpv_valid = m_zpv_valid;
         obs.zpv = m_zpv;
         if (ev.reset_time < 0 || ev.reset_time == Period - 3) begin
-          if (obs.crc != exp.crc || obs.framing != exp.framing || obs.id != exp.id ||
-              (exp.check_zpv && obs.zpv_valid != exp.zpv_valid) ||
-              (exp.check_zpv && exp.zpv_valid && obs.zpv != exp.zpv)) begin
+          if (obs.crc != expected.crc || obs.framing != expected.framing || obs.id != expected.id ||
+              (expected.check_zpv && obs.zpv_valid != expected.zpv_valid) ||
+              (expected.check_zpv && expected.zpv_valid && obs.zpv != expected.zpv)) begin
             $display("MISMATCH vertex receiver: %s", ev.describe());
-            $display("  expected: %s%s", exp.describe(), exp.check_zpv ? "" : " (zpv not checked)");
+            $display("  expected: %s%s", expected.describe(),
+                     expected.check_zpv ? "" : " (zpv not checked)");
             $display("  observed: %s", obs.describe());
             $fatal(1, "vertex receiver mismatch");
           end
           checked_events++;
-          if (exp.zpv_valid) valid_vertices++;
+          if (expected.zpv_valid) valid_vertices++;
         end
       end
 
