@@ -240,7 +240,7 @@ package brm_chip_pkg;
       waits  = 0;
     endfunction
 
-    // Pin values for this cycle; idle cycles carry random address and data
+    // Pin values for this cycle. Idle cycles carry random address and data.
     function void drive(longint cycle);
       psel = (phase != Idle);
       penable = (phase == Access);
@@ -637,9 +637,9 @@ package brm_chip_pkg;
       return 1'(parity0 ^ ((epochs[lane].size() - 1) & 1));
     endfunction
 
-    // s_apb_presetn: shadow to defaults, a pending COMMIT is dropped where it
-    // has not been copied, and SOFT_RESET clears as a write whose access phase
-    // begins in this cycle would clear it
+    // s_apb_presetn returns the shadow to its defaults and drops a pending
+    // COMMIT where it has not been copied. SOFT_RESET clears as if a write
+    // with its access phase in this cycle had cleared it.
     function void on_presetn(longint cycle);
       int dropped;
       shadow.set_defaults();
@@ -714,9 +714,9 @@ package brm_chip_pkg;
       end
     endfunction
 
-    // Same for the write that clears the bit. An event whose start reaches the
-    // instance from the cycle after next on, so whose claiming header came one
-    // cycle before the access phase or later, is taken.
+    // Same for the write that clears the bit. An event is taken when its start
+    // reaches the instance from the cycle after next on, that is when its
+    // claiming header came one cycle before the access phase or later.
     function void soft_end(int lane, longint cycle);
       soft_active[lane] = 0;
       epochs[lane].datapath_reset(rst_active, cycle + 1);

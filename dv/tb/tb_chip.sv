@@ -181,9 +181,9 @@ module tb_chip;
     findings++;
   endfunction
 
-  // Access phase of the write lands on the given cycle. The specification gives
-  // no wait-state count for a write that COMMIT does not hold, so the plan uses
-  // the count of the last such write.
+  // Access phase of the write lands on the given cycle. The wait-state count
+  // of a write that COMMIT does not hold is not specified, so we take the
+  // count of the last such write.
   task automatic apb_write_at(longint when, bit [15:0] addr, bit [31:0] data);
     if (when < cycle + 2 + write_waits)
       $fatal(1, "APB write to %04h planned for cycle %0d, now %0d", addr, when, cycle);
