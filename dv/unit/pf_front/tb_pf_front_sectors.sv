@@ -328,7 +328,7 @@ module tb_pf_front_sectors (
   endfunction
 
   // Region builders
-  function automatic obj_t mk(int pt, int eta, int lphi, int em = 0);
+  function automatic obj_t make_object(int pt, int eta, int lphi, int em = 0);
     obj_t o;
     o.pt = pt;
     o.eta = eta;
@@ -343,9 +343,9 @@ module tb_pf_front_sectors (
 
   function automatic region_t empty_region();
     region_t r;
-    for (int t = 0; t < N_TRK; t++) r.trk[t] = mk(0, 0, 0);
-    for (int c = 0; c < N_CLU; c++) r.clu[c] = mk(0, 0, 0);
-    for (int m = 0; m < N_MU; m++) r.mu[m] = mk(0, 0, 0);
+    for (int t = 0; t < N_TRK; t++) r.trk[t] = make_object(0, 0, 0);
+    for (int c = 0; c < N_CLU; c++) r.clu[c] = make_object(0, 0, 0);
+    for (int m = 0; m < N_MU; m++) r.mu[m] = make_object(0, 0, 0);
     r.trk_cnt = 0;
     r.clu_cnt = 0;
     r.mu_cnt  = 0;
@@ -355,10 +355,10 @@ module tb_pf_front_sectors (
   // Cone boundary under the default cone of 529, residual above threshold
   function automatic region_t directed_cone();
     region_t r = empty_region();
-    r.trk[0]  = mk(40, 0, 0);
-    r.clu[0]  = mk(100, 23, 0);
-    r.trk[1]  = mk(30, -100, -50);
-    r.clu[1]  = mk(50, -123, -49);
+    r.trk[0]  = make_object(40, 0, 0);
+    r.clu[0]  = make_object(100, 23, 0);
+    r.trk[1]  = make_object(30, -100, -50);
+    r.clu[1]  = make_object(50, -123, -49);
     r.trk_cnt = 2;
     r.clu_cnt = 2;
     return r;
@@ -368,25 +368,25 @@ module tb_pf_front_sectors (
   // threshold, and live-looking data past the counts
   function automatic region_t directed_links();
     region_t r = empty_region();
-    r.trk[0]  = mk(80, 0, 0);
-    r.clu[0]  = mk(108, 10, 0);
-    r.clu[1]  = mk(20, -10, 0);
-    r.mu[0]   = mk(50, 200, 100);
-    r.trk[1]  = mk(60, 210, 100);
-    r.trk[2]  = mk(70, 190, 100);
-    r.clu[2]  = mk(90, 205, 100);
-    r.trk[3]  = mk(40, -300, -100);
-    r.clu[3]  = mk(40, -300, -98, 1);
-    r.trk[4]  = mk(100, 300, -150);
-    r.clu[4]  = mk(50, 300, -150, 1);
-    r.trk[5]  = mk(100, -200, 150);
-    r.clu[5]  = mk(49, -200, 150, 1);
-    r.trk[6]  = mk(300, 0, -150);
-    r.clu[6]  = mk(369, 0, -150);
-    r.mu[1]   = mk(20, -900, 170);
-    r.trk[7]  = mk(500, -10, 1);
-    r.clu[7]  = mk(400, 100, 100);
-    r.mu[2]   = mk(30, 100, 100);
+    r.trk[0]  = make_object(80, 0, 0);
+    r.clu[0]  = make_object(108, 10, 0);
+    r.clu[1]  = make_object(20, -10, 0);
+    r.mu[0]   = make_object(50, 200, 100);
+    r.trk[1]  = make_object(60, 210, 100);
+    r.trk[2]  = make_object(70, 190, 100);
+    r.clu[2]  = make_object(90, 205, 100);
+    r.trk[3]  = make_object(40, -300, -100);
+    r.clu[3]  = make_object(40, -300, -98, 1);
+    r.trk[4]  = make_object(100, 300, -150);
+    r.clu[4]  = make_object(50, 300, -150, 1);
+    r.trk[5]  = make_object(100, -200, 150);
+    r.clu[5]  = make_object(49, -200, 150, 1);
+    r.trk[6]  = make_object(300, 0, -150);
+    r.clu[6]  = make_object(369, 0, -150);
+    r.mu[1]   = make_object(20, -900, 170);
+    r.trk[7]  = make_object(500, -10, 1);
+    r.clu[7]  = make_object(400, 100, 100);
+    r.mu[2]   = make_object(30, 100, 100);
     r.trk_cnt = 7;
     r.clu_cnt = 7;
     r.mu_cnt  = 2;
@@ -397,14 +397,14 @@ module tb_pf_front_sectors (
   function automatic region_t directed_full();
     region_t r = empty_region();
     for (int t = 0; t < N_TRK; t++) begin
-      r.trk[t] = mk(100 + t, 5, 5);
+      r.trk[t] = make_object(100 + t, 5, 5);
       r.trk[t].wrap = t % 2;
     end
     for (int c = 0; c < N_CLU; c++) begin
-      r.clu[c] = mk(4000, 5, 5, c % 2);
+      r.clu[c] = make_object(4000, 5, 5, c % 2);
       r.clu[c].wrap = 1;
     end
-    for (int m = 0; m < N_MU; m++) r.mu[m] = mk(10, 5, 5);
+    for (int m = 0; m < N_MU; m++) r.mu[m] = make_object(10, 5, 5);
     r.trk_cnt = N_TRK;
     r.clu_cnt = N_CLU;
     r.mu_cnt  = N_MU;
@@ -426,7 +426,7 @@ module tb_pf_front_sectors (
     int lphi = centre_lphi[k] + int'($urandom_range(0, 2 * spread)) - spread;
     if (lphi > 177) lphi = 177;
     if (lphi < -177) lphi = -177;
-    o = mk(pt, eta, lphi, em);
+    o = make_object(pt, eta, lphi, em);
     o.wrap = ($urandom_range(0, 7) == 0) ? 1 : 0;
     return o;
   endfunction

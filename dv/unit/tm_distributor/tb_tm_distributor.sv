@@ -339,9 +339,9 @@ module tb_tm_distributor;
   endfunction
 
   // Cases
-  task automatic case_a();
+  task automatic case_lock_steady();
     int min_offset[N_LANES] = '{0, 0, 0, 2, 0, 0};
-    case_name = "a lock and steady traffic";
+    case_name = "lock and steady traffic";
     clear_case();
     reset_cycles(0, 4);
     random_offsets(min_offset);
@@ -358,10 +358,10 @@ module tb_tm_distributor;
     run_case(grid_of(5, 20) + 40, 0, 0);
   endtask
 
-  task automatic case_b();
+  task automatic case_reset_in_window();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     int release_cycle = grid_of(0, 4) + 3;
-    case_name = "b reset released inside a window";
+    case_name = "reset released inside a window";
     clear_case();
     random_offsets(min_offset);
     for (int l = 0; l < N_LANES; l++) begin
@@ -386,9 +386,9 @@ module tb_tm_distributor;
     run_case(grid_of(5, 12) + 40, 2);
   endtask
 
-  task automatic case_c();
+  task automatic case_corrupt_id();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
-    case_name = "c one corrupt header id";
+    case_name = "one corrupt header id";
     clear_case();
     random_offsets(min_offset);
     lane_offset[0][0] = 0;
@@ -404,11 +404,11 @@ module tb_tm_distributor;
     run_case(grid_of(5, 7) + 40, 0, 0);
   endtask
 
-  task automatic case_d();
+  task automatic case_id_jump();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     int header_id[8] = '{82, 88, 94, 100, 500, 506, 512, 518};
     int start_id[8] = '{82, 88, 94, 100, 106, 112, 512, 518};
-    case_name = "d genuine id jump";
+    case_name = "genuine id jump";
     clear_case();
     random_offsets(min_offset);
     reset_cycles(0, 4);
@@ -422,10 +422,10 @@ module tb_tm_distributor;
     run_case(grid_of(5, 8) + 40, 0, 0);
   endtask
 
-  task automatic case_e();
+  task automatic case_wrong_slot_header();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     int first;
-    case_name = "e earliest header names the wrong slot";
+    case_name = "earliest header names the wrong slot";
     clear_case();
     random_offsets(min_offset);
     lane_offset[2][0] = 0;
@@ -446,9 +446,9 @@ module tb_tm_distributor;
     run_case(grid_of(5, 6) + 40, 1);
   endtask
 
-  task automatic case_f();
+  task automatic case_shared_slot();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
-    case_name = "f two lanes name one slot";
+    case_name = "two lanes name one slot";
     clear_case();
     random_offsets(min_offset);
     lane_offset[3] = lane_offset[1];
@@ -465,10 +465,10 @@ module tb_tm_distributor;
     run_case(grid_of(5, 6) + 40, 1);
   endtask
 
-  task automatic case_g();
+  task automatic case_stray_words();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     logic [63:0] word;
-    case_name = "g words outside every window";
+    case_name = "words outside every window";
     clear_case();
     random_offsets(min_offset);
     reset_cycles(0, 4);
@@ -492,9 +492,9 @@ module tb_tm_distributor;
     run_case(grid_of(5, 5) + 40, 0, 6);
   endtask
 
-  task automatic case_h();
+  task automatic case_relock();
     int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
-    case_name = "h slot 5 moves its grid and relocks";
+    case_name = "slot 5 moves its grid and relocks";
     clear_case();
     random_offsets(min_offset);
     reset_cycles(0, 4);
@@ -553,14 +553,14 @@ module tb_tm_distributor;
     s_tvalid = '0;
     s_tlast  = '0;
     s_tdata  = '0;
-    case_a();
-    case_b();
-    case_c();
-    case_d();
-    case_e();
-    case_f();
-    case_g();
-    case_h();
+    case_lock_steady();
+    case_reset_in_window();
+    case_corrupt_id();
+    case_id_jump();
+    case_wrong_slot_header();
+    case_shared_slot();
+    case_stray_words();
+    case_relock();
     case_pulses();
     $display("TEST PASSED tm_distributor: %0d cases, %0d event starts, %0d steered words", n_cases,
              n_events, n_words);
