@@ -35,8 +35,8 @@ both testbench modules in it, and run Verilator with the same options. The
 model class reaches ``dv/tb/brm_main.cpp`` through the build's own makefile
 rather than ``-CFLAGS``, which would go into every compile. The blocks of the
 two builds then differ only in a few setup files, which hold a hash of each
-nested block's library and coverage points that name the build folder. In the
-last two-core ``.ci/run`` before this change, the chip build spent 524
+nested block's library and coverage points that name the build folder.
+Without this sharing, the chip build of a two-core ``.ci/run`` spent 524
 CPU-seconds on the compile of its ``brm_instance`` block and 61 on the other
 two blocks. Note that the chip testbench therefore binds the same checkers as
 the instance testbench, the region output checker and the accuracy monitor
@@ -78,19 +78,20 @@ says, and a testbench can then draw different stimulus with different loop
 options. It calls ``$urandom`` once for each 32-bit word when the result is
 assigned straight to a field of a vector wider than 64 bits and the field
 crosses a word boundary. It also evaluates equal conditions of adjacent
-statements once, even when they call ``$urandom``, and an unrolled loop makes
-such statements, and it can move such a condition past the draws of the next
-iteration (the cone override in the ``linker`` testbench). We therefore draw
-into a narrow variable and assign the field
-from it (``ev_drops`` in the ``inst_regs`` testbench is an example).
+statements once, even when they call ``$urandom``. An unrolled loop makes
+such statements, and Verilator can move such a condition past the draws of
+the next iteration (the cone override in the ``linker`` testbench). We
+therefore draw into a narrow variable and assign the field from it
+(``ev_drops`` in the ``inst_regs`` testbench is an example).
+
 Two calls in one concatenation (``{$urandom, $urandom}``) become one 64-bit
 draw when the result goes to a 64-bit variable. Into a field of a wide vector
 the count depends on the loop options, because an unrolled loop over the
 fields makes one draw per word of the whole vector and a rolled loop one per
 field. Such a field therefore takes each half from its own 32-bit variable
-(``live_tdata`` in the ``spy`` testbench).
-A vector filled 32 bits at a time on word boundaries gets exactly one draw
-per call. ``$urandom_range`` is not affected.
+(``live_tdata`` in the ``spy`` testbench). A vector filled 32 bits at a time
+on word boundaries gets exactly one draw per call. ``$urandom_range`` is not
+affected.
 
 The testbench module of the instance and chip builds is one coroutine, because
 Verilator inlines every task into its initial block, and no split can cut it.
@@ -162,9 +163,10 @@ Verilator can fold the fault through the module boundary, as in the region
 filter rows. Between an ingress row and a concentrator row, for example, 26 of
 175 files (17 of 100 MB) differ. These builds also skip Verilator's DFG
 optimization, which takes the regionizer from 60 to 44 CPU-seconds of
-Verilator time. A mutant
-that the test does not fail survives. A survivor needs a new test, or
-a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``) that it is
-equivalent to the original, listed with its reason in
-``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
-waived rows, each with its reason.
+Verilator time.
+
+A mutant that the test does not fail survives. A survivor needs a new test,
+or a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple``
+and ``equiv_induct``) that it is equivalent to the original, listed with its
+reason in ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at
+most two waived rows, each with its reason.
