@@ -327,7 +327,7 @@ module brm_inst_regs (
     end
   endgenerate
 
-  // Close drops and late drops can come in one cycle, so both are added
+  // Drops reported at a close and late drops can meet, so both are added
   genvar drop;
   generate
     for (drop = 0; drop < N_DROP_CNT; drop = drop + 1) begin : g_drop

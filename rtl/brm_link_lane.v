@@ -1,8 +1,8 @@
 `include "brm_defs.vh"
 
-// One linker distance lane. Three register stages: differences, squares, and
-// the sum. The result is a sort key with the pair's invalid flag on top, so
-// an invalid pair loses to every valid one in the minimum trees.
+// One linker distance lane, three register stages deep. The result is a sort
+// key with the pair's invalid flag on top, so an invalid pair loses to every
+// valid one in the minimum trees.
 module brm_link_lane (
     input  wire                   clk,
     input  wire [ `BRM_ETA_W-1:0] a_eta,
