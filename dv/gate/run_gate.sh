@@ -24,7 +24,7 @@ elif [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   top=tb_instance
 elif [ -f "dv/unit/$bench/files.f" ]; then
   # Testbench files only, with no RTL and no bound checker, because the
-  # checkers read registers that synthesis renames. The load bench reads
+  # checkers read registers that synthesis renames. The load testbench reads
   # internal nets of the regionizer.
   top=tb_$bench
   sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v 'tb_regionizer_load\.sv$' | tr '\n' ' ')

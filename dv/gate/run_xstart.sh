@@ -35,7 +35,7 @@ if [ $status -ne 0 ]; then
   grep -v "sorry: ifnone" "$build/build.log" | tail -20
   exit 1
 fi
-# A port width that differs from the bench's is only a warning in Icarus
+# A port width that differs from the testbench's is only a warning in Icarus
 if grep -q "of module .* expects .* bit(s), given" "$build/build.log"; then
   echo "FAIL xstart $bench: port widths differ from the netlist"
   grep "of module .* expects .* bit(s), given" "$build/build.log" | head -5

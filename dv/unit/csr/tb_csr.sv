@@ -132,7 +132,7 @@ module tb_csr;
   // Instance resets as the chip top builds them
   always @(posedge clk) inst_rst_n_reg <= {N_INST{rst_n}} & ~soft_reset;
 
-  // Slow answers. brm_inst_regs answers in the next cycle, so the bench holds
+  // Slow answers. brm_inst_regs answers in the next cycle, so the testbench holds
   // the answer back by answer_delay cycles, as the spy does for SPY_DATA and
   // PLAY, and can refuse it. A datapath reset drops the held answer.
   int                answer_delay = 0;
@@ -399,7 +399,7 @@ module tb_csr;
     end else if (page >= 1 && page <= N_INST && aligned &&
                  ((group == 8 && word < 4) || (group == 9 && word < 63) ||
                   (group == 10 && word < N_DROP_CNT) || (group == 12 && word < 7))) begin
-      // No spy sits behind this bench, so its group reads zero from brm_inst_regs
+      // No spy sits behind this testbench, so its group reads zero from brm_inst_regs
       int i = page - 1;
       if (!rst_n || soft_m[i]) err = 1'b1;
       else if (group == 8)
@@ -497,7 +497,7 @@ module tb_csr;
       $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
   endtask
 
-  // Transfer whose register-bus answer the bench delays by delay cycles and
+  // Transfer whose register-bus answer the testbench delays by delay cycles and
   // refuses if asked. A positive cut asserts rst_n that many cycles after
   // the first access cycle, so 1 meets the cycle in which the strobe is
   // issued. Only an access that waits for an instance fails then.

@@ -1,4 +1,4 @@
-// Receivers behind brm_event_seq, run after the unit bench in tb_link_rx
+// Receivers behind brm_event_seq, run after the unit cases of tb_link_rx
 `include "brm_defs.vh"
 
 module tb_link_rx_frontend (

@@ -1,7 +1,7 @@
 `include "brm_defs.vh"
 
 // Weight stage, sorter and packer on the fixed event schedule, run after
-// the unit bench in tb_sorter
+// the unit cases of tb_sorter
 module tb_pipe_back (
     input  logic start,
     output logic done
