@@ -191,8 +191,8 @@ Verilator time.
 A mutant that its test does not fail survives. A survivor needs a new test,
 or a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple``
 and ``equiv_induct``) that it is equivalent to the original, listed with its
-reason in ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at most two
-waived rows, each with its reason.
+reason in ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at
+most two waived rows, each with its reason.
 
 Gate-level netlists
 -------------------
