@@ -118,10 +118,17 @@ module tb_packer;
     expected_user = {flags, id};
   endfunction
 
+  // The driver changes rst_n at the same falling edge as this check, so the
+  // check goes by the reset that the packer saw at the last rising edge.
+  logic rst_n_sampled = 1'b0;
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // output check
   int beats_checked = 0;
   always @(negedge clk) begin
-    if (rst_n && tvalid) begin
+    if (!rst_n_sampled) begin
+      if (tvalid !== 1'b0) $fatal(1, "TVALID %b in reset at cycle %0d", tvalid, cycle);
+    end else if (tvalid) begin
       logic [63:0] want;
       if (expected_word.size() == 0) $fatal(1, "beat with no event in flight at cycle %0d", cycle);
       want = expected_word.pop_front();
@@ -139,7 +146,7 @@ module tb_packer;
             tlast
         );
       beats_checked++;
-    end else if (rst_n && expected_word.size() > 0 && expected_word.size() < BEATS) begin
+    end else if (expected_word.size() > 0 && expected_word.size() < BEATS) begin
       $fatal(1, "TVALID low with %0d beats due at cycle %0d", expected_word.size(), cycle);
     end
   end
@@ -202,14 +209,21 @@ module tb_packer;
     idle(EVENT_PERIOD - OutOffset - 1);
   endtask
 
-  task automatic apply_reset(int cycles);
-    @(negedge clk);
+  // The outputs of the cycle in which rst_n falls are still checked against
+  // the model, so the model is cleared one cycle later.
+  task automatic assert_reset();
     rst_n     = 1'b0;
     in_start  = 1'b0;
     out_start = 1'b0;
+    @(negedge clk);
     expected_word.delete();
     model_reset();
-    repeat (cycles - 1) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    assert_reset();
+    repeat (cycles - 2) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
@@ -273,11 +287,8 @@ module tb_packer;
     run_event(1'b1, 3'd2, 32'h200, missing, 1'b0);
     idle(10);
     @(negedge clk);
-    rst_n = 1'b0;
-    out_start = 1'b0;
-    expected_word.delete();
-    model_reset();
-    repeat (4) @(negedge clk);
+    assert_reset();
+    repeat (3) @(negedge clk);
     rst_n = 1'b1;
     set_output(1'b1, 3'd2, 32'h200, 1'b0);
     idle(EVENT_PERIOD);
