@@ -103,6 +103,11 @@ module tb_linker;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
   end
 
+  // The driver changes rst_n at the same falling edge as the output check, so
+  // the check goes by the reset that the unit saw at the last rising edge.
+  logic rst_n_sampled = 1'b0;
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Geometry helpers
   function automatic int wrap_phi(int value);
     int v;
@@ -335,7 +340,9 @@ module tb_linker;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n_sampled) begin
+      if (out_start !== 1'b0) $fatal(1, "out_start %b in reset in cycle %0d", out_start, cycle);
+    end else begin
       if (pending.size() > 0 && pending[0].out_cycle == cycle) begin
         if (out_start !== 1'b1) $fatal(1, "out_start missing in cycle %0d\n%s", cycle, pending[0].describe());
         holding   = pending.pop_front();
@@ -406,10 +413,14 @@ module tb_linker;
     in_start = 1'b0;
     repeat (when - 1) @(negedge clk);
     rst_n = 1'b0;
+    resets++;
+
+    // The outputs of the cycle in which rst_n falls are still checked, so the
+    // model is cleared one cycle later.
+    @(negedge clk);
     pending.delete();
     hold_left = 0;
-    resets++;
-    repeat (ResetCycles) @(negedge clk);
+    repeat (ResetCycles - 1) @(negedge clk);
     rst_n = 1'b1;
     rc = random_case(-3);
     rc.name = $sformatf("first region after reset %0d cycles into a region", when);

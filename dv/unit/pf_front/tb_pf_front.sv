@@ -121,6 +121,11 @@ module tb_pf_front;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
   end
 
+  // The driver changes rst_n at the same falling edge as the output check, so
+  // the check goes by the reset that the unit saw at the last rising edge.
+  logic rst_n_sampled = 1'b0;
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Geometry
   function automatic int wrap_phi(int value);
     int v;
@@ -501,7 +506,10 @@ module tb_pf_front;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n_sampled) begin
+      for (int d = 0; d < NumDut; d++)
+      if (dut_start[d] !== 1'b0) $fatal(1, "dut %0d m_start %b in reset in cycle %0d", d, dut_start[d], cycle);
+    end else begin
       for (int d = 0; d < NumDut; d++) begin
         if (pending[d].size() > 0 && pending[d][0].out_cycle == cycle) begin
           if (dut_start[d] !== 1'b1)
@@ -618,12 +626,16 @@ module tb_pf_front;
     end_load();
     repeat (when - 1) @(negedge clk);
     rst_n = 1'b0;
+    resets++;
+
+    // The outputs of the cycle in which rst_n falls are still checked, so the
+    // model is cleared one cycle later.
+    @(negedge clk);
     for (int d = 0; d < NumDut; d++) begin
       pending[d].delete();
       hold_left[d] = 0;
     end
-    resets++;
-    repeat (ResetCycles) @(negedge clk);
+    repeat (ResetCycles - 1) @(negedge clk);
     rst_n = 1'b1;
     random_load(rc, $sformatf("first load after reset %0d cycles from a load", when), 1);
     issue(rc, 0);

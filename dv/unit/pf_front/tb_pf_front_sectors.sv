@@ -58,6 +58,11 @@ module tb_pf_front_sectors (
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The driver changes rst_n at the same falling edge as the output check, so
+  // the check goes by the reset that the units saw at the last rising edge.
+  logic rst_n_sampled = 1'b0;
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Stimulus
   logic [3*N_TRK*OBJ_W-1:0] bank_trk[N_DUT];
   logic [3*N_CLU*OBJ_W-1:0] bank_clu[N_DUT];
@@ -553,7 +558,11 @@ module tb_pf_front_sectors (
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n_sampled) begin
+      for (int d = 0; d < N_DUT; d++)
+      if (dut_start[d] !== 1'b0)
+        $fatal(1, "sector %0d: output start %b in reset at cycle %0d", SECTOR[d], dut_start[d], cycle);
+    end else begin
       for (int d = 0; d < N_DUT; d++) begin
         if (dut_start[d]) begin
           expect_t e;
