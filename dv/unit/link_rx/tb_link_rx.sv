@@ -451,16 +451,27 @@ module tb_link_rx;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
   end
 
-  // Flags read zero in the first cycle after every reset
-  logic rst_n_q = 1'b0;
-  always @(posedge clk) begin
-    rst_n_q <= rst_n;
-    if (rst_n && !rst_n_q) begin
-      for (int d = 0; d < NumDut; d++) begin
-        if (m_err_crc[d] || m_err_framing[d] || m_err_id[d])
-          $fatal(1, "dut %0d: flags crc %0b framing %0b id %0b after reset, expected all zero", d,
-                 m_err_crc[d], m_err_framing[d], m_err_id[d]);
+  // Flags read zero in the first cycle after every reset and in the next one,
+  // because a beat needs two cycles to reach them. Whether a cycle is the
+  // first after a reset is known only at the next rising edge, so the check
+  // runs a cycle later, at the falling edge, on the flags kept from the cycle
+  // before and on those of the current cycle.
+  logic [1:0] rst_n_history = 2'b00;
+  logic [2:0] flags_before[NumDut];
+  int reset_flag_checks = 0;
+  always @(posedge clk) rst_n_history <= {rst_n_history[0], rst_n};
+
+  always @(negedge clk) begin
+    for (int d = 0; d < NumDut; d++) begin
+      logic [2:0] flags;
+      flags = {m_err_crc[d], m_err_framing[d], m_err_id[d]};
+      if (rst_n_history == 2'b01) begin
+        if (flags_before[d] !== 3'b000 || flags !== 3'b000)
+          $fatal(1, "dut %0d: flags crc/framing/id %b then %b after reset, expected all zero", d,
+                 flags_before[d], flags);
+        reset_flag_checks++;
       end
+      flags_before[d] = flags;
     end
   end
 
@@ -500,6 +511,7 @@ module tb_link_rx;
     link_event started;
     logic [2:0] slot;
     int seed;
+    int resets;
     if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
     void'($urandom(seed));
     slot = 3'($urandom_range(`BRM_N_SLOTS - 1));
@@ -611,10 +623,15 @@ module tb_link_rx;
       $display("  %-18s %0d", kind.name(), case_count[k]);
     end
     $display("latest close marker seen at t=%0d", latest_close);
+    resets = 1;
+    foreach (events[e]) if (events[e].reset_time >= 0) resets++;
+    if (reset_flag_checks != NumDut * resets)
+      $fatal(1, "flags checked after %0d of %0d resets", reset_flag_checks / NumDut, resets);
     unit_done = 1'b1;
     wait (frontend_done);
-    $display("TEST PASSED %0d events checked on 2 receivers, %0d objects forwarded, front end passed",
-             checked_events, forwarded_objects);
+    $display(
+        "TEST PASSED %0d events checked on 2 receivers, %0d objects forwarded, flags clear after %0d resets, front end passed",
+        checked_events, forwarded_objects, resets);
     $finish;
   end
 
