@@ -180,9 +180,19 @@ module tb_link_rx;
     return word;
   endfunction
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   function automatic logic [63:0] object_word();
     logic [63:0] word = '0;
-    word[`BRM_OBJ_PAYLOAD] = {$urandom(), $urandom()};
+    word[`BRM_OBJ_PAYLOAD] = 47'(random_word());
     return word;
   endfunction
 
@@ -195,7 +205,7 @@ module tb_link_rx;
 
   // Neither marker in the top byte
   function automatic logic [63:0] stray_word();
-    logic [63:0] word = {$urandom(), $urandom()};
+    logic [63:0] word = random_word();
     while (word[`BRM_HDR_MARK] == `BRM_HDR_MARKER || word[`BRM_HDR_MARK] == `BRM_TRL_MARKER)
       word[`BRM_HDR_MARK] = $urandom();
     return word;
@@ -576,7 +586,7 @@ module tb_link_rx;
       // Link ports
       rst_n = (c >= 4);
       s_axis_tvalid = 1'b0;
-      s_axis_tdata = {$urandom(), $urandom()};
+      s_axis_tdata = random_word();
       s_axis_tlast = 1'($urandom_range(1));
       e_in = (c - FirstT0) / Period;
       t_in = c - FirstT0 - e_in * Period;

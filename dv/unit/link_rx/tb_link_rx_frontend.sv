@@ -546,6 +546,16 @@ module tb_link_rx_frontend (
     end
   endtask
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   task automatic drive_cycle(int n);
     rst_n        <= n >= 4 && !reset_low.exists(n);
     s_evt_valid  <= evt_id.exists(n);
@@ -555,7 +565,7 @@ module tb_link_rx_frontend (
     for (int link = 0; link <= NLinks; link++) begin
       int k = key(n, link);
       link_tvalid[link] <= beats.exists(k);
-      link_tdata[link]  <= beats.exists(k) ? beats[k].data : {$urandom, $urandom};
+      link_tdata[link]  <= beats.exists(k) ? beats[k].data : random_word();
       link_tlast[link]  <= beats.exists(k) ? beats[k].last : 1'($urandom);
     end
   endtask

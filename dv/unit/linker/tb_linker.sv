@@ -239,11 +239,21 @@ module tb_linker;
     endfunction
   endclass
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   // Object builders. The load stage hands the linker every object with its
   // region-local phi in place of the tie-break key, which no later stage needs.
   function automatic logic [ObjW-1:0] make_obj(int eta, int lphi, int sector);
     logic [ObjW-1:0] obj;
-    obj = {$urandom, $urandom};
+    obj = ObjW'(random_word());
     obj[`BRM_OBJ_ETA] = eta[`BRM_ETA_W-1:0];
     obj[`BRM_OBJ_PHI] = wrap_phi(lphi + SectorW * sector - LphiOffset);
     obj[`BRM_ROBJ_KEY] = `BRM_KEY_W'(wrap_phi(lphi));

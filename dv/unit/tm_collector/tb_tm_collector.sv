@@ -99,6 +99,16 @@ module tb_tm_collector;
     end
   endfunction
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   // Instance output of one event, beat 0 at cycle start
   function automatic void instance_event(int lane, int start, int id, logic [15:0] flags,
                                          int drop_stream = -1, int drop_beat = BEATS);
@@ -109,7 +119,7 @@ module tb_tm_collector;
                                   b >= drop_beat))
           continue;
         inst_valid[start+b][o] = 1'b1;
-        inst_data[start+b][o]  = {$urandom, $urandom};
+        inst_data[start+b][o]  = random_word();
         inst_user[start+b][o]  = {flags, id[31:0]};
       end
     end

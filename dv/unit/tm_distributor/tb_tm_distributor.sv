@@ -120,8 +120,18 @@ module tb_tm_distributor;
     return word;
   endfunction
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   function automatic logic [63:0] object_word();
-    logic [63:0] word = {$urandom, $urandom};
+    logic [63:0] word = random_word();
     word[63:47] = 17'd0;
     return word;
   endfunction
@@ -131,7 +141,7 @@ module tb_tm_distributor;
                                      int last_cycle);
     int c = start;
     int slack = last_cycle - (start + n_obj + 1);
-    logic [63:0] trailer = {$urandom, $urandom};
+    logic [63:0] trailer = random_word();
     trailer[`BRM_TRL_MARK] = `BRM_TRL_MARKER;
     put(c, lane * N_LINKS + link, header, 1'b0);
     c++;

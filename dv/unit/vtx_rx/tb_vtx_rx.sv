@@ -194,6 +194,16 @@ module tb_vtx_rx;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
   end
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   vtx_event events[NumEvents];
   int case_count[NUM_CASES];
   int checked_events = 0;
@@ -249,7 +259,7 @@ module tb_vtx_rx;
 
       rst_n = (c >= 4);
       s_axis_tvalid = 1'b0;
-      s_axis_tdata = {$urandom(), $urandom()};
+      s_axis_tdata = random_word();
       s_axis_tlast = 1'($urandom_range(1));
       e_in = (c - FirstT0) / Period;
       t_in = c - FirstT0 - e_in * Period;
