@@ -300,6 +300,17 @@ Configuration, counters and resets
        ``c_spy_play_rearmed``, ``c_spy_stop_armed``, ``c_spy_clear_done``,
        ``c_spy_window_write``, ``c_spy_reset_in_window``
 
+The ``packer``, ``pu_weight``, ``sorter``, ``linker`` and ``pf_front``
+testbenches drive their inputs and check the outputs at the falling clock
+edge. Their output checks go by the ``rst_n`` that the unit sampled at the
+last rising edge, because the driver has already set the port for the next
+cycle. The outputs of the cycle in which ``rst_n`` falls are therefore still
+checked against the model, and the output start or TVALID must be low in
+each cycle that follows a rising edge with ``rst_n`` low. The ``link_rx``
+testbench checks that the error flags of both receivers read zero in the
+first cycle after each reset and in the cycle after it, before any beat can
+reach them.
+
 The chip scoreboard keeps every count of the instance and chip counters with
 the cycle in which the interface's counter timing table says it lands, and
 with the resets that meet it, so a counter read is judged against the value

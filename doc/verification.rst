@@ -84,9 +84,10 @@ iteration (the cone override in the ``linker`` testbench). We therefore draw
 into a narrow variable and assign the field
 from it (``ev_drops`` in the ``inst_regs`` testbench is an example).
 Two calls in one concatenation (``{$urandom, $urandom}``) become one 64-bit
-draw when the result goes to a 64-bit variable, so the unit testbenches take
-a random 64-bit word from a function (``random_word``) that draws each half
-in a statement of its own. Into a field of a wide vector
+draw when the result goes to a 64-bit variable, so the ``link_rx``,
+``linker``, ``tm_distributor``, ``tm_collector`` and ``vtx_rx`` testbenches
+take a random 64-bit word from a function (``random_word``) that draws each
+half in a statement of its own. Into a field of a wide vector
 the count depends on the loop options, because an unrolled loop over the
 fields makes one draw per word of the whole vector and a rolled loop one per
 field. Such a field therefore takes each half from its own 32-bit variable
