@@ -125,7 +125,9 @@ We therefore draw into a narrow variable and assign the field from it
 that needs two calls takes each half from its own 32-bit variable
 (``live_tdata`` in the ``spy`` testbench). A vector filled 32 bits at a time
 on word boundaries gets exactly one draw per call, and ``$urandom_range`` is
-not affected.
+not affected. The ``link_rx``, ``linker``, ``tm_distributor``,
+``tm_collector`` and ``vtx_rx`` testbenches take a random 64-bit word from a
+function (``random_word``) that draws each half in a statement of its own.
 
 Accuracy runs
 -------------

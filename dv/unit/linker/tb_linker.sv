@@ -103,6 +103,11 @@ module tb_linker;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
   end
 
+  // The driver changes rst_n at the same falling edge as the output check, so
+  // the check goes by the reset that the unit saw at the last rising edge.
+  logic rst_n_sampled = 1'b0;
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Geometry helpers
   function automatic int wrap_phi(int value);
     int v;
@@ -234,11 +239,21 @@ module tb_linker;
     endfunction
   endclass
 
+  // Each half is its own draw, because Verilator makes one 64-bit call of
+  // {$urandom, $urandom}.
+  function automatic logic [63:0] random_word();
+    logic [31:0] high;
+    logic [31:0] low;
+    high = $urandom;
+    low  = $urandom;
+    return {high, low};
+  endfunction
+
   // Object builders. The load stage hands the linker every object with its
   // region-local phi in place of the tie-break key, which no later stage needs.
   function automatic logic [ObjW-1:0] make_obj(int eta, int lphi, int sector);
     logic [ObjW-1:0] obj;
-    obj = {$urandom, $urandom};
+    obj = ObjW'(random_word());
     obj[`BRM_OBJ_ETA] = eta[`BRM_ETA_W-1:0];
     obj[`BRM_OBJ_PHI] = wrap_phi(lphi + SectorW * sector - LphiOffset);
     obj[`BRM_ROBJ_KEY] = `BRM_KEY_W'(wrap_phi(lphi));
@@ -335,7 +350,9 @@ module tb_linker;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n_sampled) begin
+      if (out_start !== 1'b0) $fatal(1, "out_start %b in reset in cycle %0d", out_start, cycle);
+    end else begin
       if (pending.size() > 0 && pending[0].out_cycle == cycle) begin
         if (out_start !== 1'b1) $fatal(1, "out_start missing in cycle %0d\n%s", cycle, pending[0].describe());
         holding   = pending.pop_front();
@@ -406,10 +423,14 @@ module tb_linker;
     in_start = 1'b0;
     repeat (when - 1) @(negedge clk);
     rst_n = 1'b0;
+    resets++;
+
+    // The outputs of the cycle in which rst_n falls are still checked, so the
+    // model is cleared one cycle later.
+    @(negedge clk);
     pending.delete();
     hold_left = 0;
-    resets++;
-    repeat (ResetCycles) @(negedge clk);
+    repeat (ResetCycles - 1) @(negedge clk);
     rst_n = 1'b1;
     rc = random_case(-3);
     rc.name = $sformatf("first region after reset %0d cycles into a region", when);
