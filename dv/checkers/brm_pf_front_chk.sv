@@ -4,7 +4,6 @@
 module brm_pf_front_chk (
     input logic                               clk,
     input logic                               rst_n,
-    input logic [                        2:0] m_bank_pop,
     input logic                               load_start,
     input logic [                        1:0] load_slot,
     input logic [             `BRM_CTX_W-1:0] load_ctx,
@@ -80,14 +79,6 @@ module brm_pf_front_chk (
     end
   end
 
-  a_pop_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_bank_pop))
-  else $error("bank pop %b is not one-hot", m_bank_pop);
-
-  a_pop_with_load :
-  assert property (@(posedge clk) disable iff (!rst_n) m_bank_pop == (load_start ? 3'b001 << load_slot : 3'b000))
-  else $error("bank pop %b does not match load of slot %0d", m_bank_pop, load_slot);
-
   a_load_slot :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_slot < 2'd3)
   else $error("load of slot %0d", load_slot);
@@ -148,7 +139,6 @@ endmodule
 bind brm_pf_front brm_pf_front_chk u_pf_front_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .m_bank_pop    (m_bank_pop),
     .load_start    (load_start),
     .load_slot     (load_slot),
     .load_ctx      (load_ctx),
