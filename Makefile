@@ -85,7 +85,9 @@ $(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
 $(RESULTS)/$(1): $(BUILD)/$(1)/Vtb_$(1) FORCE
 	@bash dv/run_all.sh unit $(1)
 
+# A single test exits non-zero when it fails, unless it is a known failure
 test-$(1): $(RESULTS)/$(1)
+	@bash dv/run_all.sh summary $(1) > /dev/null
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 
@@ -98,6 +100,7 @@ $(RESULTS)/$(1): $(call top_needs,$(call top_runner,$(1))) FORCE
 	@bash dv/run_all.sh top $(1)
 
 test-$(1): $(RESULTS)/$(1)
+	@bash dv/run_all.sh summary $(1) > /dev/null
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 

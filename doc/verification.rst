@@ -127,7 +127,9 @@ that needs two calls takes each half from its own 32-bit variable
 on word boundaries gets exactly one draw per call, and ``$urandom_range`` is
 not affected. The ``link_rx``, ``linker``, ``tm_distributor``,
 ``tm_collector`` and ``vtx_rx`` testbenches take a random 64-bit word from a
-function (``random_word``) that draws each half in a statement of its own.
+function (``random_word``) that draws each half in a statement of its own,
+and the stray beats of the shared package draw their halves into two
+variables.
 
 Accuracy runs
 -------------

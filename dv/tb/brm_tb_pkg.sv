@@ -1444,6 +1444,8 @@ package brm_tb_pkg;
         "stray_closed", "stray_late", "stray_between": begin
           int lo;
           int hi;
+          logic [31:0] data_high;
+          logic [31:0] data_low;
           lo = (what == "stray_closed") ? ev.beats[k][ev.beats[k].size()-1].t + 1 :
                (what == "stray_late") ? EvtLast + 1 : TFlags + 4;
           hi = (what == "stray_closed") ? EvtLast : (what == "stray_late") ? late_last : EventPeriod - 5;
@@ -1452,7 +1454,9 @@ package brm_tb_pkg;
             lo = ev.beats[k][ev.beats[k].size()-1].t + 1;
           end
           b.t = $urandom_range(hi, lo);
-          b.data = {$urandom, $urandom};
+          data_high = $urandom;
+          data_low = $urandom;
+          b.data = {data_high, data_low};
           b.last = 1'($urandom);
           ev.beats[k].push_back(b);
         end

@@ -170,5 +170,4 @@ hangs the block.
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
 | Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
-| The stray beats of the instance and chip tests take their data from one draw | Verilator makes one 64-bit call for `{$urandom, $urandom}`, so the data of a stray beat in `brm_tb_pkg` holds one draw where the source reads two. The unit testbenches draw each half on its own. The package is left as it is because a change would alter the stimulus of every instance and chip test, and those tests have not been run again with it. The draws are the same in every build, so results repeat. |
 | The gate-level regionizer run does not see every bit of every object | A test copy of the muon region output netlist with its second valid bit tied to the first stopped the run at stream 2, beat 18, but a copy with the two lowest pT bits of the first muon swapped was not caught, so those bits may never reach the outputs in that test. |
