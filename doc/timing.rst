@@ -1794,14 +1794,14 @@ reached routing had an unrouted net.
      - –
      - not finished
    * - ``brm_pf_builder.small``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not finished
+     - 12,840
+     - 7629.1
+     - 21%
+     - 444.9 / 1231.4
+     - 48.7 / 29.6
+     - 13,734
+     - 0
+     - pass
    * - ``brm_spy``
      - –
      - –
@@ -2002,14 +2002,16 @@ of 2,400 s would have ended the run during pin access, so the limit is now
 
 On an earlier tree ``brm_pf_builder.small`` failed detailed routing with
 about 2,700 violations at 10% utilization and pins placed by wire length. On
-this tree it ran at its listed 20% with spread pins, the first run in that
-setting. Its 4,932 port bits fit, and global routing left no overflow,
-with 14.4% of the routing resources in use (26.7% on M2) for 12,840 cells.
-The first two passes of detailed routing ended with 2,552 and 287
-violations (1,107 and 150 of them end-of-line keep-outs on M2), and the third
-pass was at 263 when we stopped the run for time, 59 minutes after it
-started. The router peaked at 6.1 GB. A first run in the same setting was stopped
-in global routing, because it shared its memory with ``brm_tm_lane``.
+this tree it runs at its listed 20% with spread pins, and passes. Its 4,932
+port bits fit, and global routing left no overflow, with 14.4% of the
+routing resources in use (26.7% on M2) for 12,840 cells. A first run in this
+setting was stopped in global routing, because it shared its memory with
+``brm_tm_lane``. The second was stopped for time in the third pass of
+detailed routing, at 263 violations. Its detailed routing was then run again
+from the global routing result of that run, with the same RTL, list and
+flow, and took five passes (2,552, 287, 211, 2 and 0 violations) in 43
+minutes with three threads, peaking at 6.6 GB. The first two passes match
+those of the stopped run, because the router is deterministic.
 
 ``brm_pu_back`` has 4,019 port bits. At its listed 22% the die has room for
 about 3,770 of them at every other track of M4 and M5, so it is now listed
