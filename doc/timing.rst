@@ -1812,14 +1812,14 @@ reached routing had an unrouted net.
      - –
      - not run
    * - ``brm_pu_back``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not finished
+     - 20,088
+     - 8108.1
+     - 24%
+     - 478.0 / 1284.8
+     - 24.7 / 24.0
+     - 23,339
+     - 0
+     - pass
    * - ``brm_ingress``
      - –
      - –
@@ -2014,12 +2014,16 @@ minutes with three threads, peaking at 6.6 GB. The first two passes match
 those of the stopped run, because the router is deterministic.
 
 ``brm_pu_back`` has 4,019 port bits. At its listed 22% the die has room for
-about 3,770 of them at every other track of M4 and M5, so it is now listed
-with spread pins. One run was made with that setting. The pins were placed,
-and global routing left no overflow, with 14.1% of the routing resources in
-use (28.6% on M2) for 20,088 cells. We stopped it 2 minutes into the first
+about 3,770 of them at every other track of M4 and M5, so it is listed with
+spread pins, and it passes in that setting. The pins were placed, and global
+routing left no overflow, with 14.1% of the routing resources in use (28.6%
+on M2) for 20,088 cells. The first run was stopped 2 minutes into the first
 pass of detailed routing, when the router had grown to 5.1 GB beside the run
-of ``brm_pf_builder.small``, so it has no routed result.
+of ``brm_pf_builder.small``. Its detailed routing was then run again from the
+global routing result of that run, with the same RTL, list and flow, and took
+four passes (5,577, 712, 440 and 0 violations) in 59 minutes with three
+threads, peaking at 7.7 GB. The worst hold slack, 24.0 ps at the fast corner,
+is the lowest of the units after ``brm_link_rx``.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs. At a
