@@ -2022,8 +2022,7 @@ pass of detailed routing, when the router had grown to 5.1 GB beside the run
 of ``brm_pf_builder.small``. Its detailed routing was then run again from the
 global routing result of that run, with the same RTL, list and flow, and took
 four passes (5,577, 712, 440 and 0 violations) in 59 minutes with three
-threads, peaking at 7.7 GB. The worst hold slack, 24.0 ps at the fast corner,
-is the lowest of the units after ``brm_link_rx``.
+threads, peaking at 7.7 GB.
 
 The rows marked "not run" have no layout on this tree. They were left out
 for time, at about an hour per 6,000 cells under the load of these runs. At a
