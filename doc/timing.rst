@@ -1821,14 +1821,14 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_ingress``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 17,644
+     - 6237.0
+     - 41%
+     - 778.6 / 1454.4
+     - 44.8 / 34.4
+     - 17,582
+     - 0
+     - pass
    * - ``brm_packer``
      - 20,459
      - 7201.4
@@ -1989,6 +1989,13 @@ up to routing took 6,685 s at a load of 13 to 23 on six cores, more than the
 5,400 s that the list gave it, so its limit is now 10,800 s. Detailed routing
 took 84 minutes over six passes (1,556, 150, 50, 1, 1 and 0 violations) and
 peaked at 3.5 GB.
+
+``brm_ingress`` routed in one run with the settings of the list. The flow up
+to routing took 96 minutes at a load of 7 to 13 on eight cores, inside its
+limit of 7,200 s. Global routing left no overflow, with 13.2% of the routing
+resources in use (32.7% on M2), and detailed routing took 72 minutes over
+five passes (3,976, 429, 185, 2 and 0 violations) with two threads, peaking
+at 6.3 GB.
 
 ``brm_tm_lane`` ran once with the settings of the list (18% and pins placed by
 wire length) and did not finish. Global routing left no overflow, with 14.7%
