@@ -1846,7 +1846,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - stopped in placement
+     - stopped after placement
    * - ``brm_tm_collector``
      - –
      - –
@@ -1873,7 +1873,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - stopped in detailed routing
 
 ``brm_event_seq`` took two runs. The first reached the stubborn-tile passes of
 the detailed router with two M1 spacing violations left and stopped at its
@@ -1963,13 +1963,30 @@ per edge, which needs 228.1 µm of core edge and allows up to 8%. The list now
 gives the unit 7% with spread pins, a die of about 249 µm on a side against
 379 µm, and a time-out of 21,600 s, because the earlier run was still in
 global placement after 91 minutes and ``brm_packer``, with two thirds of its
-cells, took 186 minutes up to routing. This setting has not been run yet.
+cells, took 186 minutes up to routing.
 
-``brm_tm_collector``, ``brm_region_out.clu``, ``brm_trunc_store`` and
-``brm_spy`` were not run. Each has 30,000 cells or more, against the 20,459 of
-``brm_packer``, whose flow took 186 minutes and whose detailed router alone
-needed 7.3 GB. None of them could have finished in the time these runs had,
-and each would need more memory than we allow layout on the shared machine.
+The second run, at 7% with spread pins and without the bank pop outputs,
+was stopped after detailed placement for time, about 95 minutes into the flow
+(global placement 40 minutes, its repair step 35 minutes). The pins fit.
+Global placement ended with 0.62% of its routing tiles overflowed, and its
+first timing-driven pass again reported −500 ps on its virtual estimate. On
+the placed design with estimated parasitics the worst setup slack is
++435.0 ps (``in_slot[1]`` into ``trk_bank_reg[726]``) and no path fails
+hold. Clock tree synthesis and routing have not been run in this setting.
+
+``brm_trunc_store`` ran once with the settings of the list (40%) and was
+stopped for time at the start of detailed routing. The flow up to global
+routing took 60 minutes for its 4,883 µm² of cells. Global routing left no
+overflow, with 23.0% of the routing resources in use (48.8% on M2, the most
+of any unit so far), and on global-routing parasitics the worst setup slack
+was +42.3 ps with no hold violation. The margin is thin, so the unit may need
+work before its sign-off on extracted parasitics.
+
+``brm_tm_collector`` and ``brm_spy`` have not been run on this tree. A run of
+``brm_tm_collector`` was started and stopped in global placement, to leave
+the machine's memory to the units above. ``brm_spy`` has 64,068 cells after
+synthesis, over the 40,000 up to which the list lays out units whole, and has
+no reduced size.
 
 ``brm_sort_layer`` took two runs. The first stopped at pin placement, because
 its 3,328 port bits need a die perimeter of 319.5 µm at every other track of
