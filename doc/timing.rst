@@ -1785,14 +1785,14 @@ reached routing had an unrouted net.
      - 0
      - pass
    * - ``brm_tm_lane``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not finished
+     - 11,593
+     - 9042.9
+     - 22%
+     - 1449.7 / 1814.2
+     - 13.7 / 10.8
+     - 12,821
+     - 0
+     - pass
    * - ``brm_pf_builder.small``
      - 12,840
      - 7629.1
@@ -2014,15 +2014,19 @@ resources in use (32.7% on M2), and detailed routing took 72 minutes over
 five passes (3,976, 429, 185, 2 and 0 violations) with two threads, peaking
 at 6.3 GB.
 
-``brm_tm_lane`` ran once with the settings of the list (18% and pins placed by
-wire length) and did not finish. Global routing left no overflow, with 14.7%
-of the routing resources in use (26.6% on M2). Detailed routing started after
-26 minutes, and its first pass ended after 60 minutes with 5,553 violations,
-2,541 of them end-of-line keep-outs on M2. The router then held 6.3 GB, more
-than this run could have beside the other jobs of the machine, so we stopped
-it at the start of the second pass. No later pass has been run. Its old limit
-of 2,400 s would have ended the run during pin access, so the limit is now
-10,800 s.
+``brm_tm_lane`` passes with the settings of the list (18% and pins placed by
+wire length). Global routing left no overflow, with 14.7% of the routing
+resources in use (26.6% on M2). In the first run, detailed routing started
+after 26 minutes, and its first pass ended after 60 minutes with 5,553
+violations, 2,541 of them end-of-line keep-outs on M2. The router then held
+6.3 GB, more than that run could have beside the other jobs of the machine,
+so it was stopped at the start of the second pass. Its detailed routing was
+then run again from the global routing result of that run, with the same
+RTL, list and flow, and took seven passes (5,553, 1,402, 1,272, 68, 1, 1 and
+0 violations) in 85 minutes with two threads, peaking at 7.2 GB. Its hold
+slack, 10.8 ps at the fast corner, is the lowest of the units that pass. Its
+old limit of 2,400 s would have ended the run during pin access, so the
+limit is now 10,800 s.
 
 On an earlier tree ``brm_pf_builder.small`` failed detailed routing with
 about 2,700 violations at 10% utilization and pins placed by wire length. On
