@@ -113,8 +113,11 @@ A gate-level target takes a netlist given on the command line as it is, without 
 ## Measured results
 
 Every figure was measured on this tree, the candidate for release 1.0, unless
-its row says otherwise. The layout row also counts 13 passing units from
-earlier runs whose RTL has not changed since.
+its row says otherwise. The rows of `make synth-full`, `make gate` and
+`make xstart` were measured before the unused bank pop outputs of the region
+pipelines were removed, and those runs have not been repeated since. The
+layout rows come from runs on earlier trees whose RTL of those units differs
+from this tree's only in comments.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -127,14 +130,14 @@ earlier runs whose RTL has not changed since.
 | Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded: crosspoint credits, the regionizer slice (delivery once and order), the concentrator, the truncating store, the configuration epochs, the spy memory port and the collector lanes. Each was shown to fail on a deliberate test bug. | `make formal` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.9 % (687 of 688 points) and branches 99.7 % (1,242 of 1,246) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
-| Mutants killed | 30 drawn | 56 rows in the table (ids 1 to 62, six retired because their lines are gone). In the two-core run, 52 killed and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.9 % (687 of 688 points) and branches 99.7 % (1,230 of 1,234) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
+| Mutants killed | 30 drawn | 58 rows in the table (ids 1 to 64, six retired because their lines are gone). 54 killed and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,825,590 cells per instance. Slow-corner slack 908.2 ps for the regionizer alone and 1,078.6 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Largest flop-driven fanout 3,943 pins (a weight-table index, see `doc/timing.rst`). The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 9,365 s, peak 1.9 GB. | `make synth-full` (instance and regionizer parts) |
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 22 of 31 pass, worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 16.0 ps (`brm_link_rx`, slow corner). `brm_tm_lane`, `brm_pf_builder.small` and `brm_pu_back` were stopped in detailed routing, `brm_pipe_load` in placement, and 5 units have not been run on this tree (see known issues). | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 67.8 minutes and 130.9 CPU-minutes (7,375 s user and 477 s system) on two cores (`taskset -c 0,1`, a clean clone with an empty HOME, other jobs kept off those cores), passing: 36 of 36 tests, coverage, 52 mutants killed and 4 proved equivalent. Measured on the tree before the last documentation commits and the layout results, which change no file that CI reads. On eight cores of the same machine, on a clean clone of this tree with an empty HOME: 21.3 minutes and 132.8 CPU-minutes, passing. | `.ci/run` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 26 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load`, `brm_region_out.clu` and `brm_trunc_store` were stopped before sign-off, and `brm_tm_collector` and `brm_spy` have not been run (see known issues). | `make pnr` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On eight cores, on a clean clone with an empty HOME: 25.3 minutes and 125.9 CPU-minutes (7,123 s user and 428 s system), passing: 36 of 36 tests, coverage, 54 mutants killed and 4 proved equivalent, every proof. Two layout runs shared the machine. Measured on this tree before its last documentation commits, which change no file that CI reads. On two cores (`taskset -c 0,1`, other jobs kept off those cores) an earlier tree took 67.8 minutes and 130.9 CPU-minutes. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -147,6 +150,46 @@ covered through their sub-units or at reduced size: `brm_region_out` by its
 4 clusters). `brm_strobe_copy.pipe`, the widest strobe copy, stands for the
 others.
 
+The units were laid out by `make pnr` (`syn/pnr.sh`, which prints one result
+line per unit). Setup and hold are the worst slack at the slow (WC) and fast
+(BC) corner on extracted parasitics. Since these runs the RTL of every unit
+has changed only in comments, and `doc/timing.rst` says how each unit was
+run.
+
+| Unit | Cells | Core area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|
+| `brm_reset_copy` | 3 | 8.0 | 6% | 1862.9 / 1937.3 | 42.5 / 33.1 | 5 | 0 | pass |
+| `brm_strobe_copy.pipe` | 298 | 77.0 | 56% | 1748.5 / 1894.2 | 44.4 / 36.8 | 363 | 0 | pass |
+| `brm_tm_pulses` | 113 | 30.0 | 42% | 1535.4 / 1785.4 | 64.6 / 35.5 | 120 | 0 | pass |
+| `brm_counter` | 193 | 63.4 | 44% | 1597.8 / 1821.9 | 95.4 / 38.6 | 195 | 0 | pass |
+| `brm_region_filter` | 248 | 54.3 | 46% | 944.1 / 1249.6 | 147.7 / 69.6 | 270 | 0 | pass |
+| `brm_pu_normalize` | 233 | 51.2 | 43% | 796.9 / 1188.7 | 100.3 / 47.2 | 253 | 0 | pass |
+| `brm_vtx_rx` | 439 | 162.4 | 46% | 1667.6 / 1861.6 | 23.7 / 27.5 | 511 | 0 | pass |
+| `brm_link_rx` | 1,311 | 484.2 | 44% | 625.1 / 1371.5 | 16.0 / 27.3 | 1,403 | 0 | pass |
+| `brm_crosspoint` | 1,182 | 434.5 | 42% | 1476.1 / 1754.0 | 52.1 / 35.8 | 1,220 | 0 | pass |
+| `brm_link_rx.mu` | 1,348 | 496.2 | 45% | 606.0 / 1354.8 | 18.7 / 24.5 | 1,440 | 0 | pass |
+| `brm_tm_slot` | 1,426 | 422.2 | 44% | 1202.3 / 1365.7 | 75.2 / 37.2 | 1,614 | 0 | pass |
+| `brm_csr` | 1,872 | 582.6 | 44% | 1391.6 / 1721.2 | 58.8 / 36.1 | 2,146 | 0 | pass |
+| `brm_link_lane` | 1,752 | 542.9 | 41% | 1345.4 / 1734.8 | 57.1 / 34.6 | 1,790 | 0 | pass |
+| `brm_min_tree` | 3,097 | 950.7 | 43% | 1408.1 / 1744.7 | 51.2 / 35.6 | 3,462 | 0 | pass |
+| `brm_event_seq` | 2,858 | 1021.9 | 42% | 1022.5 / 1287.9 | 50.2 / 32.1 | 2,966 | 0 | pass |
+| `brm_concentrator` | 4,860 | 2587.5 | 22% | 115.1 / 859.6 | 72.4 / 36.5 | 5,568 | 0 | pass |
+| `brm_pu_sum` | 6,063 | 1899.0 | 45% | 1562.3 / 1795.6 | 66.4 / 36.0 | 7,191 | 0 | pass |
+| `brm_pu_lane` | 6,598 | 2016.1 | 40% | 699.3 / 1398.8 | 62.9 / 35.4 | 6,681 | 0 | pass |
+| `brm_region_out.mu` | 6,892 | 2532.9 | 42% | 1151.3 / 1611.9 | 54.2 / 36.4 | 6,949 | 0 | pass |
+| `brm_sort_layer` | 10,569 | 5251.6 | 18% | 685.5 / 1133.5 | 131.9 / 63.0 | 12,233 | 0 | pass |
+| `brm_ingress.mu` | 7,898 | 2780.6 | 41% | 854.0 / 1479.0 | 47.1 / 39.0 | 7,917 | 0 | pass |
+| `brm_tm_lane` | 11,593 | 9042.9 | 22% | 1449.7 / 1814.2 | 13.7 / 10.8 | 12,821 | 0 | pass |
+| `brm_pf_builder.small` | 12,840 | 7629.1 | 21% | 444.9 / 1231.4 | 48.7 / 29.6 | 13,734 | 0 | pass |
+| `brm_spy` | – | – | – | – | – | – | – | not run |
+| `brm_pu_back` | 20,088 | 8108.1 | 24% | 478.0 / 1284.8 | 24.7 / 24.0 | 23,339 | 0 | pass |
+| `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
+| `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
+| `brm_pipe_load` | – | – | – | – | – | – | – | stopped after placement |
+| `brm_tm_collector` | – | – | – | – | – | – | – | not run |
+| `brm_region_out.clu` | – | – | – | – | – | – | – | not run |
+| `brm_trunc_store` | – | – | – | – | – | – | – | stopped in detailed routing |
+
 ## Known issues
 
 The tree has every feature of the requirements, but it does not yet pass
@@ -156,12 +199,12 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 22 of the 31 units of its list | `brm_ingress`, `brm_tm_collector`, `brm_region_out.clu`, `brm_trunc_store` and `brm_spy` have not been run on this tree, because on the shared machine they would not have fitted the time or the memory these runs had. `brm_pf_builder.small`, `brm_tm_lane` and `brm_pu_back` were stopped in detailed routing and `brm_pipe_load` in global placement, each for time or memory. The worst path of `brm_pipe_load` in timing-driven placement ran from port to port (`in_slot` to `m_bank_pop`) at -500 ps on estimated wires. Those bank pop outputs had no receiver and have been removed, and the unit is now listed at 7% with spread pins (see `doc/timing.rst`, Place and route). |
+| `make pnr` has signed off 26 of the 31 units of its list | `brm_pipe_load` ran twice. The second run, at 7% with spread pins after its path from port to port was removed, had +435.0 ps of setup slack and no hold violation after placement on estimated wires, and was stopped there for time. `brm_region_out.clu` and `brm_trunc_store` ran once each and were stopped for time in detailed routing. After global routing, with no overflow, their worst setup slack on estimated wires was +243.1 ps and +42.3 ps. `brm_tm_collector` and `brm_spy` (64,068 cells, with no reduced size) have not been run. On this machine a unit of 10,000 to 30,000 cells takes one to three hours of flow and 6 to 7.7 GB in its detailed router (see `doc/timing.rst`, Results). |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts at a flop except on two ports (`s_bank_pop` and `rpt_overrun`, 36 bits), whose instance side is not timed, so `make synth-full` fails its boundary check (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
-| `.ci/run` takes more than half an hour on two cores | The whole run takes 21.3 minutes on eight cores, but 67.8 minutes and 130.9 CPU-minutes on two cores. Most of it goes into the top-level test runs, the instance and chip testbench builds and the mutants (see `doc/verification.rst`, Run time). |
+| `.ci/run` takes more than half an hour on two cores | The whole run took 25.3 minutes on eight cores beside two layout runs, and on an earlier tree 67.8 minutes and 130.9 CPU-minutes on two cores. Most of it goes into the top-level test runs, the instance and chip testbench builds and the mutants (see `doc/verification.rst`, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (see `doc/testplan.rst`, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
