@@ -94,7 +94,7 @@ whole.
 Run time
 --------
 
-In the two-core ``.ci/run`` of the README's results table, the largest costs
+In a two-core ``.ci/run`` of an earlier tree (67.8 minutes), the largest costs
 are the top-level test runs (about 45 CPU-minutes, with the 3,200-event
 throughput run and the two accuracy runs), the instance and chip testbench
 builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes
