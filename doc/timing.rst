@@ -1575,10 +1575,15 @@ SDC and config, in three rounds. ``brm_tm_pulses`` to ``brm_link_rx.mu`` were
 run first, one after the other with ``PNR_JOBS=1``, on a machine shared with
 other builds at a load of about 17 on eight cores. ``brm_tm_slot`` to
 ``brm_min_tree`` and ``brm_pu_sum`` were run next, four at a time on an
-otherwise idle machine. The RTL of these units has not changed since. The
-copies, ``brm_event_seq`` and the units from ``brm_concentrator`` on were run
-last on the RTL of this tree, two at a time with ``PNR_JOBS`` at 2 or 3, at a
-load of 20 to 27. Setup and hold are the worst slack at the slow (WC) and
+otherwise idle machine. The copies, ``brm_event_seq`` and the units from
+``brm_concentrator`` on were run later, two at a time with ``PNR_JOBS`` at 2
+or 3, at a load of 20 to 27. ``brm_ingress``, ``brm_region_out.clu``,
+``brm_trunc_store`` and the second runs of ``brm_pipe_load``,
+``brm_tm_lane``, ``brm_pf_builder.small`` and ``brm_pu_back`` were run last,
+three or four at a time with ``PNR_JOBS`` at 2 to 4, at a load of 7 to 13.
+Since these runs the RTL of every unit has changed only in comments, apart
+from ``brm_pipe_load``, whose second run was made after its bank pop outputs
+were removed. Setup and hold are the worst slack at the slow (WC) and
 fast (BC) corner on extracted parasitics, core area is in square
 micrometres, and DRC is the count of the detailed router. No unit that
 reached routing had an unrouted net.
