@@ -121,7 +121,7 @@ from this tree's only in comments.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of every chip mode (151 to 1,226 events in each of the 11 modes) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of every chip mode (214 to 1,226 events in each of the 11 modes) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat of every stream matched | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
