@@ -1869,7 +1869,7 @@ reached routing had an unrouted net.
      - –
      - –
      - –
-     - not run
+     - stopped in detailed routing
    * - ``brm_trunc_store``
      - –
      - –
@@ -1979,13 +1979,26 @@ the placed design with estimated parasitics the worst setup slack is
 +435.0 ps (``in_slot[1]`` into ``trk_bank_reg[726]``) and no path fails
 hold. Clock tree synthesis and routing have not been run in this setting.
 
-``brm_trunc_store`` ran once with the settings of the list (40%) and was
-stopped for time at the start of detailed routing. The flow up to global
-routing took 60 minutes for its 4,883 µm² of cells. Global routing left no
-overflow, with 23.0% of the routing resources in use (48.8% on M2, the most
-of any unit so far), and on global-routing parasitics the worst setup slack
-was +42.3 ps with no hold violation. The margin is thin, so the unit may need
-work before its sign-off on extracted parasitics.
+``brm_region_out.clu`` ran once with the settings of the list (40%). The
+flow up to global routing took about 40 minutes for its 4,506 µm² of cells.
+Global routing left no overflow, with 19.1% of the routing resources in use
+(40.8% on M2), and on global-routing parasitics the worst setup slack was
++243.1 ps. Its detailed routing was stopped in the first pass together with
+other runs, and then run again from the global routing result with four
+threads. Its passes ended with 14,674 and 3,519 violations, and the third
+pass was at 2,936 when the run was stopped for time, 63 minutes into
+detailed routing, with the router at 11.0 GB.
+
+``brm_trunc_store`` ran once with the settings of the list (40%). The flow up
+to global routing took 60 minutes for its 4,883 µm² of cells. Global routing
+left no overflow, with 23.0% of the routing resources in use (48.8% on M2,
+the most of any unit so far), and on global-routing parasitics the worst
+setup slack was +42.3 ps with no hold violation. The margin is thin, so the
+unit may need work before its sign-off on extracted parasitics. Its detailed
+routing was stopped at its start together with other runs, then run again
+from the global routing result with two threads, and stopped for time 46
+minutes in, at 80% of the first pass with 13,455 violations and the router at
+10.7 GB. The limits of both units in the list are now 10,800 s.
 
 ``brm_tm_collector`` and ``brm_spy`` have not been run on this tree. A run of
 ``brm_tm_collector`` was started and stopped in global placement, to leave
