@@ -41,6 +41,7 @@ module brm_event_seq (
     output wire        ev_overrun,
     output wire        load_start,
     output wire [ 1:0] load_slot,
+    output wire [ 2:0] load_pop,
     output wire [ 2:0] load_ctx,
     output wire        load_epoch,
     output wire [ 9:0] load_zpv,
@@ -127,6 +128,8 @@ module brm_event_seq (
   reg                      load_reg;
   reg  [              1:0] load_slot_reg;
   reg  [              1:0] load_slot_next;
+  reg  [              2:0] load_pop_reg;
+  reg  [              2:0] load_pop_next;
   reg  [        CTX_W-1:0] load_ctx_reg;
   reg  [        CTX_W-1:0] load_ctx_next;
   reg                      load_epoch_reg;
@@ -260,6 +263,13 @@ module brm_event_seq (
     end else begin
       load_slot_next = LOAD_SLOT0;
     end
+
+    // Bank pops, one per slot
+    load_pop_next = {
+      (|hit_load) && (load_slot_next == LOAD_SLOT2),
+      (|hit_load) && (load_slot_next == LOAD_SLOT1),
+      (|hit_load) && (load_slot_next == LOAD_SLOT0)
+    };
   end
 
   // Output fields, from the context whose output is due
@@ -310,6 +320,7 @@ module brm_event_seq (
       report_reg        <= 1'b0;
       close_reg         <= 1'b0;
       load_reg          <= 1'b0;
+      load_pop_reg      <= 3'b000;
       out_reg           <= 1'b0;
       flagged_reg       <= 1'b0;
       out_ctx_reg       <= {CTX_W{1'b0}};
@@ -331,6 +342,7 @@ module brm_event_seq (
       report_reg        <= rpt_valid;
       close_reg         <= |hit_close;
       load_reg          <= |hit_load;
+      load_pop_reg      <= load_pop_next;
       out_reg           <= |hit_out;
       flagged_reg       <= (|hit_out) & out_flags_next[`BRM_FLAG_ERROR];
       if (|hit_out) begin
@@ -374,6 +386,7 @@ module brm_event_seq (
   assign rgn_close       = close_reg;
   assign load_start      = load_reg;
   assign load_slot       = load_slot_reg;
+  assign load_pop        = load_pop_reg;
   assign load_ctx        = load_ctx_reg;
   assign load_epoch      = load_epoch_reg;
   assign load_zpv        = load_zpv_reg;

@@ -128,6 +128,7 @@ module brm_instance (
   // Pipeline schedule
   wire                                load_start;
   wire [                         1:0] load_slot;
+  wire [                         2:0] load_pop;
   wire [              `BRM_CTX_W-1:0] load_ctx;
   wire                                load_epoch;
   wire [               `BRM_Z0_W-1:0] load_zpv;
@@ -229,6 +230,7 @@ module brm_instance (
       .ev_overrun     (ev_overrun),
       .load_start     (load_start),
       .load_slot      (load_slot),
+      .load_pop       (load_pop),
       .load_ctx       (load_ctx),
       .load_epoch     (load_epoch),
       .load_zpv       (load_zpv),
@@ -375,15 +377,9 @@ module brm_instance (
       .m_zpv_valid  (vtx_zpv_valid)
   );
 
-  // Bank pops, decoded from the load strobe a cycle ahead of the loads
-  genvar region;
-  generate
-    for (region = 0; region < N_REGIONS; region = region + 1) begin : g_pop
-      localparam integer SLOT_INT = region % `BRM_N_BANDS;
-      localparam [1:0] SLOT = SLOT_INT[1:0];
-      assign bank_pop[region] = load_start && (load_slot == SLOT);
-    end
-  endgenerate
+  // Bank pops. Region 3p + j pops with load slot j, and the sequencer sends
+  // the pops from flops so that no logic sits at the regionizer's boundary.
+  assign bank_pop = {N_PIPES{load_pop}};
 
   // Regionizer
   brm_regionizer u_regionizer (

@@ -17,7 +17,7 @@ module brm_region_out #(
     output wire [     CAP*`BRM_ROBJ_W-1:0] m_bank,
     output wire [               CNT_W-1:0] m_bank_cnt,
     output wire [         `BRM_DROP_W-1:0] m_drops,
-    output wire                            m_overrun,
+    output wire                            m_overrun_next,
     output wire [         `BRM_LATE_W-1:0] m_late_drops
 );
 
@@ -68,19 +68,19 @@ module brm_region_out #(
       .CNT_W(CNT_W),
       .N_IN (N_SEL)
   ) u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_valid     (bundle_valid),
-      .s_data      (bundle_data),
-      .s_complete  (bundle_complete),
-      .m_full      (store_full),
-      .s_close     (s_close),
-      .s_bank_pop  (s_bank_pop),
-      .m_bank      (m_bank),
-      .m_bank_cnt  (m_bank_cnt),
-      .m_drops     (m_drops),
-      .m_overrun   (m_overrun),
-      .m_late_drops(m_late_drops)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (bundle_valid),
+      .s_data        (bundle_data),
+      .s_complete    (bundle_complete),
+      .m_full        (store_full),
+      .s_close       (s_close),
+      .s_bank_pop    (s_bank_pop),
+      .m_bank        (m_bank),
+      .m_bank_cnt    (m_bank_cnt),
+      .m_drops       (m_drops),
+      .m_overrun_next(m_overrun_next),
+      .m_late_drops  (m_late_drops)
   );
 
 endmodule

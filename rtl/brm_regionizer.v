@@ -134,7 +134,7 @@ module brm_regionizer #(
       wire [NM-1:0] mu_push;
       wire [NM*XP_W-1:0] mu_data;
       wire [NM-1:0] mu_pop;
-      wire [2:0] overrun;
+      wire [2:0] overrun_next;
       wire trk_rst_n;
       wire clu_rst_n;
       wire mu_rst_n;
@@ -214,18 +214,18 @@ module brm_regionizer #(
           .CAP  (`BRM_CAP_TRK),
           .CNT_W(TRK_CNT_W)
       ) u_trk (
-          .clk         (clk),
-          .rst_n       (trk_rst_n),
-          .s_xp_push   (trk_push),
-          .s_xp_data   (trk_data),
-          .m_xp_pop    (trk_pop),
-          .s_close     (trk_close),
-          .s_bank_pop  (trk_bank_pop),
-          .m_bank      (m_bank_trk[r*`BRM_CAP_TRK*W+:`BRM_CAP_TRK*W]),
-          .m_bank_cnt  (m_bank_trk_cnt[r*TRK_CNT_W+:TRK_CNT_W]),
-          .m_drops     (rpt_drops[(3*r+TYPE_TRK)*DROP_W+:DROP_W]),
-          .m_overrun   (overrun[TYPE_TRK]),
-          .m_late_drops(rpt_late_drops[(3*r+TYPE_TRK)*LATE_W+:LATE_W])
+          .clk           (clk),
+          .rst_n         (trk_rst_n),
+          .s_xp_push     (trk_push),
+          .s_xp_data     (trk_data),
+          .m_xp_pop      (trk_pop),
+          .s_close       (trk_close),
+          .s_bank_pop    (trk_bank_pop),
+          .m_bank        (m_bank_trk[r*`BRM_CAP_TRK*W+:`BRM_CAP_TRK*W]),
+          .m_bank_cnt    (m_bank_trk_cnt[r*TRK_CNT_W+:TRK_CNT_W]),
+          .m_drops       (rpt_drops[(3*r+TYPE_TRK)*DROP_W+:DROP_W]),
+          .m_overrun_next(overrun_next[TYPE_TRK]),
+          .m_late_drops  (rpt_late_drops[(3*r+TYPE_TRK)*LATE_W+:LATE_W])
       );
 
       brm_region_out #(
@@ -234,18 +234,18 @@ module brm_regionizer #(
           .CAP  (`BRM_CAP_CLU),
           .CNT_W(CLU_CNT_W)
       ) u_clu (
-          .clk         (clk),
-          .rst_n       (clu_rst_n),
-          .s_xp_push   (clu_push),
-          .s_xp_data   (clu_data),
-          .m_xp_pop    (clu_pop),
-          .s_close     (clu_close),
-          .s_bank_pop  (clu_bank_pop),
-          .m_bank      (m_bank_clu[r*`BRM_CAP_CLU*W+:`BRM_CAP_CLU*W]),
-          .m_bank_cnt  (m_bank_clu_cnt[r*CLU_CNT_W+:CLU_CNT_W]),
-          .m_drops     (rpt_drops[(3*r+TYPE_CLU)*DROP_W+:DROP_W]),
-          .m_overrun   (overrun[TYPE_CLU]),
-          .m_late_drops(rpt_late_drops[(3*r+TYPE_CLU)*LATE_W+:LATE_W])
+          .clk           (clk),
+          .rst_n         (clu_rst_n),
+          .s_xp_push     (clu_push),
+          .s_xp_data     (clu_data),
+          .m_xp_pop      (clu_pop),
+          .s_close       (clu_close),
+          .s_bank_pop    (clu_bank_pop),
+          .m_bank        (m_bank_clu[r*`BRM_CAP_CLU*W+:`BRM_CAP_CLU*W]),
+          .m_bank_cnt    (m_bank_clu_cnt[r*CLU_CNT_W+:CLU_CNT_W]),
+          .m_drops       (rpt_drops[(3*r+TYPE_CLU)*DROP_W+:DROP_W]),
+          .m_overrun_next(overrun_next[TYPE_CLU]),
+          .m_late_drops  (rpt_late_drops[(3*r+TYPE_CLU)*LATE_W+:LATE_W])
       );
 
       brm_region_out #(
@@ -254,21 +254,30 @@ module brm_regionizer #(
           .CAP  (`BRM_CAP_MU),
           .CNT_W(MU_CNT_W)
       ) u_mu (
-          .clk         (clk),
-          .rst_n       (mu_rst_n),
-          .s_xp_push   (mu_push),
-          .s_xp_data   (mu_data),
-          .m_xp_pop    (mu_pop),
-          .s_close     (mu_close),
-          .s_bank_pop  (mu_bank_pop),
-          .m_bank      (m_bank_mu[r*`BRM_CAP_MU*W+:`BRM_CAP_MU*W]),
-          .m_bank_cnt  (m_bank_mu_cnt[r*MU_CNT_W+:MU_CNT_W]),
-          .m_drops     (rpt_drops[(3*r+TYPE_MU)*DROP_W+:DROP_W]),
-          .m_overrun   (overrun[TYPE_MU]),
-          .m_late_drops(rpt_late_drops[(3*r+TYPE_MU)*LATE_W+:LATE_W])
+          .clk           (clk),
+          .rst_n         (mu_rst_n),
+          .s_xp_push     (mu_push),
+          .s_xp_data     (mu_data),
+          .m_xp_pop      (mu_pop),
+          .s_close       (mu_close),
+          .s_bank_pop    (mu_bank_pop),
+          .m_bank        (m_bank_mu[r*`BRM_CAP_MU*W+:`BRM_CAP_MU*W]),
+          .m_bank_cnt    (m_bank_mu_cnt[r*MU_CNT_W+:MU_CNT_W]),
+          .m_drops       (rpt_drops[(3*r+TYPE_MU)*DROP_W+:DROP_W]),
+          .m_overrun_next(overrun_next[TYPE_MU]),
+          .m_late_drops  (rpt_late_drops[(3*r+TYPE_MU)*LATE_W+:LATE_W])
       );
 
-      assign rpt_overrun[r] = |overrun;
+      // Report overrun. The flop takes the OR of the next values of the three
+      // store flags and has no reset, like them, so it always equals the OR of
+      // the flags and the port leaves the regionizer from a flop.
+      reg overrun_reg;
+
+      always @(posedge clk) begin
+        overrun_reg <= |overrun_next;
+      end
+
+      assign rpt_overrun[r] = overrun_reg;
     end
   endgenerate
 

@@ -24,7 +24,7 @@ module brm_trunc_store #(
     output wire [ CAP*`BRM_ROBJ_W-1:0] m_bank,
     output wire [           CNT_W-1:0] m_bank_cnt,
     output wire [     `BRM_DROP_W-1:0] m_drops,
-    output wire                        m_overrun,
+    output wire                        m_overrun_next,
     output wire [     `BRM_LATE_W-1:0] m_late_drops
 );
 
@@ -207,20 +207,24 @@ module brm_trunc_store #(
     end
   end
 
+  // The head's overrun flag goes out as its next value, so that the regionizer
+  // can register the OR of its three stores in the cycle the flags change.
+  wire bank0_overrun_next = (push && (banks_after_pop == 2'd0)) ? force_close :
+      pop ? bank1_overrun_reg : bank0_overrun_reg;
+
   always @(posedge clk) begin
     list_reg <= list_next;
+    bank0_overrun_reg <= bank0_overrun_next;
 
     if (pop) begin
-      bank0_reg         <= bank1_reg;
-      bank0_cnt_reg     <= bank1_cnt_reg;
-      bank0_drops_reg   <= bank1_drops_reg;
-      bank0_overrun_reg <= bank1_overrun_reg;
+      bank0_reg       <= bank1_reg;
+      bank0_cnt_reg   <= bank1_cnt_reg;
+      bank0_drops_reg <= bank1_drops_reg;
     end
     if (push && (banks_after_pop == 2'd0)) begin
-      bank0_reg         <= list_reg;
-      bank0_cnt_reg     <= count_reg;
-      bank0_drops_reg   <= push_drops;
-      bank0_overrun_reg <= force_close;
+      bank0_reg       <= list_reg;
+      bank0_cnt_reg   <= count_reg;
+      bank0_drops_reg <= push_drops;
     end
     if (push && (banks_after_pop == 2'd1)) begin
       bank1_reg         <= list_reg;
@@ -230,11 +234,11 @@ module brm_trunc_store #(
     end
   end
 
-  assign m_full       = ({1'b0, banks_reg} + {2'b00, push_normal}) >= 3'd2;
-  assign m_bank       = bank0_reg;
-  assign m_bank_cnt   = bank0_cnt_reg;
-  assign m_drops      = bank0_drops_reg;
-  assign m_overrun    = bank0_overrun_reg;
-  assign m_late_drops = late_reg;
+  assign m_full         = ({1'b0, banks_reg} + {2'b00, push_normal}) >= 3'd2;
+  assign m_bank         = bank0_reg;
+  assign m_bank_cnt     = bank0_cnt_reg;
+  assign m_drops        = bank0_drops_reg;
+  assign m_overrun_next = bank0_overrun_next;
+  assign m_late_drops   = late_reg;
 
 endmodule

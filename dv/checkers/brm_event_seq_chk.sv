@@ -16,6 +16,7 @@ module brm_event_seq_chk (
     input logic        rpt_valid,
     input logic        load_start,
     input logic [ 1:0] load_slot,
+    input logic [ 2:0] load_pop,
     input logic [ 2:0] load_ctx,
     input logic        out_start,
     input logic [31:0] out_id,
@@ -117,6 +118,14 @@ module brm_event_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_slot != 2'd3)
   else $error("load slot 3");
 
+  // Bank pops against the decode of the load strobe and slot
+  a_load_pop_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_pop == {load_start && load_slot == 2'd2,
+                   load_start && load_slot == 2'd1,
+                   load_start && load_slot == 2'd0})
+  else $error("load_pop %b with load_start %b and load_slot %0d", load_pop, load_start, load_slot);
+
   a_out_after_close :
   assert property (@(posedge clk) disable iff (!rst_n) out_start |-> $past(rgn_close, CloseToOut))
   else $error("out_start not %0d cycles after rgn_close", CloseToOut);
@@ -197,6 +206,7 @@ bind brm_event_seq brm_event_seq_chk u_event_seq_chk (
     .rpt_valid    (rpt_valid),
     .load_start   (load_start),
     .load_slot    (load_slot),
+    .load_pop     (load_pop),
     .load_ctx     (load_ctx),
     .out_start    (out_start),
     .out_id       (out_id),

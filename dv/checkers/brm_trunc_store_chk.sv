@@ -13,6 +13,7 @@ module brm_trunc_store_chk #(
     input logic [           CNT_W-1:0] m_bank_cnt,
     input logic [     `BRM_DROP_W-1:0] m_drops,
     input logic                        m_overrun,
+    input logic                        m_overrun_next,
     input logic [     `BRM_LATE_W-1:0] m_late_drops,
     input logic [            N_IN-1:0] new_ok,
     input logic                        s_complete,
@@ -237,6 +238,10 @@ module brm_trunc_store_chk #(
   list_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= CAP);
 
+  overrun_next :
+  assert property (@(posedge clk) disable iff (!rst_n) m_overrun == $past(m_overrun_next))
+  else $error("overrun flag %b is not the next value of the cycle before", m_overrun);
+
   // Cover points
   c_store_at_cap :
   cover property (@(posedge clk) disable iff (!rst_n) count_reg == CNT_W'(CAP) && new_ok != '0);
@@ -266,7 +271,8 @@ bind brm_trunc_store brm_trunc_store_chk #(
     .m_bank         (m_bank),
     .m_bank_cnt     (m_bank_cnt),
     .m_drops        (m_drops),
-    .m_overrun      (m_overrun),
+    .m_overrun      (bank0_overrun_reg),
+    .m_overrun_next (m_overrun_next),
     .m_late_drops   (m_late_drops),
     .new_ok         (new_ok),
     .s_complete     (s_complete),

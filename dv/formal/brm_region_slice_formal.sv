@@ -166,19 +166,19 @@ module brm_region_slice_formal #(
         .CNT_W(CountW),
         .N_IN (NumSelect)
     ) u_store (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .s_valid     (valid),
-        .s_data      (data),
-        .s_complete  (complete[r]),
-        .m_full      (full),
-        .s_close     (close),
-        .s_bank_pop  (bank_pop[r]),
-        .m_bank      (),
-        .m_bank_cnt  (),
-        .m_drops     (),
-        .m_overrun   (),
-        .m_late_drops(region_late_drops[r*`BRM_LATE_W+:`BRM_LATE_W])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .s_valid       (valid),
+        .s_data        (data),
+        .s_complete    (complete[r]),
+        .m_full        (full),
+        .s_close       (close),
+        .s_bank_pop    (bank_pop[r]),
+        .m_bank        (),
+        .m_bank_cnt    (),
+        .m_drops       (),
+        .m_overrun_next(),
+        .m_late_drops  (region_late_drops[r*`BRM_LATE_W+:`BRM_LATE_W])
     );
 
     for (genvar s = 0; s < NumSelect; s++) begin : g_slot

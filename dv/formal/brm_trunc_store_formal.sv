@@ -33,7 +33,7 @@ module brm_trunc_store_formal #(
   logic [      CAP*W-1:0] m_bank;
   logic [      CNT_W-1:0] m_bank_cnt;
   logic [`BRM_DROP_W-1:0] m_drops;
-  logic                   m_overrun;
+  logic                   m_overrun_next;
   logic [`BRM_LATE_W-1:0] m_late_drops;
   logic                   m_full;
 
@@ -51,19 +51,19 @@ module brm_trunc_store_formal #(
       .CNT_W(CNT_W),
       .N_IN (N_IN)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_valid     (s_valid),
-      .s_data      (s_data),
-      .s_complete  (s_complete),
-      .m_full      (m_full),
-      .s_close     (s_close),
-      .s_bank_pop  (s_bank_pop),
-      .m_bank      (m_bank),
-      .m_bank_cnt  (m_bank_cnt),
-      .m_drops     (m_drops),
-      .m_overrun   (m_overrun),
-      .m_late_drops(m_late_drops)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (s_valid),
+      .s_data        (s_data),
+      .s_complete    (s_complete),
+      .m_full        (m_full),
+      .s_close       (s_close),
+      .s_bank_pop    (s_bank_pop),
+      .m_bank        (m_bank),
+      .m_bank_cnt    (m_bank_cnt),
+      .m_drops       (m_drops),
+      .m_overrun_next(m_overrun_next),
+      .m_late_drops  (m_late_drops)
   );
 
   // Completions less closes, and the keys of the entering event
@@ -194,6 +194,12 @@ module brm_trunc_store_formal #(
     watch_pt_q  <= watch_pt;
     watch_key_q <= watch_key;
   end
+
+  // Overrun flag of the head bank, registered from the next value that the
+  // store sends out
+  logic m_overrun;
+
+  always_ff @(posedge clk) m_overrun <= m_overrun_next;
 
   always_comb begin
     if (!started) assume (!rst_n);

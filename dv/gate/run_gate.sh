@@ -78,7 +78,7 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
     for unit in regionizer region_filter ingress crosspoint concentrator trunc_store region_out; do
       dropped="$dropped rtl/brm_$unit.v"
     done
-    for checker in ingress credit crosspoint concentrator trunc_store region_out; do
+    for checker in ingress credit crosspoint concentrator trunc_store region_out regionizer; do
       dropped="$dropped dv/checkers/brm_${checker}_chk.sv"
     done
 

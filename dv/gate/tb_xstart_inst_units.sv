@@ -33,6 +33,7 @@ module tb_xstart_inst_units;
   wire ev_overrun;
   wire load_start;
   wire [1:0] load_slot;
+  wire [2:0] load_pop;
   wire [`BRM_CTX_W-1:0] load_ctx;
   wire load_epoch;
   wire [`BRM_Z0_W-1:0] load_zpv;
@@ -77,6 +78,7 @@ module tb_xstart_inst_units;
       .ev_overrun     (ev_overrun),
       .load_start     (load_start),
       .load_slot      (load_slot),
+      .load_pop       (load_pop),
       .load_ctx       (load_ctx),
       .load_epoch     (load_epoch),
       .load_zpv       (load_zpv),
@@ -227,7 +229,7 @@ module tb_xstart_inst_units;
   // and the configuration, which loads its defaults while all three resets
   // are low. Ids, slots, contexts, error bits and flags that travel with a
   // strobe are data.
-  wire [11:0] sequencer_controls = {
+  wire [14:0] sequencer_controls = {
     rx_start,
     rx_win_hdr,
     rx_win_evt,
@@ -237,6 +239,7 @@ module tb_xstart_inst_units;
     rgn_close,
     ev_overrun,
     load_start,
+    load_pop,
     load_zpv_valid,
     out_start,
     ev_flagged

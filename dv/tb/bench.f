@@ -11,6 +11,7 @@ dv/checkers/brm_crosspoint_chk.sv
 dv/checkers/brm_concentrator_chk.sv
 dv/checkers/brm_trunc_store_chk.sv
 dv/checkers/brm_region_out_chk.sv
+dv/checkers/brm_regionizer_chk.sv
 dv/checkers/brm_linker_chk.sv
 dv/checkers/brm_pf_front_chk.sv
 dv/checkers/brm_pu_weight_chk.sv

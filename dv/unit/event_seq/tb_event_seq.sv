@@ -90,6 +90,7 @@ module tb_event_seq;
   logic        ev_overrun;
   logic        load_start;
   logic [ 1:0] load_slot;
+  logic [ 2:0] load_pop;
   logic [ 2:0] load_ctx;
   logic        load_epoch;
   logic [ 9:0] load_zpv;
@@ -134,6 +135,7 @@ module tb_event_seq;
       .ev_overrun     (ev_overrun),
       .load_start     (load_start),
       .load_slot      (load_slot),
+      .load_pop       (load_pop),
       .load_ctx       (load_ctx),
       .load_epoch     (load_epoch),
       .load_zpv       (load_zpv),
@@ -287,6 +289,9 @@ module tb_event_seq;
     if (ev_overrun !== exp_overrun) fail("ev_overrun", $sformatf("expected %0b", exp_overrun));
 
     if (load_start !== exp_load) fail("load_start", $sformatf("expected %0b", exp_load));
+    if (load_pop !== (exp_load ? 3'b001 << load_index : 3'b000))
+      fail("load_pop", $sformatf(
+           "expected %03b, observed %03b", exp_load ? 3'b001 << load_index : 3'b000, load_pop));
     if (exp_load) begin
       if (load_slot !== 2'(load_index) || load_epoch !== load_ev.epoch ||
           load_zpv_valid !== load_ev.zpv_valid || (load_ev.zpv_valid && load_zpv !== load_ev.zpv))

@@ -126,6 +126,7 @@ module tb_link_rx_frontend (
       .ev_overrun     (),
       .load_start     (load_start),
       .load_slot      (load_slot),
+      .load_pop       (),
       .load_ctx       (),
       .load_epoch     (),
       .load_zpv       (load_zpv),
