@@ -440,8 +440,10 @@ leave from flops.
    * - ``load_start``, ``load_slot``, ``load_ctx``, ``load_epoch``,
        ``load_zpv``, ``load_zpv_valid``
      - ``88 + 20 j`` for region slot ``j``
-     - One per region pipeline (6). The bank pops decoded from ``load_start``
-       and ``load_slot`` get one per region output (54).
+     - One per region pipeline (6)
+   * - ``load_pop[j]``
+     - ``88 + 20 j``
+     - One per region output of the six regions of slot ``j`` (18 per bit)
    * - ``out_start``, ``out_ctx``, ``out_id``, ``out_flags``
      - 246
      - One per region pipeline (6), and ``out_start`` alone at the spy
@@ -458,6 +460,19 @@ instance's. The spy's ``m_out_playback`` shows the played flag of the oldest
 event in flight in every cycle (zero with none in flight), so the pipelines can
 register it with their copy of ``out_start``. The instance registers take a
 second copy of the reset on ``link_rst_n`` for the LINK_ERR counters.
+
+``s_bank_pop`` and ``rpt_overrun`` are driven by flops with no logic between
+the flop and the regionizer's boundary. The sequencer decodes the bank pops
+itself into ``load_pop``, one flop per slot that is high exactly when
+``load_start`` is high with ``load_slot`` equal to ``j``, and the instance
+only wires ``load_pop[j]`` to ``s_bank_pop`` of regions ``3p + j``. Inside the
+regionizer, each store sends out the next value of its overrun flag rather
+than the flag, and every region registers the OR of its three next values in a
+flop that drives ``rpt_overrun``. That flop has no reset, like the store
+flags, so ``rpt_overrun`` holds the OR of the flags in every cycle and is
+still sampled at 89. For example, a track store that is force-closed by the
+close copy at 88 sets its flag at 89, and the region's ``rpt_overrun`` rises
+in the same cycle.
 
 The reset request of an instance (its ``rst_n`` port, driven by the chip top
 without a register) is registered once per unit by ``brm_reset_copy``, whose

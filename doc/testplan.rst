@@ -512,6 +512,16 @@ watched one. It keeps each event's entered objects, checks every one of them
 against the reported bank, and checks the sums once the event has completed
 and its late drops have shown on ``m_late_drops``.
 
+The store's only overrun output is ``m_overrun_next``, the next value of the
+head bank's flag, so the harness registers it and checks the register as the
+flag. In simulation, ``brm_trunc_store_chk`` (``overrun_next``) checks that the
+flag equals the next value of the cycle before, and ``brm_regionizer_chk``
+(``a_overrun_is_store_or``) checks in every cycle out of reset that each
+region's ``rpt_overrun`` equals the OR of its three store flags. The bank pops
+that ``brm_event_seq`` registers are checked against the decode of
+``load_start`` and ``load_slot`` by ``brm_event_seq_chk``
+(``a_load_pop_decode``) and against the schedule by the ``event_seq`` test.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 16 12 18 30
