@@ -1,14 +1,16 @@
 `include "brm_defs.vh"
 
-// Spy and playback memory of one instance. A capture writes the 21 links'
-// beats of the next event into one row per cycle from T0, and a playback
+// Spy and playback memory of one instance. A capture writes the beats of the
+// next event on every link into one row per cycle from T0, and a playback
 // replaces the links of the next N events with the stored rows, counting the
-// live beats it drops. Rows are 1,536 bits over six single-port macros, and
-// rows 1 to 7 are also copied into flops when a playback is armed, because a
-// late start needs its own row in the start cycle. The register bus reaches
-// one 32-bit word at a time while the spy is idle, with a read-modify-write
-// because the macro has no write mask.
-module brm_spy (
+// live beats it drops. Rows 1 to 7 are also copied into flops when a playback
+// is armed, because a late start needs its own row in the start cycle, and the
+// register bus reaches one 32-bit word at a time while the spy is idle, with a
+// read-modify-write because the macro has no write mask. Fewer links than the
+// default are for layout at reduced size only.
+module brm_spy #(
+    parameter N_LINKS = `BRM_N_LINKS
+) (
     input wire clk,
     input wire rst_n,
 
@@ -18,20 +20,20 @@ module brm_spy (
     input wire [`BRM_OFFSET_W-1:0] s_evt_offset,
 
     // Live links
-    input wire [`BRM_N_OBJ_LINKS*`BRM_DATA_W-1:0] s_axis_obj_tdata,
-    input wire [            `BRM_N_OBJ_LINKS-1:0] s_axis_obj_tvalid,
-    input wire [            `BRM_N_OBJ_LINKS-1:0] s_axis_obj_tlast,
-    input wire [                 `BRM_DATA_W-1:0] s_axis_vtx_tdata,
-    input wire                                    s_axis_vtx_tvalid,
-    input wire                                    s_axis_vtx_tlast,
+    input wire [(N_LINKS-1)*`BRM_DATA_W-1:0] s_axis_obj_tdata,
+    input wire [                N_LINKS-2:0] s_axis_obj_tvalid,
+    input wire [                N_LINKS-2:0] s_axis_obj_tlast,
+    input wire [            `BRM_DATA_W-1:0] s_axis_vtx_tdata,
+    input wire                               s_axis_vtx_tvalid,
+    input wire                               s_axis_vtx_tlast,
 
     // Links to the receivers
-    output wire [`BRM_N_OBJ_LINKS*`BRM_DATA_W-1:0] m_axis_obj_tdata,
-    output wire [            `BRM_N_OBJ_LINKS-1:0] m_axis_obj_tvalid,
-    output wire [            `BRM_N_OBJ_LINKS-1:0] m_axis_obj_tlast,
-    output wire [                 `BRM_DATA_W-1:0] m_axis_vtx_tdata,
-    output wire                                    m_axis_vtx_tvalid,
-    output wire                                    m_axis_vtx_tlast,
+    output wire [(N_LINKS-1)*`BRM_DATA_W-1:0] m_axis_obj_tdata,
+    output wire [                N_LINKS-2:0] m_axis_obj_tvalid,
+    output wire [                N_LINKS-2:0] m_axis_obj_tlast,
+    output wire [            `BRM_DATA_W-1:0] m_axis_vtx_tdata,
+    output wire                               m_axis_vtx_tvalid,
+    output wire                               m_axis_vtx_tlast,
 
     // Header id check and playback flag
     input  wire [`BRM_ID_W-1:0] rx_id,
@@ -54,21 +56,25 @@ module brm_spy (
     input  wire                       cnt_clear
 );
 
-  localparam N_LINKS = `BRM_N_LINKS;
-  localparam N_OBJ = `BRM_N_OBJ_LINKS;
+  localparam N_OBJ = N_LINKS - 1;
   localparam DATA_W = `BRM_DATA_W;
   localparam ID_W = `BRM_ID_W;
   localparam OFFSET_W = `BRM_OFFSET_W;
 
-  // Memory shape
-  localparam N_MACROS = 6;
+  // Memory shape. The link words come first, then one word of TVALID and one
+  // of TLAST bits, and the row takes as many macros as these fill.
   localparam MACRO_W = 256;
+  localparam MACRO_WORDS = MACRO_W / 32;
+  localparam VALID_WORD = N_LINKS * DATA_W / 32;
+  localparam LAST_WORD = VALID_WORD + 1;
+  localparam N_MACROS = LAST_WORD / MACRO_WORDS + 1;
   localparam ROW_W = N_MACROS * MACRO_W;
   localparam ROWS = 64;
   localparam ROW_A = 6;
-  localparam [5:0] MEM_WORDS = 6'd48;
-  localparam VALID_LSB = 32 * 42;
-  localparam LAST_LSB = 32 * 43;
+  localparam integer ROW_WORDS = N_MACROS * MACRO_WORDS;
+  localparam [5:0] MEM_WORDS = ROW_WORDS[5:0];
+  localparam VALID_LSB = 32 * VALID_WORD;
+  localparam LAST_LSB = 32 * LAST_WORD;
   localparam [ROW_A-1:0] LAST_ROW = `BRM_EVENT_PERIOD - 1;
   localparam [ROW_A-1:0] LAST_CLEAR_ROW = 6'd63;
   localparam N_START_ROWS = 1 << OFFSET_W;
@@ -493,29 +499,31 @@ module brm_spy (
   assign m_axis_vtx_tlast  = link_tlast[N_LINKS-1];
 
   // Dropped live beats, counted a cycle late
-  reg  [ 4:0] discard_add_reg;
-  reg  [ 4:0] live_beats;
-  wire [31:0] discarded_count;
+  localparam BEATS_W = $clog2(N_LINKS + 1);
+
+  reg  [BEATS_W-1:0] discard_add_reg;
+  reg  [BEATS_W-1:0] live_beats;
+  wire [       31:0] discarded_count;
 
   always @* begin : beat_count
     integer link;
 
-    live_beats = 5'd0;
+    live_beats = {BEATS_W{1'b0}};
     for (link = 0; link < N_LINKS; link = link + 1) begin
-      live_beats = live_beats + {4'd0, live_tvalid[link]};
+      live_beats = live_beats + {{(BEATS_W - 1) {1'b0}}, live_tvalid[link]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      discard_add_reg <= 5'd0;
+      discard_add_reg <= {BEATS_W{1'b0}};
     end else begin
-      discard_add_reg <= replacing ? live_beats : 5'd0;
+      discard_add_reg <= replacing ? live_beats : {BEATS_W{1'b0}};
     end
   end
 
   brm_counter #(
-      .ADD_W(5)
+      .ADD_W(BEATS_W)
   ) u_discarded (
       .clk  (clk),
       .rst_n(rst_n),

@@ -1,35 +1,38 @@
 // Bound checker for brm_spy
-module brm_spy_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        accept,
-    input logic [ 2:0] s_evt_offset,
-    input logic [ 2:0] state_reg,
-    input logic [ 6:0] age_reg,
-    input logic [ 7:0] left_reg,
-    input logic        play_start,
-    input logic        replacing,
-    input logic        capture_write,
-    input logic        zero_write,
-    input logic        play_read,
-    input logic        acc_read,
-    input logic        acc_write,
-    input logic [ 1:0] acc_reg,
-    input logic        ram_we,
-    input logic [ 5:0] ram_ce,
-    input logic [ 5:0] ram_addr,
-    input logic        s_evt_valid,
-    input logic [11:0] s_reg_addr,
-    input logic [31:0] s_reg_wdata,
-    input logic [ 3:0] s_reg_strb,
-    input logic        m_reg_ready,
-    input logic        m_reg_error,
-    input logic        stop,
-    input logic        s_reg_wr,
-    input logic        s_reg_rd,
-    input logic        out_start,
-    input logic [ 2:0] push_ptr_reg,
-    input logic [ 2:0] pop_ptr_reg
+module brm_spy_chk #(
+    parameter int Macros   = 6,
+    parameter int RowWords = 48
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              accept,
+    input logic [       2:0] s_evt_offset,
+    input logic [       2:0] state_reg,
+    input logic [       6:0] age_reg,
+    input logic [       7:0] left_reg,
+    input logic              play_start,
+    input logic              replacing,
+    input logic              capture_write,
+    input logic              zero_write,
+    input logic              play_read,
+    input logic              acc_read,
+    input logic              acc_write,
+    input logic [       1:0] acc_reg,
+    input logic              ram_we,
+    input logic [Macros-1:0] ram_ce,
+    input logic [       5:0] ram_addr,
+    input logic              s_evt_valid,
+    input logic [      11:0] s_reg_addr,
+    input logic [      31:0] s_reg_wdata,
+    input logic [       3:0] s_reg_strb,
+    input logic              m_reg_ready,
+    input logic              m_reg_error,
+    input logic              stop,
+    input logic              s_reg_wr,
+    input logic              s_reg_rd,
+    input logic              out_start,
+    input logic [       2:0] push_ptr_reg,
+    input logic [       2:0] pop_ptr_reg
 );
 
   localparam logic [2:0] Idle = 3'd0;
@@ -71,7 +74,7 @@ module brm_spy_chk (
   else $error("read and write of the spy memory in one cycle");
 
   a_enable_with_write :
-  assert property (@(posedge clk) disable iff (!checking) ram_we |-> ram_ce != 6'd0)
+  assert property (@(posedge clk) disable iff (!checking) ram_we |-> ram_ce != '0)
   else $error("write strobe without a macro enable");
 
   // Memory window only while idle, one access at a time
@@ -90,25 +93,24 @@ module brm_spy_chk (
   // Memory window as the register bus shows it
   localparam logic [5:0] WordAddr = 6'd5;
   localparam logic [5:0] WordData = 6'd6;
-  localparam logic [5:0] RowWords = 6'd48;
 
-  logic       ram_read;
-  logic       ram_write;
-  logic       data_access;
-  logic       open_reg;
-  logic       refused_reg;
-  logic [5:0] addr_row_reg;
-  logic [5:0] addr_word_reg;
-  logic [1:0] window_reg;
-  logic       window_write_reg;
-  logic [5:0] window_row_reg;
-  logic [2:0] window_macro_reg;
-  logic [5:0] window_ce;
+  logic              ram_read;
+  logic              ram_write;
+  logic              data_access;
+  logic              open_reg;
+  logic              refused_reg;
+  logic [       5:0] addr_row_reg;
+  logic [       5:0] addr_word_reg;
+  logic [       1:0] window_reg;
+  logic              window_write_reg;
+  logic [       5:0] window_row_reg;
+  logic [       2:0] window_macro_reg;
+  logic [Macros-1:0] window_ce;
 
   assign ram_read = (ram_ce != '0) && !ram_we;
   assign ram_write = (ram_ce != '0) && ram_we;
   assign data_access = (s_reg_wr || s_reg_rd) && (s_reg_addr[7:2] == WordData);
-  assign window_ce = 6'd1 << window_macro_reg;
+  assign window_ce = Macros'(1) << window_macro_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -314,7 +316,10 @@ module brm_spy_chk (
 
 endmodule
 
-bind brm_spy brm_spy_chk u_spy_chk (
+bind brm_spy brm_spy_chk #(
+    .Macros  (N_MACROS),
+    .RowWords(MEM_WORDS)
+) u_spy_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .accept       (accept),

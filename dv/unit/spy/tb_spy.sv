@@ -1,10 +1,16 @@
 // Unit test of brm_spy
 `include "brm_defs.vh"
 
-module tb_spy;
-  localparam int NObj = `BRM_N_OBJ_LINKS;
-  localparam int NLinks = `BRM_N_LINKS;
+module tb_spy #(
+    parameter int NLinks = `BRM_N_LINKS
+);
+  localparam int NObj = NLinks - 1;
   localparam int Period = `BRM_EVENT_PERIOD;
+
+  // Row layout: link words, then the TVALID and TLAST words, in whole macros
+  localparam int ValidWord = 2 * NLinks;
+  localparam int LastWord = ValidWord + 1;
+  localparam int MemWords = (LastWord / 8 + 1) * 8;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -35,7 +41,9 @@ module tb_spy;
   wire                  m_reg_ready;
   wire                  m_reg_error;
 
-  brm_spy u_dut (
+  brm_spy #(
+      .N_LINKS(NLinks)
+  ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n_reg),
       .s_evt_valid      (s_evt_valid),
@@ -242,9 +250,9 @@ module tb_spy;
 
   // TVALID, TLAST and the first data word of a row against the record
   task automatic check_row(int row);
-    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd42}, 0, 0);
+    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(ValidWord)}, 0, 0);
     expect_reg(0, 6, 0, 32'(rec_tvalid[row]), 0);
-    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd43}, 0, 0);
+    expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(LastWord)}, 0, 0);
     expect_reg(0, 6, 0, 32'(rec_tvalid[row] & rec_tlast[row]), 0);
     expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd0}, 0, 0);
     expect_reg(0, 6, 0, rec_tdata[row][31:0] & {32{rec_tvalid[row][0]}}, 0);
@@ -272,10 +280,10 @@ module tb_spy;
 
     // Window words against the record
     for (int row = 0; row < Period; row += 7) begin
-      for (int word = 40; word < 44; word++) begin
+      for (int word = ValidWord - 2; word <= LastWord; word++) begin
         bit [31:0] want;
-        want = (word == 42) ? 32'(rec_tvalid[row]) :
-            (word == 43) ? 32'(rec_tvalid[row] & rec_tlast[row]) :
+        want = (word == ValidWord) ? 32'(rec_tvalid[row]) :
+            (word == LastWord) ? 32'(rec_tvalid[row] & rec_tlast[row]) :
             rec_tdata[row][32*word+:32] & {32{rec_tvalid[row][word/2]}};
         expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(word)}, 0, 0);
         expect_reg(0, 6, 0, want, 0);
@@ -298,15 +306,15 @@ module tb_spy;
     do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
     expect_reg(1, 5, {18'd0, 6'd5, 2'd0, 6'd3}, 0, 0);
     expect_reg(0, 6, 0, 0, 0);
-    expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'd47}, 0, 0);
+    expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'(MemWords - 1)}, 0, 0);
     access (1, 6, 32'h1122_3344, 4'h5, value, err);
     expect_reg(0, 6, 0, 32'h0022_0044, 0);
     access (1, 6, 32'hAABB_CCDD, 4'hA, value, err);
     expect_reg(0, 6, 0, 32'hAA22_CC44, 0);
-    expect_reg(0, 5, 0, {18'd0, 6'd63, 2'd0, 6'd47}, 0);
+    expect_reg(0, 5, 0, {18'd0, 6'd63, 2'd0, 6'(MemWords - 1)}, 0);
     access (1, 2, 32'hAABB_CCDD, 4'h3, value, err);
     expect_reg(0, 2, 0, (32'(recorded_t0) & 32'hFFFF_0000) | 32'h0000_CCDD, 0);
-    expect_reg(1, 5, {18'd0, 6'd0, 2'd0, 6'd48}, 0, 0);
+    expect_reg(1, 5, {18'd0, 6'd0, 2'd0, 6'(MemWords)}, 0, 0);
     expect_reg(0, 6, 0, 0, 1);
     expect_reg(0, 7, 0, 0, 1);
     expect_reg(1, 0, 32'h3, 0, 1);
@@ -316,7 +324,7 @@ module tb_spy;
     while (cycle - t0 != 1) tick();
     expect_reg(1, 0, 32'h1, 0, 0);
     expect_reg(0, 1, 0, 32'h1, 0);
-    expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'd47}, 0, 0);
+    expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'(MemWords - 1)}, 0, 0);
     expect_reg(1, 6, 32'h0, 0, 1);
     expect_reg(0, 6, 0, 0, 1);
     expect_reg(1, 0, 32'h4, 0, 1);
@@ -335,7 +343,7 @@ module tb_spy;
     while (cycle - t0 != Period - 1) tick();
     do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
     for (int row = 0; row < 4; row++) begin
-      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd42}, 0, 0);
+      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(ValidWord)}, 0, 0);
       expect_reg(0, 6, 0, 32'(rec_tvalid[row]), 0);
     end
 
