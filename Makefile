@@ -74,10 +74,15 @@ all: lint test elab
 
 # Unit testbenches: dv/unit/NAME/files.f lists sources, top is tb_NAME.
 # A failed build leaves no binary, and the run then reports the failure.
+# A test that runs another unit's testbench at other parameters names that
+# testbench in UNIT_BENCH_NAME, and its files.f sets the parameters.
+UNIT_BENCH_spy_small := spy
+unit_bench    = $(or $(UNIT_BENCH_$(1)),$(1))
+
 define unit_rule
-$(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/*) $(RTL_SOURCES)
+$(BUILD)/$(1)/Vtb_$(1): $(wildcard dv/unit/$(1)/* dv/unit/$(call unit_bench,$(1))/*) $(RTL_SOURCES)
 	@rm -rf $(BUILD)/$(1); mkdir -p $(BUILD)/$(1)
-	+@$(VERILATOR) $(VFLAGS_TB) $(call unit_vflags,$(1)) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(1) -o Vtb_$(1) \
+	+@$(VERILATOR) $(VFLAGS_TB) $(call unit_vflags,$(1)) --Mdir $(BUILD)/$(1) -f dv/unit/$(1)/files.f --top-module tb_$(call unit_bench,$(1)) --prefix Vtb_$(1) -o Vtb_$(1) \
 	    > $(BUILD)/$(1)/build.log 2>&1 \
 	  && $(MAKE) -C $(BUILD)/$(1) -f Vtb_$(1).mk $(VMAKE_FLAGS) $(VMAKE_FLAGS_$(1)) >> $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "FAIL build $(1)"; tail -40 $(BUILD)/$(1)/build.log; }

@@ -291,8 +291,9 @@ Configuration, counters and resets
        ``chip_spy_reset``, ``chip_soft_apb_reset``
      - ``c_collector_cut_in_output``
    * - Spy capture, playback, clear and STOP, and reset during them
-     - ``spy``, the only test that hits ``c_spy_capture_late`` and
-       ``c_spy_play_late_start``, and ``ram_sp``
+     - ``spy``, with ``spy_small`` running it again at 5 links, the only
+       tests that hit ``c_spy_capture_late`` and ``c_spy_play_late_start``,
+       and ``ram_sp``
      - ``chip_spy`` hits ``c_spy_play_rearmed``, ``c_spy_stop_armed``,
        ``c_spy_clear_done`` and ``c_spy_window_write``, and ``chip_spy_reset``
        hits ``c_spy_window_write`` and ``c_spy_reset_in_window``.

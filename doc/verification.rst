@@ -16,11 +16,15 @@ single test, such as ``make test-inst_corner`` or ``make test-regionizer``,
 builds only what it needs.
 
 A unit testbench is a folder ``dv/unit/NAME`` with a ``files.f`` and a top
-module ``tb_NAME``, and it is picked up without further changes. A top-level
-test is a line of ``dv/top_tests.txt`` with its name, its runner and the
-runner's arguments. ``make test`` ends with a count of passed and failed
-tests. A test with no result, for example because its build failed, counts as
-failed unless ``dv/known_failures.txt`` lists it with its reason.
+module ``tb_NAME``, and it is picked up without further changes. A folder can
+also run another unit's testbench at other parameters. Its ``files.f`` sets
+them with ``-G``, and the Makefile names the testbench it reuses in
+``UNIT_BENCH_NAME``. ``spy_small`` runs the ``spy`` testbench in this way at
+the 5 links of ``brm_spy.small``. A top-level test is a line of
+``dv/top_tests.txt`` with its name, its runner and the runner's arguments.
+``make test`` ends with a count of passed and failed tests. A test with no
+result, for example because its build failed, counts as failed unless
+``dv/known_failures.txt`` lists it with its reason.
 
 Builds
 ------
