@@ -688,6 +688,14 @@ access reads the row of the word in the cycle after the strobe, and a write
 merges the enabled bytes into that word and writes the row back in the next
 cycle. The answer follows one cycle later.
 
+The link count is the parameter ``N_LINKS`` (21 by default, the last one
+being the vertex link). A row holds the link words first and then one TVALID
+and one TLAST word, in as many macros as these fill, so the macros, the flop
+copies and the beat count follow from the link count. Fewer links are used
+only to lay the unit out at reduced size, and ``brm_spy.small`` has 5 links on
+two macros, with TVALID in word 10, TLAST in word 11, words 12 to 15 zero after
+a capture and PSLVERR for a SPY_DATA access to word 16 or above.
+
 Chip level
 ~~~~~~~~~~
 

@@ -146,8 +146,9 @@ covered through their sub-units or at reduced size: `brm_region_out` by its
 `brm_pu_weight` by `brm_pu_lane`, `brm_pu_sum`, `brm_pu_back` and
 `brm_pu_normalize`, `brm_sorter` by `brm_sort_layer`, `brm_inst_regs` by
 `brm_counter`, `brm_tm_distributor` by `brm_tm_lane`, `brm_tm_slot` and
-`brm_tm_pulses`, and `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
-4 clusters). `brm_strobe_copy.pipe`, the widest strobe copy, stands for the
+`brm_tm_pulses`, `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
+4 clusters), and `brm_spy` by `brm_spy.small` (5 links on two macros).
+`brm_strobe_copy.pipe`, the widest strobe copy, stands for the
 others.
 
 The units were laid out by `make pnr` (`syn/pnr.sh`, which prints one result
@@ -199,7 +200,7 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 26 of the 31 units of its list | `brm_pipe_load` ran twice. The second run, at 7% with spread pins after its path from port to port was removed, had +435.0 ps of setup slack and no hold violation after placement on estimated wires, and was stopped there for time. `brm_region_out.clu` and `brm_trunc_store` ran once each. After global routing, with no overflow, their worst setup slack on estimated wires was +243.1 ps and +42.3 ps. Both were stopped for time in detailed routing, `brm_region_out.clu` at 2,936 violations in its third pass (14,674 and 3,519 after the first two) and `brm_trunc_store` at 13,455 in its first, with their routers at 11.0 and 10.7 GB. `brm_tm_collector` and `brm_spy` (64,068 cells, with no reduced size) have not been run. On this machine a unit of 10,000 to 30,000 cells takes one to three hours of flow and 6 to 11 GB in its detailed router (see `doc/timing.rst`, Results). |
+| `make pnr` has signed off 26 of the 31 units of its list | `brm_pipe_load` ran twice. The second run, at 7% with spread pins after its path from port to port was removed, had +435.0 ps of setup slack and no hold violation after placement on estimated wires, and was stopped there for time. `brm_region_out.clu` and `brm_trunc_store` ran once each. After global routing, with no overflow, their worst setup slack on estimated wires was +243.1 ps and +42.3 ps. Both were stopped for time in detailed routing, `brm_region_out.clu` at 2,936 violations in its third pass (14,674 and 3,519 after the first two) and `brm_trunc_store` at 13,455 in its first, with their routers at 11.0 and 10.7 GB. `brm_tm_collector` and `brm_spy.small` have not been run. `brm_spy.small` lays out every kind of logic of the spy (state machine, capture, playback, start-row flops, discard counter and register window) with 5 links on two macros, and it leaves out four macros and the capture, playback and flop rows of 16 links, which repeat its own but load the start offset and the row-load enables about four times as heavily. On this machine a unit of 10,000 to 30,000 cells takes one to three hours of flow and 6 to 11 GB in its detailed router (see `doc/timing.rst`, Results). |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts at a flop except on two ports (`s_bank_pop` and `rpt_overrun`, 36 bits), whose instance side is not timed, so `make synth-full` fails its boundary check (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
