@@ -19,8 +19,10 @@ the block file list that names the module (``rtl/brm_tm.f`` for
 ``brm_tm_slot``, for example), runs the OpenROAD flow from ``$FLOW_HOME`` up
 to its ``synth`` step with ``syn/config.mk`` and ``syn/constraint.sdc``, and
 then times the netlist in OpenSTA with the slow-corner liberty files of the
-platform (SS, 0.63 V, 100 C). Each unit is built in ``build/synth/<unit>/``.
-Units can be named on the command line (``syn/synth.sh brm_linker
+platform (SS, 0.63 V, 100 C). Each unit is built in ``synth/<unit>/`` of the
+build folder (``BUILD``, ``build`` by default), or in ``<unit>/`` of
+``SYNTH_BUILD`` when that is set. A relative folder is taken from the top of
+the tree. Units can be named on the command line (``syn/synth.sh brm_linker
 brm_sorter``).
 
 Every module of ``rtl/`` is timed except the tops (``brm_top``,
@@ -1385,7 +1387,10 @@ every unit of ``syn/pnr_units.txt``, smallest first. That covers synthesis,
 floorplan, placement, clock tree synthesis with its setup and hold repair,
 global routing and detailed routing. A unit variant such as
 ``brm_link_rx.mu`` takes its parameters from ``syn/units.txt``, so the two
-lists cannot disagree. Each unit is built in ``build/pnr/<unit>/``.
+lists cannot disagree. Each unit is built in ``pnr/<unit>/`` of the build
+folder (``BUILD``, ``build`` by default), or in ``<unit>/`` of ``PNR_BUILD``
+when that is set. As in ``make synth``, a relative folder is taken from the
+top of the tree.
 
 Layout uses the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
 ``make synth``. The config also names the fast corner (``CORNERS = WC BC``),

@@ -7,7 +7,8 @@ root=$PWD
 # abc hangs when TMPDIR is a long path
 export TMPDIR=/tmp TERM=${TERM:-dumb}
 export NUM_CORES=${PNR_JOBS:-2}
-build=$root/${PNR_BUILD:-build/pnr}
+build=${PNR_BUILD:-${BUILD:-build}/pnr}
+[[ $build == /* ]] || build=$root/$build
 
 if [ ! -f "${FLOW_HOME:-}/Makefile" ]; then
   echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"

@@ -15,7 +15,8 @@ for tool in yosys openroad sta; do
   command -v "$tool" > /dev/null || { echo "FAIL synth: $tool not found"; exit 1; }
 done
 
-build=${SYNTH_BUILD:-build/synth}
+build=${SYNTH_BUILD:-${BUILD:-build}/synth}
+[[ $build == /* ]] || build=$root/$build
 jobs=${SYNTH_JOBS:-2}
 memory_budget_gb=${SYNTH_MEMORY_GB:-8}
 
@@ -79,7 +80,7 @@ run_unit() {
   local unit=$1
   local module
   module=$(module_of "$unit")
-  local dir=$root/$build/$unit
+  local dir=$build/$unit
   local result=$dir/result.txt
   local time_limit=${SYNTH_TIMEOUT:-${limit[$unit]:-1800}}
   local started=$SECONDS
@@ -169,7 +170,7 @@ EOF
 # Results of an earlier run must not stand in for a unit that this run does
 # not reach, so every result is cleared before the first unit starts.
 for unit in "${units[@]}"; do
-  rm -f "$root/$build/$unit/result.txt"
+  rm -f "$build/$unit/result.txt"
 done
 
 # Up to $jobs units at a time, within the memory budget of the table figures.
@@ -203,7 +204,7 @@ wait
 failed=0
 declare -A cells
 for unit in "${units[@]}"; do
-  result=$root/$build/$unit/result.txt
+  result=$build/$unit/result.txt
   if [ -s "$result" ]; then
     cat "$result"
     grep -q '^PASS ' "$result" || failed=1

@@ -215,5 +215,4 @@ hangs the block.
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
 | The chip testbench does not check IRQ_STATUS next to a count landing | `chip_soft_apb_reset` repeats a read that falls within one cycle of a landing count and keeps the end of `s_apb_presetn` clear of landings, so the cycle rules of the interface (Interrupt timing) are checked only away from those edges. Its model also expects no bit for a FLAGGED count that a soft reset removes in its landing cycle, where the interface and the RTL set one, so a seed that hits that case would fail the test against a correct design. |
 | A checker bound to a port that no longer exists does not fail the build | The bound checkers connect their inputs by name without `default_nettype none`, so a port removed from the design becomes an implicit net of the bind and the build goes through. This happened once with the removed bank pop outputs, whose checks then failed at run time. |
-| `make synth` and `make pnr` ignore `BUILD` | `syn/synth.sh` and `syn/pnr.sh` write under `build/synth` and `build/pnr` unless `SYNTH_BUILD` or `PNR_BUILD` is set. |
 | The gate-level regionizer run does not see every bit of every object | A test copy of the muon region output netlist with its second valid bit tied to the first stopped the run at stream 2, beat 18, but a copy with the two lowest pT bits of the first muon swapped was not caught, so those bits may never reach the outputs in that test. |
