@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Verilator -Wall or slang on one shipped build: lint.sh [verilator|slang] [brm_top|brm_instance]
+# Verilator -Wall or slang on one shipped build, or slang on it with the bound
+# checkers: lint.sh [verilator|slang|checkers] [brm_top|brm_instance]
 # With no arguments every tool runs on every top.
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 mkdir -p "$build/lint"
-tools=${1:-verilator slang}
+tools=${1:-verilator slang checkers}
 tops=${2:-brm_top brm_instance}
 status=0
 # The platform macro is read from its simulation model
@@ -57,6 +58,20 @@ for top in $tops; do
           echo "PASS lint slang $top"
         else
           echo "FAIL lint slang $top"; grep -E "error|warning" "$log" | head -40; status=1
+        fi
+        ;;
+      checkers)
+        # slang gives the implicit net of a bind connection the default net
+        # type of the bound module, which the RTL leaves at wire, and not that
+        # of the checker file. Such a net is used nowhere else, so its
+        # unused-implicit-net warning is made an error. That catches a checker
+        # bound to a signal that is gone.
+        if slang -Irtl -Idv/checkers -f rtl/brm.f "$macros" dv/checkers/*.sv --top "$top" \
+             -Werror=unused-implicit-net > "$log" 2>&1 \
+           && ! grep -q "error:" "$log"; then
+          echo "PASS lint checkers $top"
+        else
+          echo "FAIL lint checkers $top"; { grep -A2 "error:" "$log" || tail -5 "$log"; } | head -40; status=1
         fi
         ;;
       *) echo "FAIL lint: unknown tool $tool"; status=1 ;;

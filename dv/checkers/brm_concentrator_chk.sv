@@ -1,3 +1,4 @@
+`default_nettype none
 // Concentrator selection rules
 `include "brm_defs.vh"
 
@@ -96,3 +97,4 @@ bind brm_concentrator brm_concentrator_chk #(
     .done_reg    (done_reg),
     .complete    (complete)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Crosspoint credit checks, bound into every link dispatcher
 module brm_credit_chk #(
     parameter int N_REGIONS = 18,
@@ -48,3 +49,4 @@ bind brm_ingress brm_credit_chk #(
     .m_xp_push(m_xp_push),
     .s_xp_pop (s_xp_pop)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Crosspoint FIFO bounds
 module brm_crosspoint_chk #(
     parameter int DEPTH   = 4,
@@ -40,3 +41,4 @@ bind brm_crosspoint brm_crosspoint_chk #(
     .m_pop    (m_pop),
     .count_reg(count_reg)
 );
+`default_nettype wire

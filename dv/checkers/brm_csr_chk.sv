@@ -1,3 +1,4 @@
+`default_nettype none
 // APB4 protocol and register-bus checks for brm_csr
 module brm_csr_chk (
     input logic        clk,
@@ -110,3 +111,4 @@ bind brm_csr brm_csr_chk u_brm_csr_chk (
     .m_commit_req(m_commit_req),
     .s_commit_ack(s_commit_ack)
 );
+`default_nettype wire

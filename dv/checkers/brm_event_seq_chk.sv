@@ -1,3 +1,4 @@
+`default_nettype none
 // Bound checker for brm_event_seq
 `include "brm_defs.vh"
 
@@ -203,3 +204,4 @@ bind brm_event_seq brm_event_seq_chk u_event_seq_chk (
     .out_flags    (out_flags),
     .ev_flagged   (ev_flagged)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Ingress queue and credit bounds of one link
 module brm_ingress_chk #(
     parameter int DEPTH     = 42,
@@ -95,3 +96,4 @@ bind brm_ingress brm_ingress_chk #(
     .credit_reg (credit_reg),
     .s_obj_mask (s_obj_mask)
 );
+`default_nettype wire

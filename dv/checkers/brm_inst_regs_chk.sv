@@ -1,3 +1,4 @@
+`default_nettype none
 // Commit and active-bank checks for brm_inst_regs
 `include "brm_defs.vh"
 module brm_inst_regs_chk (
@@ -176,3 +177,4 @@ bind brm_inst_regs brm_inst_regs_chk u_brm_inst_regs_chk (
     .ev_event      (ev_event),
     .events_count  (u_events.count_reg)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Bound checker for brm_link_rx
 module brm_link_rx_chk #(
     parameter int MAX_OBJ = 20
@@ -132,3 +133,4 @@ bind brm_link_rx brm_link_rx_chk #(
     .state        (state_cur),
     .rx_win_hdr   (rx_win_hdr)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checks of the linker
@@ -148,3 +149,4 @@ bind brm_linker brm_linker_chk u_linker_chk (
     .m_trk_clu_linked(m_trk_clu_linked),
     .m_trk_clu_index (m_trk_clu_index)
 );
+`default_nettype wire

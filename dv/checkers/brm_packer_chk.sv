@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checks of the output packer
@@ -149,3 +150,4 @@ bind brm_packer brm_packer_chk u_packer_chk (
     .beat_word    (beat_word),
     .beat_entry   (beat_entry)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checks of the pipeline front
@@ -148,3 +149,4 @@ bind brm_pf_front brm_pf_front_chk u_pf_front_chk (
     .m_cand        (m_cand),
     .load_zpv_valid(load_zpv_valid)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Accuracy dump of one region pipeline
@@ -160,3 +161,4 @@ bind brm_region_pipe brm_pu_monitor #(
     .weight_tok         (u_weight.out_tok),
     .weight_cand        (u_weight.m_wcand)
 );
+`default_nettype wire

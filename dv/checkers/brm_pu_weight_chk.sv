@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checks of the pile-up weight engine
@@ -281,3 +282,4 @@ bind brm_pu_weight brm_pu_weight_chk u_pu_weight_chk (
     .out_tok  (out_tok),
     .m_wcand  (m_wcand)
 );
+`default_nettype wire

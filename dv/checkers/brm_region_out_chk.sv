@@ -1,3 +1,4 @@
+`default_nettype none
 // Watched objects through one region output, from crosspoint push to store input
 `include "brm_defs.vh"
 
@@ -121,3 +122,4 @@ bind brm_region_out brm_region_out_chk #(
     .bundle_data    (bundle_data),
     .bundle_complete(bundle_complete)
 );
+`default_nettype wire

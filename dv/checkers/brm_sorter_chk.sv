@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checks of the region sorter
@@ -223,3 +224,4 @@ bind brm_sorter brm_sorter_chk u_sorter_chk (
     .fetch_valid (fetch_valid),
     .fetch_tag   (tag_reg[13:0])
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Bound checker for brm_spy
 module brm_spy_chk (
     input logic        clk,
@@ -346,3 +347,4 @@ bind brm_spy brm_spy_chk u_spy_chk (
     .push_ptr_reg (push_ptr_reg),
     .pop_ptr_reg  (pop_ptr_reg)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checker for brm_tm_collector
@@ -296,3 +297,4 @@ bind brm_tm_collector brm_tm_collector_chk u_tm_collector_chk (
     .lane_order_error(lane_order_error),
     .ev_order_error(ev_order_error)
 );
+`default_nettype wire

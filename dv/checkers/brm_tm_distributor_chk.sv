@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Bound checker for brm_tm_distributor
@@ -148,3 +149,4 @@ bind brm_tm_distributor brm_tm_distributor_chk u_tm_distributor_chk (
     }),
     .ev_tm_error(ev_tm_error)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Bound checks of the truncating store
 `include "brm_defs.vh"
 
@@ -280,3 +281,4 @@ bind brm_trunc_store brm_trunc_store_chk #(
     .drop_bundle    (drop_bundle),
     .truncated      (push_drops != '0)
 );
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Concentrator proof harness
 `include "brm_defs.vh"
 
@@ -98,3 +99,4 @@ module brm_concentrator_formal #(
   end
 
 endmodule
+`default_nettype wire

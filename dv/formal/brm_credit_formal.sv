@@ -1,3 +1,4 @@
+`default_nettype none
 // Crosspoint credit proof harness at two links by two regions
 `include "brm_defs.vh"
 
@@ -99,3 +100,4 @@ module brm_credit_formal #(
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Configuration epoch proof harness for brm_inst_regs
 `include "brm_defs.vh"
 
@@ -176,3 +177,4 @@ module brm_inst_regs_formal (
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Regionizer slice proof harness, from the filters to the stores of two regions
 `include "brm_defs.vh"
 
@@ -262,3 +263,4 @@ module brm_region_slice_formal #(
   end
 
 endmodule
+`default_nettype wire

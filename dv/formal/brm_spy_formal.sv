@@ -1,3 +1,4 @@
+`default_nettype none
 // Spy memory port proof harness
 `include "brm_defs.vh"
 
@@ -214,3 +215,4 @@ module brm_ram_sp #(
     output wire [        WIDTH-1:0] rdata
 );
 endmodule
+`default_nettype wire

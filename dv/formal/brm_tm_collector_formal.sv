@@ -1,3 +1,4 @@
+`default_nettype none
 // Collector proof harness for one output lane
 `include "brm_defs.vh"
 
@@ -285,3 +286,4 @@ module brm_tm_collector_formal #(
   end
 
 endmodule
+`default_nettype wire

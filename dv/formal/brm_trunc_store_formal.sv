@@ -1,3 +1,4 @@
+`default_nettype none
 // Truncating store proof harness
 `include "brm_defs.vh"
 
@@ -231,3 +232,4 @@ module brm_trunc_store_formal #(
   end
 
 endmodule
+`default_nettype wire

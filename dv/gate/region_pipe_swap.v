@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 // Region pipeline of sector 0 from the netlist, the others from RTL
 module brm_region_pipe #(
@@ -90,3 +91,4 @@ module brm_region_pipe #(
   endgenerate
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `timescale 1ns / 1ps
 `include "brm_defs.vh"
 // Gate-level reset from an all-X start for the chip-level units
@@ -189,3 +190,4 @@ module tb_xstart_chip_units;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `timescale 1ns / 1ps
 `include "brm_defs.vh"
 // Gate-level reset from an all-X start for the receivers, event sequencer, spy and instance registers
@@ -296,3 +297,4 @@ module tb_xstart_inst_units;
   end
 
 endmodule
+`default_nettype wire

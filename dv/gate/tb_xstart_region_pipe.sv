@@ -1,3 +1,4 @@
+`default_nettype none
 `timescale 1ns / 1ps
 `include "brm_defs.vh"
 // Gate-level reset from an all-X start for one brm_region_pipe
@@ -89,3 +90,4 @@ module tb_xstart_region_pipe;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `timescale 1ns / 1ps
 `include "brm_defs.vh"
 // Gate-level reset from an all-X start for the regionizer of three regions
@@ -137,3 +138,4 @@ module tb_xstart_regionizer;
   end
 
 endmodule
+`default_nettype wire

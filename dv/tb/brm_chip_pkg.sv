@@ -1,3 +1,4 @@
+`default_nettype none
 // Chip-level testbench classes for brm_top, built on the instance model
 package brm_chip_pkg;
 
@@ -1022,3 +1023,4 @@ package brm_chip_pkg;
   endclass
 
 endpackage
+`default_nettype wire

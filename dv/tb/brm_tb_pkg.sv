@@ -1,3 +1,4 @@
+`default_nettype none
 // Testbench classes and transaction-level reference model for one instance
 package brm_tb_pkg;
 
@@ -2123,3 +2124,4 @@ package brm_tb_pkg;
   endclass
 
 endpackage
+`default_nettype wire

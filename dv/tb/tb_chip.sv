@@ -1,3 +1,4 @@
+`default_nettype none
 // Chip-level testbench for brm_top
 module tb_chip;
   import brm_tb_pkg::*;
@@ -1651,3 +1652,4 @@ module tb_chip;
   end
 
 endmodule
+`default_nettype wire

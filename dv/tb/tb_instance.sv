@@ -1,3 +1,4 @@
+`default_nettype none
 `timescale 1ns / 1ps
 // Constrained-random testbench for one brm_instance
 module tb_instance;
@@ -802,3 +803,4 @@ module tb_instance;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Unit test of brm_csr with six brm_inst_regs behind it, wired as in the chip top
 `include "brm_defs.vh"
 
@@ -1066,3 +1067,4 @@ module tb_csr;
   };
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Unit test of brm_event_seq against the event schedule
 `include "brm_defs.vh"
 
@@ -521,3 +522,4 @@ module tb_event_seq;
   end
 
 endmodule
+`default_nettype wire

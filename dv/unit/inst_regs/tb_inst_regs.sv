@@ -1,3 +1,4 @@
+`default_nettype none
 // Unit test of brm_inst_regs against a cycle model of the register map
 `include "brm_defs.vh"
 
@@ -682,3 +683,4 @@ module tb_inst_regs;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Object link receiver unit testbench
 `include "brm_defs.vh"
 
@@ -648,3 +649,4 @@ module tb_link_rx;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Receivers behind brm_event_seq, run after the unit cases of tb_link_rx
 `include "brm_defs.vh"
 
@@ -603,3 +604,4 @@ module tb_link_rx_frontend (
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Linker unit testbench
 `include "brm_defs.vh"
 
@@ -809,3 +810,4 @@ module tb_linker;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Output packer against a ring model, with missing and stale regions
@@ -325,3 +326,4 @@ module tb_packer;
   end
 
 endmodule
+`default_nettype wire

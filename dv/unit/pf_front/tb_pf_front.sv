@@ -1,3 +1,4 @@
+`default_nettype none
 // Pipeline front unit testbench: load, linker and particle-flow builder
 `include "brm_defs.vh"
 
@@ -991,3 +992,4 @@ module tb_pf_front;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 `timescale 1ns / 1ps
 
@@ -701,3 +702,4 @@ module tb_pf_front_sectors (
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Pile-up weight engine unit testbench
 `include "brm_defs.vh"
 
@@ -824,3 +825,4 @@ module tb_pu_weight;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Unit test of brm_ram_sp in its macro shape (64 x 256) and as a flop array (24 x 12)
 package tb_ram_sp_pkg;
   string macro_paths[$];
@@ -152,3 +153,4 @@ module tb_ram_sp;
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Reference model of one event through the regionizer
 `include "brm_defs.vh"
 
@@ -139,3 +140,4 @@ package brm_region_model_pkg;
   endclass
 
 endpackage
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 // Regionizer unit testbench
 `include "brm_defs.vh"
 
@@ -797,3 +798,4 @@ module tb_regionizer;
   end
 
 endmodule
+`default_nettype wire

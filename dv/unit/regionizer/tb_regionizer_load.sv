@@ -1,3 +1,4 @@
+`default_nettype none
 // Regionizer under worst-case single-region load and random events, run after
 // the unit cases of tb_regionizer
 `include "brm_defs.vh"
@@ -479,3 +480,4 @@ module tb_regionizer_load (
   end
 
 endmodule
+`default_nettype wire

@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Weight stage, sorter and packer on the fixed event schedule, run after
@@ -433,3 +434,4 @@ module tb_pipe_back (
   end
 
 endmodule
+`default_nettype wire

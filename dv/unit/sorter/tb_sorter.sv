@@ -1,3 +1,4 @@
+`default_nettype none
 // Region sorter unit testbench
 `include "brm_defs.vh"
 
@@ -412,3 +413,4 @@ module tb_sorter;
   end
 
 endmodule
+`default_nettype wire

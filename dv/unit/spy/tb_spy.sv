@@ -1,3 +1,4 @@
+`default_nettype none
 // Unit test of brm_spy
 `include "brm_defs.vh"
 
@@ -425,3 +426,4 @@ module tb_spy;
     $finish;
   end
 endmodule
+`default_nettype wire

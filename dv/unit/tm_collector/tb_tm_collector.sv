@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Directed tests of the time-multiplex collector
@@ -470,3 +471,4 @@ module tb_tm_collector;
   end
 
 endmodule
+`default_nettype wire

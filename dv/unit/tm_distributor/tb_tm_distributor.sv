@@ -1,3 +1,4 @@
+`default_nettype none
 `include "brm_defs.vh"
 
 // Directed tests of the time-multiplex distributor
@@ -578,3 +579,4 @@ module tb_tm_distributor;
   end
 
 endmodule
+`default_nettype wire

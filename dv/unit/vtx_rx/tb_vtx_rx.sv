@@ -1,3 +1,4 @@
+`default_nettype none
 // Vertex receiver unit testbench
 `include "brm_defs.vh"
 
@@ -306,3 +307,4 @@ module tb_vtx_rx;
   end
 
 endmodule
+`default_nettype wire
