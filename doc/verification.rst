@@ -91,6 +91,55 @@ only, written by Yosys from the RTL, because Verilator would otherwise
 elaborate each of the six instances on its own. The instance itself is linted
 whole.
 
+Bound checkers
+--------------
+
+A bound checker connects its inputs by name to ports and signals inside the
+RTL module it is bound to. If one of those is renamed or removed, the name in
+the bind would by default become a new one-bit net of the bind, and the build
+would go through with the check reading an undriven net. To make that a build
+error, every checker, testbench, proof harness and gate-level bench file of
+``dv/`` starts with ```default_nettype none`` and ends with
+```default_nettype wire``. The files of ``rtl/`` have no such directive, and
+the trailing one keeps the Verilog default for whatever file follows in a
+list.
+
+The two front ends we use do not resolve the bind's net type the same way.
+Verilator takes it from the file that holds the bind, so every Verilator
+build (unit, mutant, instance, chip and gate-level) stops at the bind. slang
+takes it from the bound module, where it stays ``wire``. ``make lint``
+therefore also reads the RTL with every checker of ``dv/checkers`` in slang,
+once with each of ``brm_top`` and ``brm_instance`` as top
+(``lint-checkers-brm_top`` and ``lint-checkers-brm_instance``), and turns the
+``unused-implicit-net`` warning into an error. A net made up by a bind is
+used nowhere else in its module, so that warning always fires for it. These
+two checks fail on errors only, because the checkers are not held to
+``-Weverything``. The proof harnesses instantiate their units directly and
+have no binds.
+
+To check this we renamed the output ``m_overrun`` of ``brm_trunc_store`` to
+``m_overflow`` in a copy of the tree, in the module and in its instance in
+``brm_region_out``, and left ``brm_trunc_store_chk`` as it was. On a copy
+without the directives and the lint checks, ``make lint`` passed and the
+regionizer unit testbench built. With them, both fail as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Build
+     - Result
+   * - Regionizer unit testbench
+     - ``%Error: dv/checkers/brm_trunc_store_chk.sv:270:22: Signal definition
+       not found, and implicit disabled with `default_nettype: 'm_overrun'``
+   * - ``make lint``
+     - ``lint-checkers-brm_top`` fails with
+       ``dv/checkers/brm_trunc_store_chk.sv:270:22: error: implicit net
+       'm_overrun' is unused elsewhere [-Wunused-implicit-net]``, and
+       ``lint-checkers-brm_instance`` with the same message. The Verilator
+       and slang lint of the shipped builds pass, because they read no
+       checker.
+
 Run time
 --------
 

@@ -96,7 +96,7 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Weverything` on `brm_top` and `brm_instance` |
+| `make lint` | Verilator `-Wall` and slang `-Weverything` on `brm_top` and `brm_instance`, and slang on both with every bound checker, where a bind to a missing signal is an error |
 | `make test` | Every unit testbench in `dv/unit` and every test in `dv/top_tests.txt`, with coverage built in |
 | `make coverage` | Merges the coverage of the `make test` runs and checks lines, branches and cover points |
 | `make elab` | Yosys reads the whole chip and checks for latches, loops, undriven and multiply driven nets |
@@ -214,5 +214,4 @@ hangs the block.
 | Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
 | The chip testbench does not check IRQ_STATUS next to a count landing | `chip_soft_apb_reset` repeats a read that falls within one cycle of a landing count and keeps the end of `s_apb_presetn` clear of landings, so the cycle rules of the interface (Interrupt timing) are checked only away from those edges. Its model also expects no bit for a FLAGGED count that a soft reset removes in its landing cycle, where the interface and the RTL set one, so a seed that hits that case would fail the test against a correct design. |
-| A checker bound to a port that no longer exists does not fail the build | The bound checkers connect their inputs by name without `default_nettype none`, so a port removed from the design becomes an implicit net of the bind and the build goes through. This happened once with the removed bank pop outputs, whose checks then failed at run time. |
 | The gate-level regionizer run does not see every bit of every object | A test copy of the muon region output netlist with its second valid bit tied to the first stopped the run at stream 2, beat 18, but a copy with the two lowest pT bits of the first muon swapped was not caught, so those bits may never reach the outputs in that test. |
