@@ -24,8 +24,10 @@ script runs the OpenROAD flow from ``$FLOW_HOME`` up to its ``synth`` step
 with ``syn/config.mk`` and ``syn/constraint.sdc`` (see Place and route) on
 the sources of the block file list that names the module, and times the
 netlist in OpenSTA with the slow-corner liberty files (SS, 0.63 V, 100 C).
-Each unit is built in ``build/synth/<unit>/``, and units can be named on the
-command line (``syn/synth.sh brm_linker brm_sorter``).
+Each unit is built in ``synth/<unit>/`` of the build folder (``BUILD``,
+``build`` by default) or in ``<unit>/`` of ``SYNTH_BUILD`` when that is set,
+and units can be named on the command line (``syn/synth.sh brm_linker
+brm_sorter``).
 
 Every module of ``rtl/`` is timed except the tops, the containers whose own
 logic is wiring and a few flops (``brm_regionizer``, ``brm_pf_front``,
@@ -869,7 +871,8 @@ placement, clock tree synthesis with its setup and hold repair, global
 routing and detailed routing. The unit is then signed off at both corners.
 A unit variant such as ``brm_link_rx.mu`` takes its parameters from
 ``syn/units.txt``, so the two lists cannot disagree. Each unit is built in
-``build/pnr/<unit>/`` (under ``PNR_BUILD`` when it is set), and units can be
+``pnr/<unit>/`` of the build folder (or in ``<unit>/`` of ``PNR_BUILD`` when
+that is set), and units can be
 named on the command line (``syn/pnr.sh brm_link_rx brm_vtx_rx``).
 
 Each unit runs with ``PNR_JOBS`` threads (two by default) under the time-out

@@ -1,3 +1,4 @@
+`default_nettype none
 // Bound checker for brm_regionizer
 module brm_regionizer_chk #(
     parameter int N_REGIONS = 18
@@ -31,3 +32,4 @@ bind brm_regionizer brm_regionizer_chk #(
     .rst_n      (rst_n),
     .rpt_overrun(rpt_overrun)
 );
+`default_nettype wire

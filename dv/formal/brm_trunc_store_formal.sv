@@ -1,3 +1,4 @@
+`default_nettype none
 // Truncating store proof harness
 `include "brm_defs.vh"
 
@@ -237,3 +238,4 @@ module brm_trunc_store_formal #(
   end
 
 endmodule
+`default_nettype wire
