@@ -682,7 +682,7 @@ The pipeline of sector 0 is cut out of the instance netlist
 that none meets an RTL module or a bound checker of the same name, and
 ``dv/gate/region_pipe_swap.v`` picks the netlist or the RTL pipeline by
 ``SECTOR``. The pile-up monitor is left out, because it reads nets inside
-the pipeline. For the regionizer the RTL below its top and the six checkers
+the pipeline. For the regionizer the RTL below its top and the seven checkers
 bound there are left out.
 
 Each netlist module of the pipeline over 20,000 lines is verilated as a
