@@ -89,6 +89,12 @@ equal with a lower key. Each region keeps, per type, the highest-ranked objects
 of the event up to its cap (24 tracks, 16 clusters, 4 muons) in rank order, and
 counts the rest as dropped.
 
+A muon's pT is used for this ranking and nowhere else. The linker reads only
+the muon's position, and a muon candidate carries the pT of its track. A
+muon's pT therefore changes the output only in a region that holds more than
+four muons, where it decides which muons are kept and with them which tracks
+become muon candidates.
+
 Linker
 ~~~~~~
 
