@@ -24,7 +24,7 @@ sees the condition.
 The top-level column is read from each test's own coverage data of ``make
 test``, so it names the tests that hit the row's cover points when they run
 alone. Where a test hits only some of them, the cell says which. "Every test"
-means all 21 tests of ``dv/top_tests.txt``. A cover point that no top-level
+means all 22 tests of ``dv/top_tests.txt``. A cover point that no top-level
 test hits alone is named in the unit column together with the unit tests that
 hit it. ``make coverage`` still counts a point as covered when any test, unit
 or top-level, hits it.
@@ -108,6 +108,11 @@ Regionizer and truncation
      - Every test
      - ``c_store_at_cap``, ``c_store_truncated``,
        ``c_event_flag_truncated``, ``c_packer_truncated``
+   * - The muon cap keeps the four muons of highest pT, ties by key, and so
+       decides which tracks leave as muons
+     - ``regionizer``
+     - ``inst_muon``
+     -
    * - Force-close of a late region, with later objects counted as dropped
      - ``regionizer``, the only test that hits ``c_store_force_close`` and
        ``c_store_late_object``, and ``event_seq``, the only one that hits
@@ -118,6 +123,25 @@ Regionizer and truncation
 
 The credit invariant is also proved by ``make formal`` at 2 links by 2
 regions.
+
+A muon's pT reaches the output streams only through the muon cap, because a
+muon candidate carries the pT of its track (Broome-PFC specification, section
+Tie-break key and truncation). In random events the last muon kept and the
+first muon dropped seldom differ by a single pT count, which is all that a
+swap of the two lowest pT bits can change, so ``inst_random`` does not show
+whether those bits arrive intact. ``inst_muon`` puts five to eight muons into
+the core of one region per event, over a physics event, each next to a
+primary track of its own with a higher pT than any jet track. The muons share
+every pT bit above the lowest two, so those two bits and the key decide which
+four the region keeps, and the tracks of the others leave as charged hadrons.
+The test prints how many regions went over the muon cap and how many of those
+were decided below pT bit 2.
+
+In a copy of the RTL with the two lowest pT bits of the first muon into the
+muon store swapped, every other instance test passes, ``inst_random`` over
+3,200 events included, and ``inst_muon`` fails within its first five events on
+seeds 1 to 5. The ``regionizer`` test also fails on that copy, because it
+compares every stored muon with its model.
 
 Region pipelines
 ----------------

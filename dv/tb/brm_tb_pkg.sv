@@ -547,6 +547,8 @@ package brm_tb_pkg;
     int cands_out[NRegions];
     int type_out[8];
     int muon_linked;
+    int muon_caps;
+    int muon_caps_low_bits;
     int electrons;
     int residuals;
     int residuals_cut;
@@ -790,6 +792,8 @@ package brm_tb_pkg;
       int core_r;
       int nheld;
       int pos;
+      int last_kept;
+      int first_dropped;
       robj_t o;
       for (int r = 0; r < NRegions; r++) for (int t = 0; t < 3; t++) region_list[r][t].delete();
       foreach (fwd_obj[i]) begin
@@ -814,6 +818,12 @@ package brm_tb_pkg;
         else res.held_by[0]++;
       end
       for (int r = 0; r < NRegions; r++) begin
+        if (region_list[r][KindMu].size() > `BRM_CAP_MU) begin
+          last_kept = region_list[r][KindMu][`BRM_CAP_MU-1].pt;
+          first_dropped = region_list[r][KindMu][`BRM_CAP_MU].pt;
+          res.muon_caps++;
+          if (last_kept >> 2 == first_dropped >> 2) res.muon_caps_low_bits++;
+        end
         for (int t = 0; t < 3; t++) begin
           res.drops[r][t] = 0;
           while (region_list[r][t].size() > kind_cap(
@@ -1244,6 +1254,38 @@ package brm_tb_pkg;
       end
     endfunction
 
+    // Five to eight muons in the core of one region over a physics event, each
+    // beside a primary track of its own that is sure to leave. The muons share
+    // every pT bit above the lowest two, so those two bits and the key pick the
+    // four that the region keeps, and with them which tracks leave as muons.
+    function void muon_event(int region);
+      int sector;
+      int band;
+      int eta_mid;
+      int base;
+      int spots[$];
+      int eta;
+      int phi;
+      physics_event();
+      sector = region / 3;
+      band = region % 3;
+      eta_mid = (band == 0) ? -600 : (band == 1) ? 0 : 600;
+      base = 4 * $urandom_range(250, 2);
+      for (int i = 0; i < 8; i++) spots.push_back(i);
+      spots.shuffle();
+      repeat (8 - $urandom_range(8, 5)) void'(spots.pop_back());
+
+      // Spots 92 units apart in eta and 120 in phi, at least twice the radius
+      // of the default muon cone
+      foreach (spots[i]) begin
+        eta = eta_mid - 138 + 92 * (spots[i] % 4) + tri_offset(4);
+        phi = SectorW * sector - PhiHalf + 60 + 120 * (spots[i] / 4) + tri_offset(4);
+        add(KindMu, base + $urandom_range(3, 0), eta, phi, zpv, 1'($urandom), 0);
+        add(KindTrk, 2400 + 200 * spots[i] + $urandom_range(199, 0), eta + tri_offset(6),
+            phi + tri_offset(6), zpv + tri_offset(4), 1'($urandom), 0);
+      end
+    endfunction
+
     // Header, objects and trailer with TVALID gaps, all within the event window
     function void pack_link(brm_event ev, int k, bit [63:0] words[$], int hdr_t, bit dense);
       bit [31:0] crc;
@@ -1361,6 +1403,16 @@ package brm_tb_pkg;
       ev = new_event(t0);
       ev.kind = $sformatf("one_region_%0d", region);
       one_region_event(region);
+      pack_event(ev);
+      return ev;
+    endfunction
+
+    function brm_event muon(longint t0, int region);
+      brm_event ev;
+      ev = new_event(t0);
+      ev.kind = "muon_cap";
+      muon_event(region);
+      draw_vertex_valid();
       pack_event(ev);
       return ev;
     endfunction
@@ -1582,6 +1634,8 @@ package brm_tb_pkg;
     int empty_regions;
     int truncated_regions;
     int muon_linked;
+    int muon_caps;
+    int muon_caps_low_bits;
     int electrons;
     int residuals;
     int residuals_cut;
@@ -1615,6 +1669,8 @@ package brm_tb_pkg;
         if (res.drops[r][0] + res.drops[r][1] + res.drops[r][2] != 0) truncated_regions++;
       end
       muon_linked += res.muon_linked;
+      muon_caps += res.muon_caps;
+      muon_caps_low_bits += res.muon_caps_low_bits;
       electrons += res.electrons;
       residuals += res.residuals;
       residuals_cut += res.residuals_cut;
@@ -1652,6 +1708,9 @@ package brm_tb_pkg;
       $display(
           "coverage: muon-linked tracks %0d electrons %0d residuals %0d cut %0d unlinked clusters %0d",
           muon_linked, electrons, residuals, residuals_cut, clusters_free);
+      $display(
+          "coverage: regions over the muon cap %0d, decided by the two lowest pT bits or the key %0d",
+          muon_caps, muon_caps_low_bits);
       s = "";
       for (int i = 0; i < 8; i++) s = {s, $sformatf(" %0d", offsets[i])};
       $display("coverage: start offsets 0..7:%s", s);

@@ -129,6 +129,7 @@ module tb_instance;
     case (traffic_mode)
       "one_region": ev = gen.one_region(t0, $urandom_range(NRegions - 1, 0));
       "accuracy": ev = gen.accuracy(t0);
+      "muon": ev = gen.muon(t0, $urandom_range(NRegions - 1, 0));
       "errors": begin
         ev = gen.physics(t0);
         if (ev.seq % 2 == 1) begin
@@ -528,6 +529,12 @@ module tb_instance;
     check_counters();
   endtask
 
+  task automatic run_muon();
+    start_traffic(n_events, "muon", cycle + 10);
+    drain();
+    check_counters();
+  endtask
+
   task automatic run_one_region();
     start_traffic(n_events, "one_region", cycle + 10);
     drain();
@@ -748,6 +755,7 @@ module tb_instance;
     case (test)
       "inst_random": n_events = 2000;
       "inst_one_region": n_events = 50;
+      "inst_muon": n_events = 400;
       "inst_errors": n_events = 400;
       "inst_config": n_events = 400;
       "inst_accuracy": n_events = 2000;
@@ -780,6 +788,7 @@ module tb_instance;
     case (test)
       "inst_random": run_random();
       "inst_one_region": run_one_region();
+      "inst_muon": run_muon();
       "inst_corner": run_corner();
       "inst_errors": run_errors();
       "inst_config": run_config();
