@@ -186,6 +186,19 @@ package brm_chip_pkg;
       return 1;
     endfunction
 
+    // Whether an increment still strobes its register, which is what sets an
+    // IRQ_STATUS bit. A reset that removes it in exactly the first cycle in
+    // which the counter reads zero lets the strobe through, and one that
+    // removes it later does not.
+    function bit strobes(longint from, longint cycle);
+      foreach (lost_from[i]) begin
+        if (cycle == zero_from[i]) continue;
+        if (from >= lost_from[i] && (lost_to[i] < 0 || from < lost_to[i])) return 0;
+        if (from < lost_from[i] && zero_from[i] <= cycle) return 0;
+      end
+      return 1;
+    endfunction
+
     // Value that the register holds in a cycle, saturated
     function longint value(int counter, longint cycle);
       longint v;
@@ -394,6 +407,157 @@ package brm_chip_pkg;
     endfunction
   endclass
 
+  typedef longint cycle_queue_t[$];
+
+  // IRQ_STATUS bits
+  localparam int IrqWidth = 12;
+  localparam bit [31:0] IrqBits = 32'h0000_0F3F;
+  localparam int IrqTmError = 8;
+  localparam int IrqOrderError = 9;
+  localparam int IrqSubstituted = 10;
+  localparam int IrqCommitDone = 11;
+
+  // IRQ_STATUS, IRQ_MASK and the irq pin. The bit sets come from the counter
+  // logs once the drain has shown every event, so reads and the pin are
+  // judged at the end of the test.
+  class brm_irq_model;
+    longint sets[IrqWidth][$];
+    longint commit_done[$];
+
+    // Clears from a cycle on, for the W1C writes and s_apb_presetn
+    longint clear_from[$];
+    bit [31:0] clear_bits[$];
+
+    // s_apb_presetn low from low_from to high_from - 1
+    longint low_from[$];
+    longint high_from[$];
+
+    longint mask_from[$];
+    bit [31:0] mask_value[$];
+
+    // What the bench saw: reads by their access phase, W1C writes, pin changes
+    longint read_access[$];
+    bit [31:0] read_value[$];
+    longint write_access[$];
+    bit [31:0] write_bits[$];
+    longint pin_from[$];
+    bit pin_value[$];
+
+    // Both resets start low in cycle 0
+    function new();
+      presetn_fall(0);
+    endfunction
+
+    function void presetn_fall(longint cycle);
+      low_from.push_back(cycle);
+      high_from.push_back(-1);
+      clear_from.push_back(cycle + 1);
+      clear_bits.push_back('1);
+      mask_from.push_back(cycle + 1);
+      mask_value.push_back('0);
+    endfunction
+
+    function void presetn_rise(longint cycle);
+      high_from[high_from.size()-1] = cycle;
+    endfunction
+
+    function void clear(longint access, bit [31:0] bits);
+      clear_from.push_back(access + 1);
+      clear_bits.push_back(bits);
+      write_access.push_back(access);
+      write_bits.push_back(bits);
+    endfunction
+
+    function void mask_write(longint access, bit [31:0] value, bit [3:0] strb);
+      bit [31:0] merged;
+      merged = mask(access + 1);
+      for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = value[8*b+:8];
+      mask_from.push_back(access + 1);
+      mask_value.push_back(merged);
+    endfunction
+
+    function void read(longint access, bit [31:0] value);
+      read_access.push_back(access);
+      read_value.push_back(value);
+    endfunction
+
+    function void pin(longint cycle, bit value);
+      if (pin_value.size() != 0 && pin_value[pin_value.size()-1] == value) return;
+      pin_from.push_back(cycle);
+      pin_value.push_back(value);
+    endfunction
+
+    // A set in cycles X + 1 to Y of a reset low in X to Y - 1 is lost
+    function bit lost(longint cycle);
+      foreach (low_from[i])
+      if (cycle > low_from[i] && (high_from[i] < 0 || cycle <= high_from[i])) return 1;
+      return 0;
+    endfunction
+
+    // A bit holds 1 when its latest set so far came before every clear since
+    function bit status(int b, longint cycle);
+      longint latest;
+      latest = -1;
+      foreach (sets[b][i])
+      if (sets[b][i] <= cycle && sets[b][i] > latest && !lost(sets[b][i])) latest = sets[b][i];
+      if (latest < 0) return 0;
+      foreach (clear_from[i])
+      if (clear_bits[i][b] && clear_from[i] > latest && clear_from[i] <= cycle) return 0;
+      return 1;
+    endfunction
+
+    function bit [31:0] status_word(longint cycle);
+      bit [31:0] w;
+      w = '0;
+      for (int b = 0; b < IrqWidth; b++) if (IrqBits[b]) w[b] = status(b, cycle);
+      return w;
+    endfunction
+
+    function bit [31:0] mask(longint cycle);
+      bit [31:0] m;
+      m = '0;
+      foreach (mask_from[i]) if (mask_from[i] <= cycle) m = mask_value[i];
+      return m;
+    endfunction
+
+    function bit pin_seen(longint cycle);
+      bit v;
+      v = 0;
+      foreach (pin_from[i]) if (pin_from[i] <= cycle) v = pin_value[i];
+      return v;
+    endfunction
+
+    // Every read against the model, then the pin in every cycle from first on.
+    // Both sides are constant between the cycles in which a set, a clear, a
+    // mask write or a pin change takes effect, so only those are evaluated.
+    function void check(longint first, longint last, ref string errors[$]);
+      longint points[$];
+      bit [31:0] expected;
+      bit pin_expected;
+      foreach (read_access[i]) begin
+        expected = status_word(read_access[i]);
+        if ((read_value[i] & IrqBits) != expected)
+          errors.push_back($sformatf("IRQ_STATUS read with its access phase at cycle %0d: expected %03h, observed %03h",
+                                     read_access[i], expected, read_value[i] & IrqBits));
+      end
+
+      points.push_back(first);
+      for (int b = 0; b < IrqWidth; b++) foreach (sets[b][i]) points.push_back(sets[b][i]);
+      foreach (clear_from[i]) points.push_back(clear_from[i]);
+      foreach (mask_from[i]) points.push_back(mask_from[i]);
+      foreach (pin_from[i]) points.push_back(pin_from[i]);
+      points.sort();
+      foreach (points[i]) begin
+        if (points[i] < first || points[i] > last || (i > 0 && points[i] == points[i-1])) continue;
+        pin_expected = ((status_word(points[i]) & mask(points[i])) != 0);
+        if (pin_seen(points[i]) != pin_expected)
+          errors.push_back($sformatf("irq %0d from cycle %0d, expected %0d with IRQ_STATUS %03h and IRQ_MASK %03h",
+                                     pin_seen(points[i]), points[i], pin_expected,
+                                     status_word(points[i]), mask(points[i]) & IrqBits));
+      end
+    endfunction
+  endclass
+
   // One event expected on an output lane
   class brm_chip_expect;
     brm_event ev;
@@ -466,8 +630,6 @@ package brm_chip_pkg;
     int events_subst;
     int events_trunc;
     int events_cut;
-    longint subst_landings[$];
-    longint flagged_landings[NLanes][$];
     int lane_out[NLanes];
     int parity_seen[2];
     longint latency_min;
@@ -490,6 +652,11 @@ package brm_chip_pkg;
     int soft_sets_late_counted;
     brm_chip_expect last_whole[NLanes];
 
+    // Interrupts, and the SOFT_RESET writes that set a bit by lane and access phase
+    brm_irq_model irq;
+    int soft_set_lane[$];
+    longint soft_set_access[$];
+
     function new();
       model = new();
       shadow = new();
@@ -498,6 +665,7 @@ package brm_chip_pkg;
       latency_min = 1 << 30;
       latency_max = -1;
       chip_counts = new();
+      irq = new();
       for (int s = 0; s < NLanes; s++) begin
         counts[s] = new();
         epochs[s] = new();
@@ -618,7 +786,9 @@ package brm_chip_pkg;
       commit_written = 1;
     endfunction
 
+    // COMMIT first reads 0 two cycles after the last copy, and bit 11 is set then
     function void on_commit_ack();
+      irq.commit_done.push_back(copy_done() + 2);
       acks++;
       commit_pending = 0;
       commit_written = 0;
@@ -642,6 +812,7 @@ package brm_chip_pkg;
     // with its access phase in this cycle had cleared it.
     function void on_presetn(longint cycle);
       int dropped;
+      irq.presetn_fall(cycle);
       shadow.set_defaults();
       for (int s = 0; s < NLanes; s++) if (soft_active[s]) soft_end(s, cycle + 1);
       if (commit_pending) begin
@@ -692,6 +863,8 @@ package brm_chip_pkg;
       brm_chip_expect closest;
       null_from = cycle + 4;
       soft_active[lane] = 1;
+      soft_set_lane.push_back(lane);
+      soft_set_access.push_back(cycle - 1);
       epochs[lane].datapath_reset(1, cycle + 1);
       counts[lane].reset_begin(SourceSoft, cycle + 1, cycle + 2);
 
@@ -817,7 +990,6 @@ package brm_chip_pkg;
       if (x.must_clean && expected[lane].flags[`BRM_FLAG_ERROR])
         fail(lane, "stimulus of an event that must leave clean is flagged by the model");
       count_event(lane, x, expected[lane]);
-      if (expected[lane].flags[`BRM_FLAG_ERROR]) flagged_landings[lane].push_back(x.grid + CountFlaggedAt);
     endfunction
 
     // Counts of an event that never shows its words at the output. Its flags,
@@ -980,15 +1152,7 @@ package brm_chip_pkg;
       landing = cycle + CountSubstAt;
       if (landing <= subst_landing) landing = subst_landing + 1;
       subst_landing = landing;
-      subst_landings.push_back(landing);
       chip_counts.add(RegSubstituted, landing, landing, 1);
-    endfunction
-
-    function int count_in(longint cycles[$], longint first, longint last);
-      int n;
-      n = 0;
-      foreach (cycles[i]) if (cycles[i] >= first && cycles[i] <= last) n++;
-      return n;
     endfunction
 
     // Counter values as a read returns them. An instance counter is read one
@@ -999,6 +1163,45 @@ package brm_chip_pkg;
 
     function bit [31:0] chip_counter(bit [15:0] addr, longint access = -1);
       return 32'(chip_counts.value(addr, (access < 0) ? now : access));
+    endfunction
+
+    // Landing cycles of the increments that strobe their counter
+    local function cycle_queue_t strobe_cycles(brm_count_log log, int counter);
+      cycle_queue_t cycles;
+      if (!log.at.exists(counter)) return cycles;
+      foreach (log.at[counter][i])
+      if (log.strobes(log.since[counter][i], log.at[counter][i])) cycles.push_back(log.at[counter][i]);
+      return cycles;
+    endfunction
+
+    // IRQ_STATUS sets from every count the model has seen
+    function void irq_collect();
+      for (int s = 0; s < NLanes; s++) irq.sets[s] = strobe_cycles(counts[s], InstFlagged);
+      irq.sets[IrqTmError] = strobe_cycles(chip_counts, RegTmErrors);
+      irq.sets[IrqOrderError] = strobe_cycles(chip_counts, RegOrderErrors);
+      irq.sets[IrqSubstituted] = strobe_cycles(chip_counts, RegSubstituted);
+      irq.sets[IrqCommitDone] = irq.commit_done;
+    endfunction
+
+    // SOFT_RESET writes that set a bit, by the first cycle in which the
+    // counters read zero (access phase + 3) less the landing of a FLAGGED
+    // count of an event that started before. Only landings of a bit that was
+    // clear in the cycle before are counted, because otherwise no read could
+    // tell.
+    function void soft_edges(ref int hits[3]);
+      longint landing;
+      longint offset;
+      int s;
+      foreach (soft_set_lane[n]) begin
+        s = soft_set_lane[n];
+        if (!counts[s].at.exists(InstFlagged)) continue;
+        foreach (counts[s].at[InstFlagged][i]) begin
+          landing = counts[s].at[InstFlagged][i];
+          offset = soft_set_access[n] + 3 - landing;
+          if (offset < -1 || offset > 1 || counts[s].since[InstFlagged][i] >= soft_set_access[n] + 2) continue;
+          if (!irq.status(s, landing - 1)) hits[offset+1]++;
+        end
+      end
     endfunction
   endclass
 

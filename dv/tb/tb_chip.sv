@@ -82,6 +82,10 @@ module tb_chip;
   int                 write_waits = 0;
   bit                 write_timed = 0;
 
+  // The irq pin is judged from the first cycle after the power-up reset edge
+  localparam int IrqFirstCycle = 2;
+  bit                 edge_cases_required = 0;
+
   // One clock cycle: drive at the falling edge, sample what the DUT shows before the next rise
   task automatic tick();
     @(negedge clk);
@@ -95,7 +99,10 @@ module tb_chip;
     sb.reset_level(!rst_n, cycle);
     if (rst_n && !rst_n_last) release_cycle = cycle;
     if (s_apb_presetn && !stage_presetn) sb.on_presetn(cycle);
-    if (!s_apb_presetn && stage_presetn) presetn_release_cycle = cycle;
+    if (!s_apb_presetn && stage_presetn) begin
+      presetn_release_cycle = cycle;
+      sb.irq.presetn_rise(cycle);
+    end
     s_apb_presetn = stage_presetn;
 
     apb.drive(cycle);
@@ -119,6 +126,7 @@ module tb_chip;
               m_axis_cand_tvalid[NStreams*s+:NStreams], m_axis_cand_tlast[NStreams*s+:NStreams],
               m_axis_cand_tuser[NStreams*48*s+:NStreams*48]);
     if (!rst_n && rst_n_last && m_axis_cand_tvalid != 0) tvalid_first_reset_cycle++;
+    if (cycle >= IrqFirstCycle) sb.irq.pin(cycle, irq);
 
     if (rst_n && rst_n_last && s_axis_link_tready !== {LaneLinks{1'b1}})
       $fatal(1, "s_axis_link_tready %h at cycle %0d with rst_n high", s_axis_link_tready, cycle);
@@ -145,6 +153,7 @@ module tb_chip;
     if (!locked[lane]) begin
       if (cycle - release_cycle < LockQuiet - 2) begin
         skipped_headers++;
+        sb.chip_counts.add(RegTmErrors, cycle + CountTmErrorsAt, cycle + CountTmErrorsAt, 1);
         return;
       end
       locked[lane] = 1;
@@ -173,7 +182,20 @@ module tb_chip;
     if (write && !slverr && s_apb_presetn) sb.on_write(addr, wdata, strb);
     if (write && !slverr && s_apb_presetn && addr == RegCommit && wdata[0])
       sb.on_commit_write(apb.end_cycle);
+
+    // Interrupt registers, by the first cycle of the access phase
+    if (!slverr && s_apb_presetn && addr == RegIrqStatus) begin
+      if (write) sb.irq.clear(apb.setup_cycle + 1, wdata & strobe_bits(strb));
+      else sb.irq.read(apb.setup_cycle + 1, rdata);
+    end
+    if (write && !slverr && s_apb_presetn && addr == RegIrqMask) sb.irq.mask_write(apb.setup_cycle + 1, wdata, strb);
   endtask
+
+  function automatic bit [31:0] strobe_bits(bit [3:0] strb);
+    bit [31:0] bits;
+    for (int b = 0; b < 4; b++) bits[8*b+:8] = {8{strb[b]}};
+    return bits;
+  endfunction
 
   // A check whose failure is reported at the end of the test, so the later steps still run
   function automatic void finding(string what);
@@ -1386,35 +1408,140 @@ module tb_chip;
   // Mode 11: instances held in soft reset under traffic, released by s_apb_presetn
   localparam int SoftRepeats = 8;
 
-  // IRQ_STATUS bits that flagged and substituted events set from cycle first
-  // to the access phase of a read. A bit is set in the cycle its count lands.
-  function automatic bit [31:0] irq_since(longint first, longint access);
-    bit [31:0] bits;
-    bits = 0;
-    bits[10] = (sb.count_in(sb.subst_landings, first, access) != 0);
-    for (int s = 0; s < NLanes; s++) bits[s] = (sb.count_in(sb.flagged_landings[s], first, access) != 0);
-    return bits;
+  // Interrupt edges. Each round takes every kind once at each offset from a
+  // landing, in an order drawn from the seed.
+  localparam int EdgeRounds = 2;
+  localparam int EdgeRead = 0;
+  localparam int EdgeClear = 1;
+  localparam int EdgeSoft = 2;
+  localparam int EdgeFall = 3;
+  localparam int EdgeRise = 4;
+  localparam int EdgeKinds = 5;
+
+  // The lane's second event not yet generated gets a CRC error, so its
+  // instance flags it. Returns the cycle in which FLAGGED takes the count.
+  function automatic longint flag_event(int lane);
+    int e;
+    e = lanes.generated[lane] + 1;
+    lanes.inject[lane][e] = "crc";
+    return lanes.grid_base[lane] + EventPeriod * e + CountFlaggedAt;
   endfunction
 
-  function automatic bit irq_unclear(longint around);
-    if (sb.count_in(sb.subst_landings, around - 1, around + 1) != 0) return 1;
-    for (int s = 0; s < NLanes; s++)
-      if (sb.count_in(sb.flagged_landings[s], around - 1, around + 1) != 0) return 1;
-    return 0;
-  endfunction
-
-  // IRQ_STATUS read, repeated while a count lands within a cycle of its access
-  // phase. Four cycles later the model has seen the beat 0 or the null beat
-  // of every such count, so it can tell.
-  task automatic irq_read(output bit [31:0] value, output longint access, input string when);
-    bit slverr;
-    do begin
-      apb_access(0, RegIrqStatus, 0, 0, value, slverr);
-      access = apb.setup_cycle + 1;
-      if (slverr) finding({"IRQ_STATUS read ", when, ": PSLVERR"});
-      while (cycle < access + 4) tick();
-    end while (irq_unclear(access));
+  // Every bit cleared about 30 cycles before a landing, so its bit rises there
+  task automatic irq_clear_before(longint landing);
+    while (cycle < landing - 30) tick();
+    apb_write(RegIrqStatus, 32'hFFF);
   endtask
+
+  task automatic irq_read_at(longint access);
+    bit [31:0] value;
+    bit slverr;
+    if (access < cycle + 2) $fatal(1, "IRQ_STATUS read planned for cycle %0d, now %0d", access, cycle);
+    while (cycle < access - 2) tick();
+    apb.start(0, RegIrqStatus, 0, 0);
+    apb_access(0, RegIrqStatus, 0, 0, value, slverr);
+    if (slverr || apb.setup_cycle + 1 != access)
+      $fatal(1, "IRQ_STATUS read: access phase at %0d, planned %0d, PSLVERR %0d", apb.setup_cycle + 1,
+             access, slverr);
+  endtask
+
+  // s_apb_presetn low for length cycles from cycle low, then a read set up
+  // in the first cycle after it
+  task automatic presetn_pulse(longint low, int length, bit [15:0] addr, output bit [31:0] value,
+                               output bit slverr);
+    if (low < cycle + 2 || apb.busy()) $fatal(1, "s_apb_presetn planned for cycle %0d, now %0d", low, cycle);
+    while (cycle < low - 1) tick();
+    stage_presetn = 0;
+    ticks(length);
+    stage_presetn = 1;
+    apb.start(0, addr, 0, 0);
+    apb_access(0, addr, 0, 0, value, slverr);
+    if (presetn_release_cycle != low + length || apb.setup_cycle != presetn_release_cycle)
+      $fatal(1, "s_apb_presetn planned low from %0d for %0d cycles, released at %0d, access set up at %0d",
+             low, length, presetn_release_cycle, apb.setup_cycle);
+  endtask
+
+  // One interrupt edge. The offset is the cycle of the edge less the landing
+  // of a FLAGGED count. The edge is the access phase of a read, the first
+  // cycle cleared by a W1C write, the first cycle in which a soft reset reads
+  // the counters as zero, or the fall or rise of s_apb_presetn.
+  task automatic irq_edge(int kind, int offset, int held);
+    int lane;
+    int length;
+    longint landing;
+    longint low;
+    bit [31:0] value;
+    bit slverr;
+    if (lanes.events_left < 4 * NLanes) $fatal(1, "traffic ran out before the interrupt edges");
+    lane = (kind == EdgeSoft) ? held : $urandom_range(NLanes - 1, 0);
+    landing = flag_event(lane);
+    case (kind)
+      EdgeRead: begin
+        irq_clear_before(landing);
+        irq_read_at(landing + offset);
+      end
+      EdgeClear: begin
+        irq_clear_before(landing);
+        apb_write_at(landing + offset - 1 + write_waits, RegIrqStatus, 32'hFFF);
+        ticks(2);
+        apb_read(RegIrqStatus, value);
+      end
+      EdgeSoft: begin
+        irq_clear_before(landing);
+        apb_write_at(landing + offset - 3 + write_waits, RegSoftReset, 32'(1 << lane));
+        sb.soft_begin(lane, access_next());
+        ticks(4);
+        apb_read(RegIrqStatus, value);
+        ticks($urandom_range(120, 10));
+        soft_reset(lane, 0);
+      end
+      default: begin
+        // A rise one cycle after the landing needs it in a low cycle after the first
+        length = $urandom_range(3, (kind == EdgeRise && offset > 0) ? 2 : 1);
+        low = (kind == EdgeFall) ? landing + offset : landing + offset - length;
+        irq_clear_before((low < landing) ? low : landing);
+        presetn_pulse(low, length, RegIrqStatus, value, slverr);
+        if (slverr) finding($sformatf("IRQ_STATUS read in the first cycle after s_apb_presetn at %0d: PSLVERR", low));
+        apb_check(RegIrqMask, 0, '1, "IRQ_MASK after s_apb_presetn");
+        apb_check(RegSoftReset, 0, '1, "SOFT_RESET after s_apb_presetn");
+        apb_write(RegIrqMask, 32'hFFF);
+        ticks(2);
+        apb_read(RegIrqStatus, value);
+      end
+    endcase
+  endtask
+
+  // Edges of each kind met by each landing of a bit that was clear in the
+  // cycle before, at offsets -1, 0 and +1. A rise counts only for a landing
+  // after the first low cycle.
+  function automatic void count_irq_edges(ref int hits[EdgeKinds][3]);
+    longint landing;
+    longint offset;
+    int soft_hits[3];
+    for (int b = 0; b < IrqWidth; b++)
+    foreach (sb.irq.sets[b][i]) begin
+      landing = sb.irq.sets[b][i];
+      if (sb.irq.status(b, landing - 1)) continue;
+      foreach (sb.irq.low_from[n]) begin
+        offset = sb.irq.low_from[n] - landing;
+        if (offset >= -1 && offset <= 1) hits[EdgeFall][offset+1]++;
+        offset = sb.irq.high_from[n] - landing;
+        if (sb.irq.high_from[n] >= 0 && landing > sb.irq.low_from[n] && offset >= -1 && offset <= 1)
+          hits[EdgeRise][offset+1]++;
+      end
+      if (sb.irq.lost(landing)) continue;
+      foreach (sb.irq.read_access[n]) begin
+        offset = sb.irq.read_access[n] - landing;
+        if (offset >= -1 && offset <= 1) hits[EdgeRead][offset+1]++;
+      end
+      foreach (sb.irq.write_access[n]) begin
+        offset = sb.irq.write_access[n] + 1 - landing;
+        if (sb.irq.write_bits[n][b] && offset >= -1 && offset <= 1) hits[EdgeClear][offset+1]++;
+      end
+    end
+    sb.soft_edges(soft_hits);
+    hits[EdgeSoft] = soft_hits;
+  endfunction
 
   task automatic run_soft_apb_reset();
     int lane;
@@ -1424,12 +1551,12 @@ module tb_chip;
     brm_chip_expect target;
     bit [31:0] value;
     bit [31:0] irq_value;
-    bit [31:0] irq_expected;
-    longint irq_access;
-    bit [31:0] irq_before;
     longint irq_before_access;
     int cut_beat;
     bit slverr;
+    int plan[$];
+    int j;
+    int swap;
     lane  = 1;
     other = 4;
     start_traffic(n_events);
@@ -1461,27 +1588,14 @@ module tb_chip;
     ticks(200);
 
     // IRQ_STATUS before the reset holds commit done and the cut event
-    irq_read(irq_before, irq_before_access, "before s_apb_presetn");
+    apb_read(RegIrqStatus, irq_value);
+    irq_before_access = apb.setup_cycle + 1;
 
     // s_apb_presetn low for three cycles from the cycle after a grid point of
     // the lane, so the event of that grid point is the first one delivered
     grid = next_grid(lane, cycle + 20);
-    while (cycle < grid) tick();
-    stage_presetn = 0;
-    tick();
-    low_cycle = cycle;
-    ticks(2);
-    stage_presetn = 1;
-    apb.start(0, inst_reg(lane, InstStatus), 0, 0);
-    apb_access(0, inst_reg(lane, InstStatus), 0, 0, value, slverr);
-    if (presetn_release_cycle != low_cycle + 3 || apb.setup_cycle != presetn_release_cycle)
-      $fatal(
-          1,
-          "s_apb_presetn low at %0d, released at %0d, access set up at %0d",
-          low_cycle,
-          presetn_release_cycle,
-          apb.setup_cycle
-      );
+    low_cycle = grid + 1;
+    presetn_pulse(low_cycle, 3, inst_reg(lane, InstStatus), value, slverr);
     if (slverr || value[1:0] != {1'b0, sb.active_parity(lane)})
       finding($sformatf(
               "STATUS of instance %0d in the first cycle after s_apb_presetn: %08h, PSLVERR %0d",
@@ -1493,12 +1607,8 @@ module tb_chip;
     sb.require_clean(other, low_cycle - 1, 10);
     reg_checks++;
 
-    // IRQ_STATUS starts from zero. A flagged or substituted event can set a
-    // bit again before the read, and the model knows that only at its
-    // beat 0, so the read is judged after the drain.
-    irq_read(irq_value, irq_access, "after s_apb_presetn");
-
     // The APB domain is back at its reset values, SOFT_RESET included
+    apb_read(RegIrqStatus, irq_value);
     apb_check(RegSoftReset, 0, '1, "SOFT_RESET after s_apb_presetn");
     apb_check(RegIrqMask, 0, '1, "IRQ_MASK after s_apb_presetn");
     apb_check(RegLinkCone, 32'(`BRM_DEF_LINK_CONE), '1, "LINK_CONE after s_apb_presetn");
@@ -1515,6 +1625,20 @@ module tb_chip;
       soft_reset(other, 0);
       ticks(Latency + $urandom_range(EventPeriod, 0));
     end
+
+    // Interrupt edges next to flagged events, with every bit unmasked
+    apb_write(RegIrqMask, 32'h0000_0FFF);
+    for (int round = 0; round < EdgeRounds; round++) begin
+      plan.delete();
+      for (int k = 0; k < 3 * EdgeKinds; k++) plan.push_back(k);
+      for (int k = plan.size() - 1; k > 0; k--) begin
+        j = $urandom_range(k, 0);
+        swap = plan[k];
+        plan[k] = plan[j];
+        plan[j] = swap;
+      end
+      foreach (plan[k]) irq_edge(plan[k] / 3, plan[k] % 3 - 1, other);
+    end
     ticks(100);
 
     lanes.events_left = 0;
@@ -1526,34 +1650,13 @@ module tb_chip;
       $fatal(1, "none of %0d soft resets began in the four cycles before a delivered beat 47",
              sb.soft_sets);
 
-    irq_expected = irq_since(0, irq_before_access) | 32'h800;
-    if (skipped_headers != 0) irq_expected[8] = 1;
-    if ((irq_before & 32'hFFF) != irq_expected || !irq_expected[10])
-      finding($sformatf("IRQ_STATUS read at cycle %0d before s_apb_presetn: %03h, expected %03h",
-                        irq_before_access, irq_before & 32'hFFF, irq_expected));
+    // The read before the reset must expect commit done and the cut event,
+    // or the model saw neither
+    sb.irq_collect();
+    if (!sb.irq.status(IrqCommitDone, irq_before_access) || !sb.irq.status(IrqSubstituted, irq_before_access))
+      $fatal(1, "model IRQ_STATUS %03h at cycle %0d, expected commit done and a substituted event",
+             sb.irq.status_word(irq_before_access), irq_before_access);
 
-    // IRQ_STATUS after the reset holds the bits set from the cycle after it.
-    // The reset cycles are chosen so that no count lands next to its end.
-    if (irq_unclear(presetn_release_cycle))
-      $fatal(1, "a count lands within a cycle of the end of s_apb_presetn (%0d)", presetn_release_cycle);
-    irq_expected = irq_since(presetn_release_cycle + 1, irq_access);
-    if ((irq_value & 32'hFFF) != irq_expected)
-      finding($sformatf(
-              "IRQ_STATUS read at cycle %0d after s_apb_presetn: %03h, expected %03h",
-              irq_access,
-              irq_value & 32'hFFF,
-              irq_expected
-              ));
-    $display("IRQ_STATUS %03h before s_apb_presetn, %03h in the first read after it, %03h at the end",
-             irq_before & 32'hFFF, irq_value & 32'hFFF, irq_since(presetn_release_cycle + 1, cycle));
-
-    // IRQ_MASK is back at zero, so irq stays low
-    irq_read(irq_value, irq_access, "at the end");
-    irq_expected = irq_since(presetn_release_cycle + 1, irq_access);
-    if ((irq_value & 32'hFFF) != irq_expected)
-      finding($sformatf("IRQ_STATUS at the end: %03h, expected %03h", irq_value & 32'hFFF, irq_expected));
-    reg_checks += 3;
-    if (irq) finding("irq high with IRQ_MASK cleared by s_apb_presetn");
     check_instance_counters(1);
     check_chip_counter(RegSubstituted, "SUBSTITUTED");
     apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
@@ -1561,6 +1664,32 @@ module tb_chip;
     apb_check(RegDiscarded, 0, '1, "DISCARDED");
     $display("soft reset released by s_apb_presetn: %0d events substituted, %0d cut short",
              sb.events_subst, sb.events_cut);
+    edge_cases_required = 1;
+  endtask
+
+  // IRQ_STATUS reads and the irq pin against the model, once the drain has
+  // shown every count, then the interrupt edges that the test met
+  task automatic check_irq();
+    string errors[$];
+    string names[EdgeKinds];
+    string line;
+    int hits[EdgeKinds][3];
+    sb.irq_collect();
+    sb.irq.check(IrqFirstCycle, cycle, errors);
+    foreach (errors[i]) if (i < 20) finding(errors[i]);
+    if (errors.size() > 20) finding($sformatf("%0d more interrupt mismatches", errors.size() - 20));
+    $display("interrupts: %0d IRQ_STATUS reads checked, and the irq pin in cycles %0d to %0d, where it changed %0d times",
+             sb.irq.read_access.size(), IrqFirstCycle, cycle, sb.irq.pin_from.size() - 1);
+
+    count_irq_edges(hits);
+    names = '{"IRQ_STATUS reads", "W1C writes", "SOFT_RESET sets", "s_apb_presetn falls", "s_apb_presetn rises"};
+    line = "interrupt edges at -1/0/+1 cycles from a landing:";
+    foreach (names[k]) line = {line, $sformatf(" %s %0d/%0d/%0d%s", names[k], hits[k][0], hits[k][1], hits[k][2],
+                                                (k < EdgeKinds - 1) ? "," : "")};
+    $display("%s", line);
+    if (!edge_cases_required) return;
+    foreach (hits[k, d])
+      if (hits[k][d] == 0) finding($sformatf("no %s at %0d cycles from a landing", names[k], d - 1));
   endtask
 
   // A test name may end in a seed suffix (chip_soft_apb_reset_s2), so that runs
@@ -1631,6 +1760,7 @@ module tb_chip;
       "chip_soft_apb_reset": run_soft_apb_reset();
       default: $fatal(1, "unknown test %s", test);
     endcase
+    check_irq();
     if (findings != 0) $fatal(1, "%0d checks failed, listed above", findings);
 
     if (sb.events_out == 0) $fatal(1, "no event was checked");
