@@ -257,6 +257,13 @@ Configuration, counters and resets
        ``csr``
      - Every ``inst_*`` and ``accuracy_*`` test hits ``c_counter_cleared``.
      - ``c_counter_saturated``, ``c_counter_cleared``
+   * - IRQ_STATUS set by the counter strobes and commit done, W1C, IRQ_MASK
+       and ``irq``, with reads, clears, soft resets and ``s_apb_presetn``
+       placed on and next to the cycle in which a count lands
+     - ``csr``
+     - ``chip_soft_apb_reset``. ``chip_errors`` and ``chip_reset_first``
+       read IRQ_STATUS away from landings.
+     - None. The test counts each case itself.
    * - ``rst_n`` inside a window and in the output window, with resync at the
        next header
      - ``link_rx``, ``event_seq``, ``tm_collector``, ``linker``,
@@ -327,23 +334,70 @@ no chip test provokes, are compared as totals after the drain only.
 
 The chip tests draw the cycle of every SOFT_RESET write from the seed, except
 where the case itself sets it: the sets of ``chip_soft_output`` on chosen
-output beats, and the releases of ``chip_soft_window`` and
-``chip_reset_first`` in the header window. A drawn write that sets a bit goes
-into the four cycles before beat 47 of a delivered event on a coin toss, and
-always for the first hold of the loop in ``chip_soft_apb_reset``.
-``chip_soft_output`` has four such writes among its beats. The event leaves
-whole but loses its counts. ``chip_soft_output`` and ``chip_soft_apb_reset``
-fail when none of their writes met that window, and each chip test that sets
-SOFT_RESET prints how many did.
+output beats, the sets of ``chip_soft_apb_reset`` next to a FLAGGED landing
+(below), and the releases of ``chip_soft_window`` and ``chip_reset_first`` in
+the header window. A drawn write that sets a bit goes into the four cycles
+before beat 47 of a delivered event on a coin toss, and always for the first
+hold of the loop in ``chip_soft_apb_reset``. ``chip_soft_output`` has four
+such writes among its beats. The event leaves whole but loses its counts.
+``chip_soft_output`` and ``chip_soft_apb_reset`` fail when none of their
+writes met that window, and each chip test that sets SOFT_RESET prints how
+many did.
+
+The chip scoreboard also keeps IRQ_STATUS, IRQ_MASK and the ``irq`` pin. A
+bit is set in the cycle in which a count of its counter lands, and the counter
+log decides, from the resets that meet the count, whether the count still
+reaches the counter. A count that a reset removes in exactly the first cycle in
+which the counter reads zero still sets its bit, as the interface's interrupt
+timing gives it, and one removed later sets none. W1C writes, IRQ_MASK writes,
+commit done and ``s_apb_presetn`` are kept with the cycles that the interface
+gives them. After the drain every chip test judges each of its IRQ_STATUS
+reads, and the ``irq`` pin in every cycle from cycle 2 on, against this model.
 
 ``chip_soft_apb_reset`` runs on three seeds (``chip_soft_apb_reset_s2`` and
-``chip_soft_apb_reset_s3`` are the other two) and checks IRQ_STATUS before
-and after ``s_apb_presetn``. The model sets an IRQ_STATUS bit in the cycle
-its count lands, as the interface gives it. A read within a cycle of such a
-landing is still repeated a few cycles later, and the end of
-``s_apb_presetn`` is placed clear of every landing, so the bench does not
-check a bit in the cycles next to its landing. The model also sets no bit for a
-FLAGGED count that a soft reset removes in its landing cycle.
+``chip_soft_apb_reset_s3`` are the other two). After its loop of soft resets
+it gives chosen events a CRC error, so that their instance flags them and
+FLAGGED takes the count at ``G + 251``, and it places an edge one cycle before,
+on or one cycle after that landing. The edge of each kind is the cycle in which
+its rule takes effect:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Cycle compared with the landing
+     - Outcome for the bit at offsets -1, 0, +1
+   * - IRQ_STATUS read
+     - First cycle of the access phase
+     - Reads 0, 1, 1
+   * - W1C write of every bit
+     - Access phase + 1, the first cycle cleared
+     - Set, set (the new event wins), cleared
+   * - SOFT_RESET write that holds the flagged event's instance
+     - Access phase + 3, the first cycle in which its counters read zero
+     - Not set, set (removed in its landing cycle), set
+   * - Fall of ``s_apb_presetn``
+     - First low cycle
+     - Lost, set for one cycle, set for two cycles
+   * - Rise of ``s_apb_presetn``
+     - First high cycle
+     - Set, lost, lost
+
+Every bit is cleared about 30 cycles before the landing, so the bit rises
+there, and every edge but a read is followed by a read. A bit that
+``s_apb_presetn`` clears one or two cycles after it rises shows only on the
+``irq`` pin. A rise one cycle after the landing needs two or more low cycles,
+so that the landing falls in a low cycle after the first. Each of two rounds
+takes the fifteen cases once, in an order drawn from the seed, with the lane
+of the flagged event and the length of the reset (one to three cycles) drawn
+as well. After the drain the test counts, from the model, every edge that lies
+within a cycle of a landing whose bit was clear in the cycle before. It prints
+the fifteen counts and fails when any of them is zero. On seeds 1, 2 and 3
+every case was met at least twice. A copy of the testbench whose model sets no
+bit for a count removed in its landing cycle fails seed 1 at its two soft
+resets with offset 0, where IRQ_STATUS reads ``0x410`` against the ``0x400``
+of that model and ``irq`` is high. No test places ``rst_n`` next to a landing,
+so the landing-cycle rule of ``rst_n`` is in the model but has not been hit.
 
 Coverage
 --------

@@ -121,7 +121,7 @@ from this tree's only in comments.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of every chip mode (214 to 1,226 events in each of the 11 modes) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of every chip mode (214 to 1,712 events in each run of the 11 modes) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat of every stream matched | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
@@ -137,7 +137,7 @@ from this tree's only in comments.
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 26 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load`, `brm_region_out.clu` and `brm_trunc_store` were stopped before sign-off, and `brm_tm_collector` and `brm_spy` have not been run (see known issues). | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On eight cores, on a clean clone with an empty HOME: 25.3 minutes and 125.9 CPU-minutes (7,123 s user and 428 s system), passing: 36 of 36 tests, coverage, 54 mutants killed and 4 proved equivalent, every proof. Two layout runs shared the machine. Measured on this tree before its last documentation commits, which change no file that CI reads. On two cores (`taskset -c 0,1`, other jobs kept off those cores) an earlier tree took 67.8 minutes and 130.9 CPU-minutes. | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On eight cores, on a clean clone with an empty HOME: 25.3 minutes and 125.9 CPU-minutes (7,123 s user and 428 s system), passing: 36 of 36 tests, coverage, 54 mutants killed and 4 proved equivalent, every proof. Two layout runs shared the machine. Measured before the interrupt edges were added to `chip_soft_apb_reset`. They made each of its three runs about 21,000 cycles long instead of 9,600, at 131 to 188 CPU-seconds each on a loaded machine, and the whole run has not been repeated since. On two cores (`taskset -c 0,1`, other jobs kept off those cores) an earlier tree took 67.8 minutes and 130.9 CPU-minutes. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -213,7 +213,6 @@ hangs the block.
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
 | Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
-| The chip testbench does not check IRQ_STATUS next to a count landing | `chip_soft_apb_reset` repeats a read that falls within one cycle of a landing count and keeps the end of `s_apb_presetn` clear of landings, so the cycle rules of the interface (Interrupt timing) are checked only away from those edges. Its model also expects no bit for a FLAGGED count that a soft reset removes in its landing cycle, where the interface and the RTL set one, so a seed that hits that case would fail the test against a correct design. |
 | A checker bound to a port that no longer exists does not fail the build | The bound checkers connect their inputs by name without `default_nettype none`, so a port removed from the design becomes an implicit net of the bind and the build goes through. This happened once with the removed bank pop outputs, whose checks then failed at run time. |
 | `make synth` and `make pnr` ignore `BUILD` | `syn/synth.sh` and `syn/pnr.sh` write under `build/synth` and `build/pnr` unless `SYNTH_BUILD` or `PNR_BUILD` is set. |
 | The gate-level regionizer run does not see every bit of every object | A test copy of the muon region output netlist with its second valid bit tied to the first stopped the run at stream 2, beat 18, but a copy with the two lowest pT bits of the first muon swapped was not caught, so those bits may never reach the outputs in that test. |
