@@ -381,10 +381,9 @@ default), and each part has a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours).
 ``syn/synth_full_report.sh`` then counts the cells, lists the largest
 fanouts, checks the regionizer boundary and runs the timing.
 
-The instance and regionizer figures below come from the design with the
-register copies, before the unused bank pop outputs of the region pipelines
-were removed. The ``top`` part was synthesized only from the design before
-the register copies.
+The instance and regionizer figures below come from this tree
+(``syn/synth_full.sh instance regionizer``). The ``top`` part was synthesized
+only from the design before the register copies.
 
 Cell count
 ~~~~~~~~~~
@@ -394,7 +393,7 @@ them by the copies of that module under the top, so the wiring flops of the
 containers are counted too. Each macro counts as one cell. The per-module
 counts are in ``build/synth_full/cells.txt``.
 
-One instance has 4,825,590 cells, 575,624 of them flops. With the ``top``
+One instance has 4,882,202 cells, 575,645 of them flops. With the ``top``
 part, before the register copies, the chip came to 29,120,730 cells
 (3,488,318 flops) and one instance to 4,831,021 (574,906 flops), about 2.5%
 above the roll-up of ``make synth``. Most of the difference is in the weight
@@ -402,8 +401,9 @@ engines (83,616 more cells per instance) and the linkers (14,070 more).
 Their lanes and trees are modules of their own here, so logic is not shared
 or simplified across the lane boundary. ``brm_tm_distributor`` gains 13,282
 cells for the same reason, and the wiring of the containers adds 249 cells
-per instance and 21 at the top. The longest part took 9,365 s, and no part
-passed 1.9 GB.
+per instance and 21 at the top. The instance part took 2,623 s with a peak
+of 1.9 GB, and the regionizer part 2,664 s with a peak of 0.9 GB, side by
+side on eight cores shared with layout runs.
 
 Timing
 ~~~~~~
@@ -429,17 +429,17 @@ in neither run.
      - Worst path
      - Endpoints under 200 ps
    * - ``brm_regionizer``
-     - 908.2
-     - ``u_conc/m_data[179]`` to ``u_store/list_reg[114]`` of the track
+     - 902.7
+     - ``u_store/list_reg[237]`` to ``u_store/list_reg[913]`` of the track
        output of region 0
      - 0
    * - ``brm_instance`` with the regionizer as a black box
-     - 1078.6
-     - ``u_sorter/sort5_reg[202]`` to ``sort4_reg[14]`` in ``g_pipe[0]``
+     - 991.0
+     - ``u_sorter/sort5_reg[46]`` to ``sort4_reg[269]`` in ``g_pipe[0]``
      - 0
    * - ``brm_instance`` whole
      - not timed
-     - out of memory
+     - does not fit in memory, stopped
      - not known
    * - ``brm_tm_distributor`` (before the register copies)
      - 1071.2
@@ -493,7 +493,7 @@ the store took about 1.5 ns into ``list_reg``. The copies remove these nets:
    * - ``close`` into the regionizer
      - regionizer slack 74.4 ps, every path under 200 ps starting at
        ``close``
-     - regionizer slack 908.2 ps, no endpoint under 200 ps
+     - regionizer slack 902.7 ps, no endpoint under 200 ps
 
 ``syn/fanout.py`` lists the 20 largest fanouts of flop-driven nets in one
 ``brm_instance`` (``fanout_instance.txt``), and the pins reached from its
@@ -527,7 +527,7 @@ and placement builds a buffer tree for each of them. The list comes from
      - Nets
      - Reason
    * - ``u_weight/u_back/t_reg[0]`` in every pipeline
-     - 3,943
+     - 3,932
      - 6
      - Low bit of the weight-table index. It selects entries ``t`` and
        ``t + 1`` of the constant table for all eight table sets.
@@ -576,21 +576,23 @@ both sides is listed in ``boundary_regionizer.txt`` and fails the report.
 Boundary of the regionizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``syn/boundary.py`` on the netlist of this tree (``boundary_regionizer.txt``)
-finds every bit from the regionizer to the region pipelines driven by a flop
-through buffers only. These are ``m_bank_trk``,
-``m_bank_clu``, ``m_bank_mu`` and their counts, 6,375 bits per pipeline, so
-every path from the regionizer into a pipeline starts at a flop on the
-boundary and the two 500 ps port budgets add up to well under one period. The
-pipelines send nothing back to the regionizer. The link receivers drive
-``s_obj_*`` and ``s_eoe`` from flops, the sequencer drives ``close`` from a
-flop, and ``rpt_valid``, ``rpt_drops`` and ``rpt_late_drops`` leave the
-regionizer from flops (18 bits of ``rpt_late_drops`` are constant).
+The regionizer and the rest of the instance are timed apart, so every path
+between them has to start or end at a flop on the boundary. Then one side of
+each path is timed whole in one run and the other side has only wires and
+buffers, and the two 500 ps port budgets add up to well under one period.
+``syn/boundary.py`` checks this on the merged netlist
+(``boundary_regionizer.txt``). For every port bit it looks through buffers
+on both sides and reports whether logic or a flop is met first, and the
+check fails on any bit with logic on both sides.
 
-Two ports have logic on both sides, 36 bits in all, so the check fails. Neither
-is a path to or from a pipeline. Their regionizer side is timed against the
-500 ps port budget, but their instance side is not timed at all, because
-OpenSTA has no timing arcs for the pins of the black box.
+On this tree no port bit has logic on both sides (``RESULT 0 port bits
+with logic on both sides`` and ``PASS boundary brm_regionizer`` from ``make
+synth-full``). The banks and counts to the region
+pipelines (6,375 bits per pipeline), ``rpt_valid``, ``rpt_drops`` and
+``rpt_late_drops`` leave the regionizer from flops, and the link receivers
+drive ``s_obj_*`` and ``s_eoe`` and the sequencer drives ``close`` from flops.
+The two ports that carry the sequencer's bank schedule and the report
+overrun have a flop on one side, so that no schedule cycle moves:
 
 .. list-table::
    :header-rows: 1
@@ -601,14 +603,19 @@ OpenSTA has no timing arcs for the pins of the black box.
      - Inside the regionizer
    * - ``s_bank_pop``
      - 18
-     - decode of ``load_start`` and ``load_slot`` in ``brm_instance``, from
-       sequencer flops
+     - ``load_pop_reg`` of ``brm_event_seq``, one flop per load slot, wired
+       to the six regions of that slot
      - the ``AND2`` of the synchronous reset in each of the three strobe
        copies of the region
    * - ``rpt_overrun``
      - 18
      - OR over the 18 regions and an AND in ``brm_event_seq``, into a flop
-     - ``OR3`` of the three store overrun flags of the region
+     - a flop per region that takes the OR of the next values of the three
+       store overrun flags, so it equals the OR of the flags in every cycle
+
+With these flops the regionizer alone has a slow-corner slack of 902.7 ps
+and the instance with the regionizer as a black box 991.0 ps, with no
+endpoint under 200 ps in either (Timing above).
 
 Chip reset
 ~~~~~~~~~~
