@@ -853,6 +853,13 @@ peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
      - pass, 300 events checked, latency 295 cycles for every event, 122
        register checks
      - 2,584 s and 1,791 MB (2,095 MB for the whole build), 161 s and 42 MB
+   * - ``inst_muon`` with the regionizer netlist of this tree (``make
+       gate-regionizer GATE_TEST=inst_muon GATE_EVENTS=400``)
+     - ``brm_regionizer``, 2,021,682 cells, in Verilator as libraries and the
+       top of the netlist
+     - pass, 400 events checked, latency 295 cycles for every event, 122
+       register checks
+     - 1,320 s and 1,940 MB (1,999 MB for the whole build), 83 s and 41 MB
 
 The regionizer build started with an empty compiler cache. Its 23 libraries
 took 34 minutes, two at a time, and the largest of them, the track region
@@ -863,7 +870,19 @@ region output from a copy of its netlist with one line changed, so that the
 second valid bit into its store copied the first, and relinked the regionizer
 run with it. The scoreboard stopped the run at its first mismatch (stream 2,
 beat 18). A swap of the two lowest pT bits of the first muon at the same
-point was not seen by the test.
+point was not seen by ``inst_random``, and the RTL with the same swap also
+passes ``inst_random`` over 3,200 events. A muon's pT reaches the outputs
+only by deciding which four muons a region keeps, because a muon candidate
+carries its track's pT (Broome-PFC specification, Linker and Particle-flow
+builder), and in random events the muons at the cap seldom differ by a single
+pT count. ``inst_muon`` crowds five to eight muons that share every pT bit
+above the lowest two into one region, so those bits decide the cap.
+``dv/gate/plant_store_fault.py`` writes either faulty copy of a regionizer
+netlist (``valid_tie`` or ``pt_swap``). With the ``pt_swap`` copy of the
+netlist of this tree, ``make gate-regionizer GATE_TEST=inst_muon
+GATE_EVENTS=400`` stopped at stream 1, beat 6 (region 3), where a track
+expected as a muon candidate left as a charged hadron, and the unchanged
+netlist passed (row above).
 
 Place and route
 ---------------
