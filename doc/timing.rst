@@ -880,9 +880,8 @@ above the lowest two into one region, so those bits decide the cap.
 ``dv/gate/plant_store_fault.py`` writes either faulty copy of a regionizer
 netlist (``valid_tie`` or ``pt_swap``). With the ``pt_swap`` copy of the
 netlist of this tree, ``make gate-regionizer GATE_TEST=inst_muon
-GATE_EVENTS=400`` stopped at stream 1, beat 6 (region 3), where a track
-expected as a muon candidate left as a charged hadron, and the unchanged
-netlist passed (row above).
+GATE_EVENTS=400`` stopped at its first mismatch (stream 1, beat 6, region
+3), and the unchanged netlist passed (row above).
 
 Place and route
 ---------------
