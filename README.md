@@ -113,9 +113,10 @@ A gate-level target takes a netlist given on the command line as it is, without 
 ## Measured results
 
 Every figure was measured on this tree, the candidate for release 1.0, unless
-its row says otherwise. The rows of `make synth-full`, `make gate` and
-`make xstart` were measured before the unused bank pop outputs of the region
-pipelines were removed, and those runs have not been repeated since. The
+its row says otherwise. The rows of `make gate` (but for its `inst_muon`
+runs) and `make xstart` were measured before the unused bank pop outputs of
+the region pipelines were removed and before the flops on the regionizer
+boundary, and those runs have not been repeated since. The
 layout rows come from runs on earlier trees whose RTL of those units differs
 from this tree's only in comments.
 
@@ -133,8 +134,8 @@ from this tree's only in comments.
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.9 % (687 of 688 points) and branches 99.7 % (1,230 of 1,234) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
 | Mutants killed | 30 drawn | 58 rows in the table (ids 1 to 64, six retired because their lines are gone). 54 killed and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,825,590 cells per instance. Slow-corner slack 908.2 ps for the regionizer alone and 1,078.6 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Largest flop-driven fanout 3,943 pins (a weight-table index, see `doc/timing.rst`). The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. Longest part 9,365 s, peak 1.9 GB. | `make synth-full` (instance and regionizer parts) |
-| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
+| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of this tree (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of this release: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 26 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load`, `brm_region_out.clu` and `brm_trunc_store` were stopped before sign-off, and `brm_tm_collector` and `brm_spy` have not been run (see known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On eight cores, on a clean clone with an empty HOME: 25.3 minutes and 125.9 CPU-minutes (7,123 s user and 428 s system), passing: 36 of 36 tests, coverage, 54 mutants killed and 4 proved equivalent, every proof. Two layout runs shared the machine. Measured before the interrupt edges were added to `chip_soft_apb_reset`. They made each of its three runs about 21,000 cycles long instead of 9,600, at 131 to 188 CPU-seconds each on a loaded machine, and the whole run has not been repeated since. On two cores (`taskset -c 0,1`, other jobs kept off those cores) an earlier tree took 67.8 minutes and 130.9 CPU-minutes. | `.ci/run` |
@@ -201,7 +202,7 @@ hangs the block.
 | Item | Reason |
 |---|---|
 | `make pnr` has signed off 26 of the 31 units of its list | `brm_pipe_load` ran twice. The second run, at 7% with spread pins after its path from port to port was removed, had +435.0 ps of setup slack and no hold violation after placement on estimated wires, and was stopped there for time. `brm_region_out.clu` and `brm_trunc_store` ran once each. After global routing, with no overflow, their worst setup slack on estimated wires was +243.1 ps and +42.3 ps. Both were stopped for time in detailed routing, `brm_region_out.clu` at 2,936 violations in its third pass (14,674 and 3,519 after the first two) and `brm_trunc_store` at 13,455 in its first, with their routers at 11.0 and 10.7 GB. `brm_tm_collector` and `brm_spy.small` have not been run. `brm_spy.small` lays out every kind of logic of the spy (state machine, capture, playback, start-row flops, discard counter and register window) with 5 links on two macros, and it leaves out four macros and the capture, playback and flop rows of 16 links, which repeat its own but load the start offset and the row-load enables about four times as heavily. On this machine a unit of 10,000 to 30,000 cells takes one to three hours of flow and 6 to 11 GB in its detailed router (see `doc/timing.rst`, Results). |
-| The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts at a flop except on two ports (`s_bank_pop` and `rpt_overrun`, 36 bits), whose instance side is not timed, so `make synth-full` fails its boundary check (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
+| The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
@@ -214,4 +215,4 @@ hangs the block.
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
 | Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
-| The gate-level regionizer run does not see every bit of every object | A test copy of the muon region output netlist with its second valid bit tied to the first stopped the run at stream 2, beat 18, but a copy with the two lowest pT bits of the first muon swapped was not caught, so those bits may never reach the outputs in that test. |
+| A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count, so a swap of the two lowest pT bits of the first muon at the muon store passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon`, but other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
