@@ -115,6 +115,28 @@ Regionizer and truncation
      - Every test hits ``c_store_two_banks`` only.
      - ``c_store_force_close``, ``c_store_late_object``,
        ``c_store_two_banks``, ``c_event_flag_overrun``
+   * - A force-close of the track, cluster or muon store alone sets the
+       region's ``rpt_overrun``, with drops and late drops matched per region
+       and type in every event
+     - ``regionizer``
+     - None, because input within the link limits is never force-closed
+     - None. The test counts the events, late drops and truncated objects of
+       each late type and fails if any count is zero.
+
+The ``regionizer`` test compares ``rpt_overrun``, ``rpt_drops`` and the late
+drops of every region and type with its model in every event it checks. Late
+drops are summed from the report until 44 cycles after it, and a late drop
+outside that window fails the test. In the late-type cases the close comes at
+cycle 45, and every link sends a light load from cycle 1 (at most 6 tracks, 8
+clusters or 8 muons), which every region completes long before the close. In
+each late event the links of one type send their close markers after the
+close, most of them behind more objects. That type is then force-closed in
+every region while the other two complete, so each bit of ``rpt_overrun``
+depends on that store's flag alone. Its bank must hold the ranked top of the
+objects sent before the close, and every copy sent after the close must show
+up as a late drop of its region and type. For example, in an event where only
+the muon links close late, a report OR that leaves out the muon flag clears
+every bit of ``rpt_overrun``.
 
 The credit invariant is also proved by ``make formal`` at 2 links by 2
 regions.

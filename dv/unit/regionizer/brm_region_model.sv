@@ -95,11 +95,16 @@ package brm_region_model_pkg;
     robj_t held[NumRegions][NumTypes][$];
     robj_t kept[NumRegions][NumTypes][$];
     int drops[NumRegions][NumTypes];
+    int late[NumRegions][NumTypes];
+    bit [NumTypes-1:0] forced;
+    bit overrun[NumRegions];
     int arrivals;
     int copies;
 
-    // One object from a receiver
-    function void add(int link, int pos, logic [`BRM_PAYLOAD_W-1:0] payload);
+    // One object from a receiver. An object sent after the close reaches a
+    // force-closed store and counts as a late drop in every region it meets.
+    function void add(int link, int pos, logic [`BRM_PAYLOAD_W-1:0] payload,
+                      bit after_close = 1'b0);
       logic [NumRegions-1:0] mask;
       int core;
       int kind = link_type(link);
@@ -112,9 +117,16 @@ package brm_region_model_pkg;
           entry[`BRM_ROBJ_POS] = pos[`BRM_POS_W-1:0];
           entry[`BRM_ROBJ_LINK] = link[`BRM_LINK_W-1:0];
           entry[`BRM_ROBJ_CORE] = (r == core);
-          held[r][kind].push_back(entry);
+          if (after_close) late[r][kind]++;
+          else held[r][kind].push_back(entry);
           copies++;
         end
+    endfunction
+
+    // A close marker of this type follows the close, so no region of the
+    // type completes and every one of them is force-closed
+    function void force_close(int kind);
+      forced[kind] = 1'b1;
     endfunction
 
     // Truncation to the caps in rank order
@@ -136,6 +148,7 @@ package brm_region_model_pkg;
           for (int i = 0; i < sorted.size() && i < cap; i++) kept[r][kind].push_back(sorted[i]);
           drops[r][kind] = sorted.size() - kept[r][kind].size();
         end
+      for (int r = 0; r < NumRegions; r++) overrun[r] = |forced;
     endfunction
   endclass
 

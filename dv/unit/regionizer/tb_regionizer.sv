@@ -16,6 +16,9 @@ module tb_regionizer;
   localparam int DropW = `BRM_DROP_W;
   localparam int LateW = `BRM_LATE_W;
   localparam int OverrunClose = 45;
+  localparam int LightTracks = 6;
+  localparam int LightClusters = 8;
+  localparam int LateTypeEvents = 24;
   localparam int ResetCycles = 6;
   localparam int ReceiverLatency = 2;
   localparam int WatchdogCycles = 400_000;
@@ -45,6 +48,7 @@ module tb_regionizer;
     int item[NumLinks][Period];
     logic [PayloadW-1:0] data[NumLinks][Period];
     int pos[NumLinks][Period];
+    int late_seen[NumRegions][NumTypes];
     brm_region_model model;
 
     function new(string name);
@@ -235,6 +239,63 @@ module tb_regionizer;
     return ev;
   endfunction
 
+  // Objects of a light link, sent from t = 1. Even with every link in one
+  // region this is at most 72 tracks, so every store completes long before
+  // OverrunClose.
+  function automatic int light_limit(int link);
+    case (link_type(link))
+      TypeTrack: return LightTracks;
+      TypeCluster: return LightClusters;
+      default: return `BRM_MAX_MU_OBJ;
+    endcase
+  endfunction
+
+  // An event of light links in which the links of one type (late_kind) send
+  // their close markers after the close, most of them behind more objects.
+  // That type is force-closed in every region while the other two complete.
+  // With late_kind at -1 every link closes on time. In one region every link
+  // sends its light limit, so each store of the region truncates.
+  function automatic rgn_event make_late_type_event(string name, int late_kind, geometry_e geo,
+                                                    int region, int close_t, bit ties);
+    rgn_event ev = new(name);
+    bit first_late = 1'b1;
+    int room = Period - 2 - close_t;
+    for (int k = 0; k < NumLinks; k++) begin
+      int kind = link_type(k);
+      int early;
+      int after = 0;
+      int t_close;
+
+      // The first late link sends at least one object after the close
+      if (kind == late_kind) begin
+        int most;
+        early = light_limit(k) - first_late;
+        if (geo != GEO_ONE_REGION) early = $urandom_range(early);
+        most = link_limit(k) - early;
+        if (most > room) most = room;
+        after = $urandom_range(most, first_late);
+        first_late = 1'b0;
+        t_close = close_t + 1 + after + $urandom_range(room - after);
+      end else begin
+        early = light_limit(k);
+        if (geo != GEO_ONE_REGION) early = $urandom_range(early);
+        t_close = early + 1;
+      end
+
+      for (int i = 0; i < early + after; i++) begin
+        int t = (i < early) ? i + 1 : close_t + 1 + i - early;
+        ev.item[k][t] = ItemObject;
+        ev.data[k][t] = make_payload(k, geo, region, ties);
+        ev.pos[k][t] = i;
+        ev.model.add(k, i, ev.data[k][t], i >= early);
+      end
+      ev.item[k][t_close] = ItemClose;
+    end
+    if (late_kind >= 0) ev.model.force_close(late_kind);
+    ev.model.finish();
+    return ev;
+  endfunction
+
   // Clock, reset and ports
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -311,6 +372,11 @@ module tb_regionizer;
   int region_copies = 0;
   logic [NumRegions*3*DropW-1:0] rpt_drops_seen[4];
 
+  // Events with exactly one type force-closed, by that type
+  int late_type_events[NumTypes];
+  int late_type_drops[NumTypes];
+  int late_type_truncated[NumTypes];
+
   // Bank readout
   function automatic int bank_count(int region, int kind);
     case (kind)
@@ -365,7 +431,9 @@ module tb_regionizer;
   function automatic string check_report(rgn_event ev);
     string s = "";
     for (int r = 0; r < NumRegions; r++) begin
-      if (rpt_overrun[r]) s = {s, $sformatf("\n  region %0d: overrun set, expected clear", r)};
+      if (rpt_overrun[r] !== ev.model.overrun[r])
+        s = {s, $sformatf("\n  region %0d: overrun expected %0b observed %0b", r,
+                          ev.model.overrun[r], rpt_overrun[r])};
       for (int kind = 0; kind < NumTypes; kind++) begin
         int observed = int'(rpt_drops[(3*r+kind)*DropW+:DropW]);
         if (observed != ev.model.drops[r][kind])
@@ -376,6 +444,29 @@ module tb_regionizer;
     return s;
   endfunction
 
+  // Late drops of one event, summed over its window, against the model
+  function automatic string check_late(rgn_event ev);
+    string s = "";
+    for (int r = 0; r < NumRegions; r++)
+      for (int kind = 0; kind < NumTypes; kind++)
+        if (ev.late_seen[r][kind] != ev.model.late[r][kind])
+          s = {s, $sformatf("\n  region %0d type %0d: late drops expected %0d observed %0d", r,
+                            kind, ev.model.late[r][kind], ev.late_seen[r][kind])};
+    return s;
+  endfunction
+
+  // Tally of an event whose report and late drops matched
+  function automatic void count_late_type(rgn_event ev);
+    int kind;
+    if ($countones(ev.model.forced) != 1) return;
+    kind = $clog2(ev.model.forced);
+    late_type_events[kind]++;
+    for (int r = 0; r < NumRegions; r++) begin
+      late_type_drops[kind] += ev.late_seen[r][kind];
+      late_type_truncated[kind] += ev.model.drops[r][kind];
+    end
+  endfunction
+
   // Run a list of events back to back from reset. With strict set a mismatch is fatal,
   // otherwise the run stops and reports the first one.
   task automatic run_events(input rgn_event events[$], input int close_t, input bit strict,
@@ -383,12 +474,13 @@ module tb_regionizer;
     int first_t0 = ResetCycles + 4;
     int reset_at = -1;
     int reset_end = -1;
-    int last_cycle = first_t0 + (events.size() - 1) * Period + close_t + 1 +
-        2 * SlotPeriod + 4;
+    int late_end = close_t + 2 * SlotPeriod + 4;
+    int last_cycle = first_t0 + (events.size() - 1) * Period + late_end + 1;
     bit killed[];
     killed = new[events.size()];
     ok = 1;
     why = "";
+    foreach (events[e]) events[e].late_seen = '{default: 0};
     if (reset_event > 0) begin
       // The unit follows rst_n one cycle late, so the reset ends a cycle
       // before the next event and its items at t = 1 meet the first cycle
@@ -411,6 +503,25 @@ module tb_regionizer;
       rpt_expected = 0;
       if (!in_reset && c > ResetCycles) begin
         bit rpt_unknown = 0;
+
+        // Late drops belong to the event whose report came last, up to its late_end
+        if (rpt_late_drops !== '0) begin
+          int since = c - first_t0 - close_t - 1;
+          int e = (since >= 0) ? since / Period : -1;
+          if ($isunknown(rpt_late_drops)) begin
+            ok  = 0;
+            why = $sformatf("rpt_late_drops unknown at cycle %0d", c);
+          end else if (e < 0 || e >= events.size() || since - e * Period > late_end - close_t - 1)
+          begin
+            ok  = 0;
+            why = $sformatf("late drops at cycle %0d, outside the window of every event", c);
+          end else if (!killed[e]) begin
+            for (int r = 0; r < NumRegions; r++)
+              for (int kind = 0; kind < NumTypes; kind++)
+                events[e].late_seen[r][kind] += int'(rpt_late_drops[(3*r+kind)*LateW+:LateW]);
+          end
+        end
+
         foreach (events[e]) begin
           int t = c - first_t0 - e * Period;
           if (t == close_t) begin
@@ -452,6 +563,18 @@ module tb_regionizer;
                   end
                 end
               end
+          if (t == late_end && !killed[e] && ok) begin
+            string s = check_late(events[e]);
+            if (s != "") begin
+              ok = 0;
+              why = $sformatf("event %0d (%s) late drops by t=%0d:%s", e, events[e].label, t, s);
+            end else if (strict) begin
+              count_late_type(events[e]);
+              for (int r = 0; r < NumRegions; r++)
+                for (int kind = 0; kind < NumTypes; kind++)
+                  dropped_objects += events[e].late_seen[r][kind];
+            end
+          end
         end
         if (ok && !rpt_unknown && !rpt_expected && rpt_valid !== 1'b0) begin
           ok = 0;
@@ -725,6 +848,33 @@ module tb_regionizer;
         );
       $display("overrun: %0d force-closed regions, %0d late drops, every object kept or counted",
                overruns, late);
+    end
+
+    // One type late in each event, in turn, with the close at OverrunClose.
+    // Every fourth late event follows another one directly, and a light event
+    // on time separates the others.
+    part.delete();
+    for (int i = 0; i < LateTypeEvents; i++) begin
+      int kind;
+      geometry_e geo;
+      int region;
+      kind = i % NumTypes;
+      geo = geometry_e'((i / NumTypes) % 4);
+      region = (7 * i) % NumRegions;
+      part.push_back(make_late_type_event($sformatf("type %0d late, %s, region %0d", kind,
+                                                    geo.name(), region), kind, geo, region,
+                                          OverrunClose, i % 2 == 1));
+      if (i % 4 != 2)
+        part.push_back(make_late_type_event("light on time", -1, GEO_RANDOM, 0, OverrunClose,
+                                            1'b0));
+    end
+    run_events(part, OverrunClose, 1'b1, -1, ok, why);
+    for (int kind = 0; kind < NumTypes; kind++) begin
+      $display("type %0d late: %0d events, %0d late drops, %0d truncated in force-closed stores",
+               kind, late_type_events[kind], late_type_drops[kind], late_type_truncated[kind]);
+      if (late_type_events[kind] == 0 || late_type_drops[kind] == 0 ||
+          late_type_truncated[kind] == 0)
+        $fatal(1, "type %0d late: a case was never hit", kind);
     end
 
     // Completion: sweep the close earlier until some region is not complete
