@@ -125,7 +125,7 @@ Regionizer and truncation
 
 The ``regionizer`` test compares ``rpt_overrun``, ``rpt_drops`` and the late
 drops of every region and type with its model in every event it checks. Late
-drops are summed from the report until 44 cycles after it, and a late drop
+drops are summed over the 44 cycles that follow the close, and a late drop
 outside that window fails the test. In the late-type cases the close comes at
 cycle 45, and every link sends a light load from cycle 1 (at most 6 tracks, 8
 clusters or 8 muons), which every region completes long before the close. In
