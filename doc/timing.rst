@@ -1254,9 +1254,13 @@ Results
 The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
-violation count of the detailed router. The RTL of every unit that passes
-has changed only in comments since its run. The rows marked "pending" are
-being laid out with the settings above.
+violation count of the detailed router. ``brm_spy.small`` and
+``brm_region_out.clu`` were laid out on this tree. The RTL of every other
+unit that passes has changed only in comments since its run, except
+``brm_event_seq``, which has gained the three ``load_pop`` flops of the bank
+pops, and ``brm_region_out.mu``, whose store now sends out the next value of
+its overrun flag (see Boundary of the regionizer). These two have not been
+laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -1478,14 +1482,14 @@ being laid out with the settings above.
      - 0
      - pass
    * - ``brm_spy.small``
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
+     - 15,061
+     - 13006.9
+     - 41%
+     - 475.3 / 958.2
+     - 68.1 / 15.4
+     - 15,901
+     - 0
+     - pass
    * - ``brm_pu_back``
      - 20,088
      - 8108.1
@@ -1514,23 +1518,23 @@ being laid out with the settings above.
      - 0
      - pass
    * - ``brm_pipe_load``
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run on this tree
    * - ``brm_tm_collector``
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
    * - ``brm_region_out.clu``
      - pending
      - pending
@@ -1541,14 +1545,14 @@ being laid out with the settings above.
      - pending
      - pending
    * - ``brm_trunc_store``
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - stopped in detailed routing
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
@@ -1573,7 +1577,30 @@ Worst path of the truncating store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The one-cycle merge of ``brm_trunc_store`` sits in each of the 54 stores of
-an instance (18 regions and three object types), so we give its worst path
-at sign-off here. After synthesis it has 490.0 ps (see Synthesis, Worst
-paths). The worst path at sign-off, with its start and end point and its
-slack at both corners, is pending.
+an instance (18 regions and three object types), so its worst path sets the
+margin of the whole regionizer. After synthesis it has 490.0 ps (see
+Synthesis, Worst paths). The unit has not reached sign-off, so the figures
+below are on global-routing parasitics at the slow corner.
+
+At 20% utilization, spread pins and a placement density of 0.30, global
+routing leaves no overflow and uses 22.8% of the routing resources (40.5% of
+M2). The worst setup slack is -9.9 ps, from the bundle input ``s_data[181]``
+to ``list_reg[554]``. After the 500 ps input budget the path takes about
+1.9 ns: an input buffer and a placement buffer tree across the die (190 ps),
+the pT compare of the new object against the list (an ``AO221``, ``OR4`` and
+``OA221`` chain with two XOR stages), the rank count (a chain of seven XOR
+and XNOR cells) and the insert select into the list register. The
+register-to-register paths of the merge have 432.6 ps. The first pass of
+detailed routing reached 90% with 14,483 violations after 17 minutes, and
+the router had grown to 16.7 GB when it was stopped, because it no longer fit
+beside the other runs of the machine.
+
+The input side of the merge is therefore the store's critical path once its
+wires are long. In the instance the bundle comes from the concentrator's
+output register next to the store, so the 500 ps input budget is
+pessimistic there, but the unit must meet it on its own. Registering the
+compare results of the new objects before the insert select would split
+the path in two, at one cycle more per push. The store completes every event
+by cycle 74 and closes at 87, so the extra cycle fits the schedule, but the
+close and the force-close must then count the bundle that is still in the
+register.
