@@ -314,11 +314,11 @@ Configuration, counters and resets
        next header
      - ``link_rx``, ``event_seq``, ``tm_collector``, ``linker``,
        ``pf_front``, ``pu_weight``, ``sorter``
-     - ``chip_reset``, ``chip_reset_first``, ``chip_spy_reset``. Every
-       ``inst_*`` and ``accuracy_*`` test, ``chip_soft_output``,
-       ``chip_commit_soft`` and ``chip_soft_apb_reset`` hit
+     - ``chip_reset``, ``chip_reset_first`` and ``chip_spy_reset`` hit all
+       three points. ``inst_reset``, ``chip_soft_output``,
+       ``chip_soft_window`` and the three ``chip_soft_apb_reset`` runs hit
        ``c_link_reset_open`` and ``c_event_reset_in_window``, and
-       ``chip_soft_window`` hits ``c_event_reset_in_window``.
+       ``chip_commit_soft`` hits ``c_event_reset_in_window``.
      - ``c_link_reset_open``, ``c_event_reset_in_window``,
        ``c_collector_reset_in_output``
    * - Each reset of the instance alone, ``rst_n`` and ``presetn`` in
