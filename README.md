@@ -216,3 +216,5 @@ hangs the block.
 | Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
 | A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count, so a swap of the two lowest pT bits of the first muon at the muon store passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon`, but other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
+| Two layout rows predate the flops on the regionizer boundary | `brm_event_seq` has since gained the three `load_pop` flops of the bank pops, and the store of `brm_region_out.mu` now sends out the next value of its overrun flag. Neither has been laid out again, so their rows in the layout table are from the RTL before that change. |
+| The chip testbench checks the reset landing rule of IRQ_STATUS for soft resets only | Its model sets a bit for a count that `rst_n` removes in its landing cycle, as the interface states, but no chip test places `rst_n` next to a landing count. No chip test raises ORDER_ERRORS (bit 9), and TM_ERRORS (bit 8) is never set next to a read, a soft reset or an `s_apb_presetn` edge. |
