@@ -1191,7 +1191,9 @@ minutes for its last M1 spacing violations. ``brm_region_out.mu`` finishes
 about a minute inside its 4800 s. ``brm_ingress`` takes about 96 minutes
 (7200 s), ``brm_ingress.mu`` 6,685 s (10,800 s) and ``brm_packer`` 186 minutes
 (14,400 s). ``brm_region_out.clu`` has 10,800 s, because at 40% its flow up to
-global routing takes about 40 minutes and its detailed routing over an hour.
+global routing takes about 55 minutes and its detailed routing 47 minutes
+with four threads, in six passes (15,533, 3,425, 3,027, 173, 10 and 0
+violations) and up to 11.5 GB.
 
 Sign-off
 ~~~~~~~~
@@ -1241,8 +1243,8 @@ The router is deterministic, so its passes repeat those of the stopped run.
 The unit is then signed off with the command that ``syn/pnr.sh`` uses (the
 flow's ``run`` target with ``syn/signoff.tcl``), and ``syn/pnr.sh --report``
 prints its row like any other. The rows of ``brm_tm_lane``,
-``brm_pf_builder.small`` and ``brm_pu_back`` come from detailed routing
-resumed in this way, so the whole flow of these units has not been shown to
+``brm_pf_builder.small``, ``brm_pu_back`` and ``brm_region_out.clu`` come
+from detailed routing resumed in this way, so the whole flow of these units has not been shown to
 finish within its limit in one run. ``brm_sort_layer`` and
 ``brm_ingress.mu`` ran with their time-out lifted and were signed off in the
 same way afterwards, and ``brm_packer`` ran without a time-out. Their limits
@@ -1255,11 +1257,10 @@ The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_spy.small`` and
-``brm_region_out.clu`` were laid out on this tree. The RTL of every other
-unit that passes has changed only in comments since its run, except
-``brm_event_seq``, which has gained the three ``load_pop`` flops of the bank
-pops, and ``brm_region_out.mu``, whose store now sends out the next value of
-its overrun flag (see Boundary of the regionizer). These two have not been
+``brm_region_out.clu`` and ``brm_event_seq`` were laid out on this tree.
+The RTL of every other unit that passes has changed only in comments since
+its run, except ``brm_region_out.mu``, whose store now sends out the next
+value of its overrun flag (see Boundary of the regionizer). It has not been
 laid out again.
 
 .. list-table::
@@ -1401,12 +1402,12 @@ laid out again.
      - 0
      - pass
    * - ``brm_event_seq``
-     - 2,858
-     - 1021.9
+     - 2,856
+     - 1034.1
      - 42%
-     - 1022.5 / 1287.9
-     - 50.2 / 32.1
-     - 2,966
+     - 1006.3 / 1288.9
+     - 45.5 / 32.0
+     - 2,964
      - 0
      - pass
    * - ``brm_concentrator``
@@ -1536,14 +1537,14 @@ laid out again.
      - –
      - not run
    * - ``brm_region_out.clu``
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
+     - 30,758
+     - 10986.0
+     - 41%
+     - 319.7 / 1213.2
+     - 56.6 / 35.9
+     - 30,904
+     - 0
+     - pass
    * - ``brm_trunc_store``
      - –
      - –
@@ -1553,6 +1554,16 @@ laid out again.
      - –
      - –
      - stopped in detailed routing
+
+Three units of the list have no sign-off. ``brm_trunc_store`` was stopped
+in its first pass of detailed routing (see Worst path of the truncating
+store). ``brm_pipe_load`` has not been run on this tree. On the tree before
+the unused bank pop outputs of the load stage were removed, at 7% with spread
+pins, it had +435.0 ps of setup slack and no hold violation after placement
+on estimated wires, and that run was stopped there for time.
+``brm_tm_collector`` has not been run. A unit of 30,000 cells needs one to
+two hours of flow and 11 to 17 GB in its detailed router, so only one such
+router fits the 24 GB of our build machine at a time.
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
