@@ -151,7 +151,8 @@ In a two-core ``.ci/run`` of an earlier tree (67.8 minutes), the largest costs
 are the top-level test runs (about 45 CPU-minutes, with the 3,200-event
 throughput run and the two accuracy runs), the instance and chip testbench
 builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes
-with their builds).
+with their builds). A whole run of this tree on six cores, beside one layout
+run, took 23.5 minutes and 94.0 CPU-minutes.
 
 Random draws
 ------------
