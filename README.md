@@ -205,7 +205,7 @@ hangs the block.
 | `make pnr` has signed off 28 of the 31 units of its list | `brm_trunc_store`, at the 20% utilization, spread pins and 0.30 placement density that `brm_concentrator` needed, routes globally without overflow, but its worst setup slack on global-routing parasitics is -9.9 ps, from the bundle input through the pT compare and the rank count of the one-cycle merge into the list register. Its first pass of detailed routing reached 90% with 14,483 violations, and the router had grown to 16.7 GB when it was stopped. Registering the compare results before the insert select would split that path (see `doc/timing.rst`, Worst path of the truncating store). `brm_pipe_load` has not been run on this tree. On the tree before the unused bank pop outputs were removed it had +435.0 ps of setup slack and no hold violation after placement at 7% with spread pins. `brm_tm_collector` has not been run. A unit of 30,000 cells needs one to two hours of flow and 11 to 17 GB in its detailed router, so only one such router fits our 24 GB build machine at a time. `brm_spy.small` lays out every kind of logic of the spy (state machine, capture, playback, start-row flops, discard counter and register window) with 5 links on two macros, and it leaves out four macros and the capture, playback and flop rows of 16 links, which repeat its own but load the start offset and the row-load enables about four times as heavily. |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
-| The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,825,590 cells) has not run it. |
+| The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,882,202 cells) has not run it. |
 | `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
 | `.ci/run` takes more than half an hour on two cores | The whole run took 23.5 minutes and 94.0 CPU-minutes on six cores beside a layout run. On two cores an earlier tree took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated since the longer `chip_soft_apb_reset` runs. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (see `doc/verification.rst`, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (see `doc/testplan.rst`, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
