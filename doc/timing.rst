@@ -1257,11 +1257,9 @@ The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_spy.small`` and
-``brm_region_out.clu`` and ``brm_event_seq`` were laid out on this tree.
-The RTL of every other unit that passes has changed only in comments since
-its run, except ``brm_region_out.mu``, whose store now sends out the next
-value of its overrun flag (see Boundary of the regionizer). It has not been
-laid out again.
+``brm_region_out.clu``, ``brm_region_out.mu`` and ``brm_event_seq`` were
+laid out on this tree. The RTL of every other unit that passes has changed
+only in comments since its run.
 
 .. list-table::
    :header-rows: 1
@@ -1438,12 +1436,12 @@ laid out again.
      - 0
      - pass
    * - ``brm_region_out.mu``
-     - 6,892
-     - 2532.9
+     - 6,869
+     - 2535.6
      - 42%
-     - 1151.3 / 1611.9
-     - 54.2 / 36.4
-     - 6,949
+     - 1072.8 / 1299.8
+     - 55.7 / 35.0
+     - 6,922
      - 0
      - pass
    * - ``brm_sort_layer``

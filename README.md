@@ -137,7 +137,7 @@ from this tree's only in comments.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of this tree (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of the earlier tree named above: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 28 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_trunc_store` was stopped in detailed routing, `brm_pipe_load` has not been run on this tree and `brm_tm_collector` has not been run (see known issues). `brm_spy.small`, `brm_region_out.clu` and `brm_event_seq` were laid out on this tree. | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 28 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_trunc_store` was stopped in detailed routing, `brm_pipe_load` has not been run on this tree and `brm_tm_collector` has not been run (see known issues). `brm_spy.small`, `brm_region_out.clu`, `brm_region_out.mu` and `brm_event_seq` were laid out on this tree. | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME, beside one layout run: 23.5 minutes and 94.0 CPU-minutes (5,260 s user and 376 s system), passing: 38 of 38 tests, coverage, 54 mutants killed and 4 proved equivalent, 23 proof tasks. On two cores an earlier tree, before the interrupt edge cases of `chip_soft_apb_reset` and the regionizer's single-type overrun cases, took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -154,10 +154,10 @@ others.
 
 The units were laid out by `make pnr` (`syn/pnr.sh`, which prints one result
 line per unit). Setup and hold are the worst slack at the slow (WC) and fast
-(BC) corner on extracted parasitics. `brm_spy.small`, `brm_region_out.clu`
-and `brm_event_seq` were laid out on this tree. Since the runs of the others
-their RTL has changed only in comments, except `brm_region_out.mu` (see known
-issues), and `doc/timing.rst` says how each unit was run.
+(BC) corner on extracted parasitics. `brm_spy.small`, `brm_region_out.clu`,
+`brm_region_out.mu` and `brm_event_seq` were laid out on this tree. Since the
+runs of the others their RTL has changed only in comments, and
+`doc/timing.rst` says how each unit was run.
 
 | Unit | Cells | Core area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -179,7 +179,7 @@ issues), and `doc/timing.rst` says how each unit was run.
 | `brm_concentrator` | 4,860 | 2587.5 | 22% | 115.1 / 859.6 | 72.4 / 36.5 | 5,568 | 0 | pass |
 | `brm_pu_sum` | 6,063 | 1899.0 | 45% | 1562.3 / 1795.6 | 66.4 / 36.0 | 7,191 | 0 | pass |
 | `brm_pu_lane` | 6,598 | 2016.1 | 40% | 699.3 / 1398.8 | 62.9 / 35.4 | 6,681 | 0 | pass |
-| `brm_region_out.mu` | 6,892 | 2532.9 | 42% | 1151.3 / 1611.9 | 54.2 / 36.4 | 6,949 | 0 | pass |
+| `brm_region_out.mu` | 6,869 | 2535.6 | 42% | 1072.8 / 1299.8 | 55.7 / 35.0 | 6,922 | 0 | pass |
 | `brm_sort_layer` | 10,569 | 5251.6 | 18% | 685.5 / 1133.5 | 131.9 / 63.0 | 12,233 | 0 | pass |
 | `brm_ingress.mu` | 7,898 | 2780.6 | 41% | 854.0 / 1479.0 | 47.1 / 39.0 | 7,917 | 0 | pass |
 | `brm_tm_lane` | 11,593 | 9042.9 | 22% | 1449.7 / 1814.2 | 13.7 / 10.8 | 12,821 | 0 | pass |
@@ -217,5 +217,4 @@ hangs the block.
 | Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
 | A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count, so a swap of the two lowest pT bits of the first muon at the muon store passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon`, but other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
-| The layout row of `brm_region_out.mu` predates the flops on the regionizer boundary | Its store now sends out the next value of its overrun flag, and the unit has not been laid out again, so its row is from the RTL before that change. |
 | The chip testbench checks the reset landing rule of IRQ_STATUS for soft resets only | Its model sets a bit for a count that `rst_n` removes in its landing cycle, as the interface states, but no chip test places `rst_n` next to a landing count. No chip test raises ORDER_ERRORS (bit 9), and TM_ERRORS (bit 8) is never set next to a read, a soft reset or an `s_apb_presetn` edge. |
