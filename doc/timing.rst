@@ -1533,7 +1533,7 @@ only in comments since its run.
      - –
      - –
      - –
-     - not run
+     - detailed router out of memory
    * - ``brm_region_out.clu``
      - 30,758
      - 10986.0
@@ -1559,9 +1559,16 @@ store). ``brm_pipe_load`` has not been run on this tree. On the tree before
 the unused bank pop outputs of the load stage were removed, at 7% with spread
 pins, it had +435.0 ps of setup slack and no hold violation after placement
 on estimated wires, and that run was stopped there for time.
-``brm_tm_collector`` has not been run. A unit of 30,000 cells needs one to
-two hours of flow and 11 to 17 GB in its detailed router, so only one such
-router fits the 24 GB of our build machine at a time.
+``brm_tm_collector`` at 9% reached global routing in about 30 minutes with
+no overflow, 12.1% of the routing resources in use (24.3% of M2) and
++1194.6 ps of setup slack on global-routing parasitics. Its die is large for
+its cells, and with four threads the detailed router passed 14 GB within two
+minutes of its first pass and was stopped by the kernel at 24.4 GB, on a
+machine with nothing else running. Fewer router threads, or spread pins on
+a smaller die, should bring it down. A unit of 30,000 cells at normal
+utilization needs one to two hours of flow and 11 to 17 GB in its detailed
+router, so only one such router fits the 24 GB of our build machine at a
+time.
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow

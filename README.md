@@ -137,7 +137,7 @@ from this tree's only in comments.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of this tree (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of the earlier tree named above: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 28 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_trunc_store` was stopped in detailed routing, `brm_pipe_load` has not been run on this tree and `brm_tm_collector` has not been run (see known issues). `brm_spy.small`, `brm_region_out.clu`, `brm_region_out.mu` and `brm_event_seq` were laid out on this tree. | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 28 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_trunc_store` was stopped in detailed routing, `brm_pipe_load` has not been run on this tree and the detailed router of `brm_tm_collector` ran out of memory (see known issues). `brm_spy.small`, `brm_region_out.clu`, `brm_region_out.mu` and `brm_event_seq` were laid out on this tree. | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME, beside one layout run: 23.5 minutes and 94.0 CPU-minutes (5,260 s user and 376 s system), passing: 38 of 38 tests, coverage, 54 mutants killed and 4 proved equivalent, 23 proof tasks. On two cores an earlier tree, before the interrupt edge cases of `chip_soft_apb_reset` and the regionizer's single-type overrun cases, took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -189,7 +189,7 @@ runs of the others their RTL has changed only in comments, and
 | `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
 | `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
 | `brm_pipe_load` | – | – | – | – | – | – | – | not run on this tree |
-| `brm_tm_collector` | – | – | – | – | – | – | – | not run |
+| `brm_tm_collector` | – | – | – | – | – | – | – | detailed router out of memory |
 | `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass |
 | `brm_trunc_store` | – | – | – | – | – | – | – | stopped in detailed routing |
 
@@ -202,7 +202,7 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 28 of the 31 units of its list | `brm_trunc_store`, at the 20% utilization, spread pins and 0.30 placement density that `brm_concentrator` needed, routes globally without overflow, but its worst setup slack on global-routing parasitics is -9.9 ps, from the bundle input through the pT compare and the rank count of the one-cycle merge into the list register. Its first pass of detailed routing reached 90% with 14,483 violations, and the router had grown to 16.7 GB when it was stopped. Registering the compare results before the insert select would split that path (see `doc/timing.rst`, Worst path of the truncating store). `brm_pipe_load` has not been run on this tree. On the tree before the unused bank pop outputs were removed it had +435.0 ps of setup slack and no hold violation after placement at 7% with spread pins. `brm_tm_collector` has not been run. A unit of 30,000 cells needs one to two hours of flow and 11 to 17 GB in its detailed router, so only one such router fits our 24 GB build machine at a time. `brm_spy.small` lays out every kind of logic of the spy (state machine, capture, playback, start-row flops, discard counter and register window) with 5 links on two macros, and it leaves out four macros and the capture, playback and flop rows of 16 links, which repeat its own but load the start offset and the row-load enables about four times as heavily. |
+| `make pnr` has signed off 28 of the 31 units of its list | `brm_trunc_store`, at the 20% utilization, spread pins and 0.30 placement density that `brm_concentrator` needed, routes globally without overflow, but its worst setup slack on global-routing parasitics is -9.9 ps, from the bundle input through the pT compare and the rank count of the one-cycle merge into the list register. Its first pass of detailed routing reached 90% with 14,483 violations, and the router had grown to 16.7 GB when it was stopped. Registering the compare results before the insert select would split that path (see `doc/timing.rst`, Worst path of the truncating store). `brm_pipe_load` has not been run on this tree. On the tree before the unused bank pop outputs were removed it had +435.0 ps of setup slack and no hold violation after placement at 7% with spread pins. `brm_tm_collector` at 9% routes globally without overflow with +1194.6 ps of setup slack on global-routing parasitics, but its detailed router, with four threads on its large die, was stopped by the kernel at 24.4 GB in its first pass. A unit of 30,000 cells at normal utilization needs one to two hours of flow and 11 to 17 GB in its detailed router, so only one such router fits our 24 GB build machine at a time. `brm_spy.small` lays out every kind of logic of the spy (state machine, capture, playback, start-row flops, discard counter and register window) with 5 links on two macros, and it leaves out four macros and the capture, playback and flop rows of 16 links, which repeat its own but load the start offset and the row-load enables about four times as heavily. |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,882,202 cells) has not run it. |
