@@ -29,11 +29,15 @@ next_id=$(( $( (grep -v '^id' "$table" 2>/dev/null || true) | cut -f1 | sort -n 
 [[ -s $table ]] || printf 'id\ttest\tfile\tline\tclass\told\tnew\n' > "$table"
 
 have_control=0; have_data=0
-# A declaration is a candidate only when it assigns an expression
+# A declaration is a candidate only when it assigns an expression. A line that
+# already has a row is not drawn again, because the operator list would give it
+# the same fault.
 candidates=$(for f in "$@"; do
   grep -n '' "$f" | grep -vE '^[0-9]+:\s*(//|`|input|output|module|localparam|parameter|genvar|for )' \
     | grep -vE '^[0-9]+:\s*(wire|reg )[^=]*$' | sed "s|^|$f:|"
-done | shuf)
+done | awk -v table="$table" '
+  BEGIN { while ((getline row < table) > 0) { split(row, field, "\t"); taken[field[3] ":" field[4]] = 1 } }
+  { split($0, place, ":"); if (!((place[1] ":" place[2]) in taken)) print }' | shuf)
 
 while IFS= read -r entry; do
   [[ $have_control -ge $want_control && $have_data -ge $want_data ]] && break
