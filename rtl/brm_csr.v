@@ -1,7 +1,7 @@
 `include "brm_defs.vh"
 
-// s_apb_pprot is ignored by design. Verible cannot parse a pragma inside the
-// port list, so the slang unused-port check is off for this whole module.
+// Verible cannot parse a pragma inside the port list, so the slang unused-port
+// check is off for this whole module, for s_apb_pprot.
 // verilog_format: off
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-port"
@@ -332,6 +332,7 @@ module brm_csr (
 
   assign status_write = chip_write && (addr_word == WORD_IRQ_STATUS);
   assign mask_write   = chip_write && (addr_word == WORD_IRQ_MASK);
+
   always @(*) begin
     irq_set                  = {IRQ_W{1'b0}};
     irq_set[N_INST-1:0]      = ev_inst_flagged;

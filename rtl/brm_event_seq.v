@@ -87,7 +87,6 @@ module brm_event_seq (
   localparam [1:0] LOAD_SLOT1 = 2'd1;
   localparam [1:0] LOAD_SLOT2 = 2'd2;
 
-
   // Newest event
   reg  [        AGE_W-1:0] age_reg;
   reg  [        AGE_W-1:0] age_next;

@@ -1,10 +1,10 @@
 `include "brm_defs.vh"
 
-// Object link receiver. We register the link beat and run the packet state
-// machine on it against the event windows from brm_event_seq, so every rx_*
-// input describes the beat in the input register. Objects leave with their
-// position, and exactly one close marker leaves per armed event. CRC, framing
-// and id errors are sticky flags for the event and are cleared by rx_start.
+// Object link receiver. We register each link beat and run the packet state
+// machine on the registered beat, so every rx_* window input from
+// brm_event_seq describes the beat in the input register. Objects leave with
+// their position, one close marker leaves per armed event, and CRC, framing and
+// id errors stay set until the next rx_start.
 module brm_link_rx #(
     parameter MAX_OBJ = 20
 ) (

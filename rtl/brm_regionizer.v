@@ -281,5 +281,4 @@ module brm_regionizer #(
     end
   endgenerate
 
-
 endmodule

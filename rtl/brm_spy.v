@@ -2,13 +2,13 @@
 
 // Spy and playback memory of one instance. A capture writes the beats of the
 // next event on every link into one row per cycle from T0, and a playback
-// replaces the links of the next N events with the stored rows, counting the
-// live beats it drops. Rows 1 to 7 are also copied into flops when a playback
-// is armed, because a late start needs its own row in the start cycle, and the
-// register bus reaches one 32-bit word at a time while the spy is idle, with a
-// read-modify-write because the macro has no write mask. Fewer links than the
-// default are for layout at reduced size only.
+// replaces the links of the next N events with the stored rows and counts the
+// live beats it drops. Rows 1 to 7 are also held in flops while a playback is
+// armed, because a late start needs its own row in the start cycle. While the
+// spy is idle, the register bus reaches one 32-bit word at a time by
+// read-modify-write, since the macro has no write mask.
 module brm_spy #(
+    // Fewer links only for layout at reduced size
     parameter N_LINKS = `BRM_N_LINKS
 ) (
     input wire clk,

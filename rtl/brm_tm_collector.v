@@ -1,8 +1,7 @@
 `include "brm_defs.vh"
 
-// s_cand_tlast is ignored because TLAST is made from our own beat count.
 // Verible cannot parse a pragma inside the port list, so the slang unused-port
-// check is off for this whole module.
+// check is off for this whole module, for s_cand_tlast.
 // verilog_format: off
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-port"

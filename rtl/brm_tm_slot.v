@@ -27,37 +27,37 @@ module brm_tm_slot (
   localparam OFFSET_W = `BRM_OFFSET_W;
   localparam COUNT_W = 6;
   localparam QUIET_W = 4;
-  localparam ERRS_W = 2;
+  localparam PERIODS_W = 2;
   localparam [COUNT_W-1:0] PERIOD = `BRM_EVENT_PERIOD;
   localparam [COUNT_W-1:0] LAST_COUNT = `BRM_EVENT_PERIOD - 1;
   localparam [COUNT_W-1:0] HDR_WINDOW = `BRM_HDR_WINDOW;
   localparam [COUNT_W-1:0] EVT_LAST = `BRM_EVT_WINDOW - 1;
   localparam [QUIET_W-1:0] QUIET_MIN = `BRM_HDR_WINDOW;
-  localparam [ERRS_W-1:0] UNLOCK_ERRS = 2'd3;
+  localparam [PERIODS_W-1:0] UNLOCK_PERIODS = 2'd3;
   localparam [ID_W-1:0] ID_STEP = `BRM_N_SLOTS;
 
-  reg                 locked_reg;
-  reg  [ COUNT_W-1:0] count_reg;
-  reg                 claimed_reg;
-  reg  [ N_LANES-1:0] owner_reg;
-  reg  [    ID_W-1:0] expect_reg;
-  reg  [    ID_W-1:0] cand_reg;
-  reg                 cand_valid_reg;
-  reg  [ QUIET_W-1:0] quiet_reg;
-  reg  [ COUNT_W-1:0] since_reg;
-  reg  [  ERRS_W-1:0] errs_reg;
-  reg                 offgrid_reg;
-  reg                 check_reg;
-  reg  [    ID_W-1:0] check_id_reg;
-  reg                 evt_valid_reg;
-  reg  [    ID_W-1:0] evt_id_reg;
-  reg  [OFFSET_W-1:0] evt_offset_reg;
+  reg                  locked_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+  reg                  claimed_reg;
+  reg  [  N_LANES-1:0] owner_reg;
+  reg  [     ID_W-1:0] expect_reg;
+  reg  [     ID_W-1:0] resync_id_reg;
+  reg                  resync_valid_reg;
+  reg  [  QUIET_W-1:0] quiet_reg;
+  reg  [  COUNT_W-1:0] since_reg;
+  reg  [PERIODS_W-1:0] empty_periods_reg;
+  reg                  offgrid_reg;
+  reg                  check_reg;
+  reg  [     ID_W-1:0] check_id_reg;
+  reg                  evt_valid_reg;
+  reg  [     ID_W-1:0] evt_id_reg;
+  reg  [ OFFSET_W-1:0] evt_offset_reg;
 
   // Windows
-  wire                in_window = locked_reg & (count_reg < HDR_WINDOW) & ~claimed_reg;
-  wire                can_lock = ~locked_reg & (quiet_reg >= QUIET_MIN) & (since_reg >= PERIOD);
-  wire                grid_end = locked_reg & (count_reg == LAST_COUNT);
-  wire                off_window = locked_reg & (count_reg >= HDR_WINDOW);
+  wire                 in_window = locked_reg & (count_reg < HDR_WINDOW) & ~claimed_reg;
+  wire                 can_lock = ~locked_reg & (quiet_reg >= QUIET_MIN) & (since_reg >= PERIOD);
+  wire                 grid_end = locked_reg & (count_reg == LAST_COUNT);
+  wire                 off_window = locked_reg & (count_reg >= HDR_WINDOW);
 
   assign m_eligible = in_window | can_lock;
 
@@ -83,16 +83,16 @@ module brm_tm_slot (
   wire claim = |grant;
   wire lock = claim & ~locked_reg;
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
-  wire unlock = grid_end & empty_period & (errs_reg == UNLOCK_ERRS - 2'd1);
+  wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
 
   // Grid and lock state
   always @(posedge clk) begin
     if (!rst_n) begin
-      locked_reg  <= 1'b0;
-      count_reg   <= {COUNT_W{1'b0}};
-      claimed_reg <= 1'b0;
-      errs_reg    <= {ERRS_W{1'b0}};
-      offgrid_reg <= 1'b0;
+      locked_reg        <= 1'b0;
+      count_reg         <= {COUNT_W{1'b0}};
+      claimed_reg       <= 1'b0;
+      empty_periods_reg <= {PERIODS_W{1'b0}};
+      offgrid_reg       <= 1'b0;
     end else begin
       if (lock) begin
         locked_reg <= 1'b1;
@@ -113,9 +113,9 @@ module brm_tm_slot (
       end
 
       if (lock || (grid_end && !empty_period)) begin
-        errs_reg <= {ERRS_W{1'b0}};
+        empty_periods_reg <= {PERIODS_W{1'b0}};
       end else if (grid_end) begin
-        errs_reg <= unlock ? {ERRS_W{1'b0}} : errs_reg + 1'b1;
+        empty_periods_reg <= unlock ? {PERIODS_W{1'b0}} : empty_periods_reg + 1'b1;
       end
 
       if (lock || grid_end) begin
@@ -161,15 +161,15 @@ module brm_tm_slot (
   // later to keep the compare and add off the claim path.
   always @(posedge clk) begin
     if (!rst_n) begin
-      check_reg      <= 1'b0;
-      cand_valid_reg <= 1'b0;
+      check_reg        <= 1'b0;
+      resync_valid_reg <= 1'b0;
     end else begin
       check_reg <= claim & locked_reg;
 
       if (lock || unlock || (grid_end && !claimed_reg)) begin
-        cand_valid_reg <= 1'b0;
+        resync_valid_reg <= 1'b0;
       end else if (check_reg) begin
-        cand_valid_reg <= (check_id_reg != expect_reg);
+        resync_valid_reg <= (check_id_reg != expect_reg);
       end
     end
   end
@@ -183,12 +183,12 @@ module brm_tm_slot (
       expect_reg <= grant_id;
     end else if (grid_end) begin
       expect_reg <= expect_reg + ID_STEP;
-    end else if (check_reg && check_id_reg != expect_reg && cand_valid_reg && check_id_reg == cand_reg) begin
+    end else if (check_reg && check_id_reg != expect_reg && resync_valid_reg && check_id_reg == resync_id_reg) begin
       expect_reg <= check_id_reg;
     end
 
     if (check_reg) begin
-      cand_reg <= check_id_reg + ID_STEP;
+      resync_id_reg <= check_id_reg + ID_STEP;
     end
   end
 

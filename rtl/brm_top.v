@@ -16,7 +16,7 @@ module brm_top (
     output wire [            `BRM_N_LANES*`BRM_N_LINKS-1:0] s_axis_link_tready,
 
     // Output lanes, lane s stream p at index 6 x s + p
-    output wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_DATA_W-1:0] m_axis_cand_tdata,
+    output wire [ `BRM_N_INST*`BRM_N_STREAMS*`BRM_DATA_W-1:0] m_axis_cand_tdata,
     output wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tvalid,
     output wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tlast,
     output wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] m_axis_cand_tuser,
@@ -43,48 +43,48 @@ module brm_top (
   localparam TUSER_W = `BRM_TUSER_W;
 
   // Distributor to instances
-  wire [N_INST*N_LINKS*DATA_W-1:0] link_tdata;
-  wire [       N_INST*N_LINKS-1:0] link_tvalid;
-  wire [       N_INST*N_LINKS-1:0] link_tlast;
-  wire [                N_INST-1:0] evt_valid;
-  wire [    N_INST*`BRM_ID_W-1:0] evt_id;
-  wire [N_INST*`BRM_OFFSET_W-1:0] evt_offset;
-  wire [                N_INST-1:0] sched_valid;
-  wire [    N_INST*`BRM_ID_W-1:0] sched_id;
-  wire [N_INST*`BRM_OFFSET_W-1:0] sched_offset;
-  wire                              ev_tm_error;
-  wire [                       6:0] ev_discard_cnt;
+  wire [   N_INST*N_LINKS*DATA_W-1:0] link_tdata;
+  wire [          N_INST*N_LINKS-1:0] link_tvalid;
+  wire [          N_INST*N_LINKS-1:0] link_tlast;
+  wire [                  N_INST-1:0] evt_valid;
+  wire [        N_INST*`BRM_ID_W-1:0] evt_id;
+  wire [    N_INST*`BRM_OFFSET_W-1:0] evt_offset;
+  wire [                  N_INST-1:0] sched_valid;
+  wire [        N_INST*`BRM_ID_W-1:0] sched_id;
+  wire [    N_INST*`BRM_OFFSET_W-1:0] sched_offset;
+  wire                                ev_tm_error;
+  wire [                         6:0] ev_discard_cnt;
 
   // Instances to collector
-  wire [N_INST*N_STREAMS*DATA_W-1:0] cand_tdata;
-  wire [       N_INST*N_STREAMS-1:0] cand_tvalid;
-  wire [       N_INST*N_STREAMS-1:0] cand_tlast;
+  wire [ N_INST*N_STREAMS*DATA_W-1:0] cand_tdata;
+  wire [        N_INST*N_STREAMS-1:0] cand_tvalid;
+  wire [        N_INST*N_STREAMS-1:0] cand_tlast;
   wire [N_INST*N_STREAMS*TUSER_W-1:0] cand_tuser;
   wire                                ev_subst;
   wire                                ev_order_error;
 
   // Register bus
-  wire [                N_INST-1:0] reg_wr;
-  wire [                N_INST-1:0] reg_rd;
-  wire [  `BRM_REG_ADDR_W-1:0] reg_addr;
-  wire [                    31:0] reg_wdata;
-  wire [                     3:0] reg_strb;
-  wire [           N_INST*32-1:0] reg_rdata;
-  wire [                N_INST-1:0] reg_ready;
-  wire [                N_INST-1:0] reg_error;
-  wire                              commit_req;
-  wire [                N_INST-1:0] commit_ack;
-  wire [                N_INST-1:0] soft_reset;
-  wire [                N_INST-1:0] cnt_clear;
-  wire [                N_INST-1:0] inst_flagged;
+  wire [                  N_INST-1:0] reg_wr;
+  wire [                  N_INST-1:0] reg_rd;
+  wire [         `BRM_REG_ADDR_W-1:0] reg_addr;
+  wire [                        31:0] reg_wdata;
+  wire [                         3:0] reg_strb;
+  wire [               N_INST*32-1:0] reg_rdata;
+  wire [                  N_INST-1:0] reg_ready;
+  wire [                  N_INST-1:0] reg_error;
+  wire                                commit_req;
+  wire [                  N_INST-1:0] commit_ack;
+  wire [                  N_INST-1:0] soft_reset;
+  wire [                  N_INST-1:0] cnt_clear;
+  wire [                  N_INST-1:0] inst_flagged;
 
   // Resets
-  wire [                N_INST-1:0] inst_rst_n;
-  wire                              cfg_rst_n;
+  wire [                  N_INST-1:0] inst_rst_n;
+  wire                                cfg_rst_n;
 
   // The active configuration loads its defaults only while both resets are
   // asserted, so neither reset alone changes what the instances run.
-  assign cfg_rst_n = rst_n | s_apb_presetn;
+  assign cfg_rst_n  = rst_n | s_apb_presetn;
 
   // Each instance registers its own copies of this request, one per unit,
   // so an instance is in reset from the cycle after the request.
