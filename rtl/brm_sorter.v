@@ -2,12 +2,11 @@
 
 // Top-16 bitonic sorter of one region. Keys are {wpt, inverted candidate
 // index}, zero for a candidate that is not eligible, so ties go to the lower
-// index and the index can be read back from the key. One pipelined bitonic
-// sort of 16 takes the three groups of 16 candidates one after another, and
-// its last four layers, a bitonic merge, also take the half-cleaned pair of
-// groups 0 and 1 and then of that result and group 2, which leaves the top
-// 16. The records are then fetched by index, two a cycle, over the last eight
-// cycles of the input window.
+// index and the index can be read back from the key. One pipelined sort of 16
+// takes the three groups of 16 in turn, and its last four layers (a bitonic
+// merge) also merge the half-cleaned groups 0 and 1, then that result with
+// group 2, to leave the top 16. The records are then fetched by index, two a
+// cycle, over the last eight cycles of the input window.
 module brm_sorter (
     input  wire                                    clk,
     input  wire                                    rst_n,
