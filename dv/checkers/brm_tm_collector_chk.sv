@@ -44,8 +44,10 @@ module brm_tm_collector_chk (
 
   a_reset_quiet :
   assert property (!rst_n |=> m_axis_cand_tvalid == '0);
+
   a_subst_pending :
   assert property (disable iff (!rst_n) subst_pending != 4'hF);
+
   a_order_pending :
   assert property (disable iff (!rst_n) order_pending != 4'hF);
 
@@ -108,29 +110,35 @@ module brm_tm_collector_chk (
       // Exactly 48 beats per event at the fixed latency, TLAST on beat 47
       a_event_beats :
       assert property (disable iff (!rst_n) valid == {N_STREAMS{head_beat}});
+
       a_event_last :
       assert property (disable iff (!rst_n) last == {N_STREAMS{head_last}});
 
       // Streams of a lane are beat-aligned
       a_aligned :
       assert property (disable iff (!rst_n) valid == '0 || valid == '1);
+
       a_last_aligned :
       assert property (disable iff (!rst_n) last == '0 || last == '1);
+
       a_last_valid :
       assert property (disable iff (!rst_n) (last & ~valid) == '0);
 
       // Every event is 48 consecutive beats with TLAST on the last
       a_last_beat :
       assert property (disable iff (!rst_n) valid[0] |-> (last[0] == (beat == `BRM_OUT_BEATS - 1)));
+
       a_no_gap :
       assert property (disable iff (!rst_n) open |-> valid[0]);
 
       // Schedule queue and event overlap
       a_fifo_depth :
       assert property (disable iff (!rst_n) fifo_count[s*4+:4] <= DEPTH);
+
       a_fifo_push :
       assert property (disable iff (!rst_n)
           fifo_count[s*4+:4] == DEPTH |=> fifo_count[s*4+:4] <= DEPTH);
+
       a_due_idle :
       assert property (disable iff (!rst_n) due[s] |-> !busy[s]);
 
@@ -222,6 +230,7 @@ module brm_tm_collector_chk (
 
       a_subst_counted :
       assert property (disable iff (!rst_n) subst_q == exp_subst);
+
       a_order_counted :
       assert property (disable iff (!rst_n) order_q == exp_order);
 
@@ -233,10 +242,13 @@ module brm_tm_collector_chk (
         wire [ USER_W-1:0] user = m_axis_cand_tuser[(s*N_STREAMS+p)*USER_W+:USER_W];
         wire [ DATA_W-1:0] data = m_axis_cand_tdata[(s*N_STREAMS+p)*DATA_W+:DATA_W];
         wire [FLAGS_W-1:0] kept_flags = first_beat ? '0 : last_flags[p];
+
         a_subst_error :
         assert property (disable iff (!rst_n) valid[p] && user[32+`BRM_FLAG_SUBST] |-> user[32+`BRM_FLAG_ERROR]);
+
         a_event_id :
         assert property (disable iff (!rst_n) head_beat |-> user[`BRM_TUSER_ID] == event_id[0]);
+
         a_same_id :
         assert property (disable iff (!rst_n) valid[p] |-> user[`BRM_TUSER_ID] == user0[`BRM_TUSER_ID]);
 
@@ -245,6 +257,7 @@ module brm_tm_collector_chk (
         a_forwarded :
         assert property (disable iff (!rst_n)
             head_beat && !null_beat[p] |-> data == in_data_q2[p] && user == in_user_q2[p]);
+
         a_null :
         assert property (disable iff (!rst_n)
             null_beat[p] |-> data == '0 && user == {kept_flags | SUBST_FLAGS, event_id[0]});

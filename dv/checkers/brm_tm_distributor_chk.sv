@@ -31,8 +31,10 @@ module brm_tm_distributor_chk (
   // Ready and reset
   a_ready :
   assert property (s_axis_link_tready == {N_LANES * `BRM_N_LINKS{rst_n}});
+
   a_reset_quiet :
   assert property (!rst_n |=> m_evt_valid == '0 && m_link_tvalid == '0);
+
   a_discard_range :
   assert property (disable iff (!rst_n) ev_discard_cnt <= N_LANES * `BRM_N_LINKS);
 
@@ -79,6 +81,7 @@ module brm_tm_distributor_chk (
       a_spacing :
       assert property (disable iff (!rst_n)
           m_evt_valid[s] |-> since - int'(offset) + last_offset >= PERIOD);
+
       a_offset :
       assert property (disable iff (!rst_n)
           m_evt_valid[s] |-> m_evt_offset[s*`BRM_OFFSET_W+:`BRM_OFFSET_W] < `BRM_HDR_WINDOW);
@@ -88,6 +91,7 @@ module brm_tm_distributor_chk (
       assert property (disable iff (!rst_n) $onehot0(
           owner[s*N_LANES+:N_LANES] | grant[s*N_LANES+:N_LANES]
       ));
+
       a_no_regrant :
       assert property (disable iff (!rst_n)
           grant[s*N_LANES+:N_LANES] != '0 |-> owner[s*N_LANES+:N_LANES] == '0);

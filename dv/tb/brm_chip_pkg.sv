@@ -936,7 +936,7 @@ package brm_chip_pkg;
       return e;
     endfunction
 
-    local function void begin_event(int lane, longint cycle, bit [47:0] tu);
+    local function void begin_event(int lane, longint cycle, bit [47:0] tuser);
       brm_chip_expect x;
       int e;
       bit [15:0] flags;
@@ -946,14 +946,14 @@ package brm_chip_pkg;
       if (cycle != x.due())
         fail(lane, $sformatf("beat 0 at cycle %0d, expected at grid %0d + %0d = %0d", cycle,
                              x.grid, FirstBeat, x.due()));
-      if (tu[TuserSubst] && !x.must_subst)
-        fail(lane, $sformatf("substituted event (TUSER %012h) where the instance should deliver", tu));
-      if (!tu[TuserSubst] && x.must_subst)
-        fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tu));
+      if (tuser[TuserSubst] && !x.must_subst)
+        fail(lane, $sformatf("substituted event (TUSER %012h) where the instance should deliver", tuser));
+      if (!tuser[TuserSubst] && x.must_subst)
+        fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tuser));
 
-      if (!tu[TuserSubst]) x.delivered = 1;
+      if (!tuser[TuserSubst]) x.delivered = 1;
 
-      if (tu[TuserSubst]) begin
+      if (tuser[TuserSubst]) begin
         count_substituted(cycle);
         count_event(lane, x, predict_counts(lane, x));
         expected[lane] = null;
@@ -965,13 +965,13 @@ package brm_chip_pkg;
         return;
       end
 
-      e = choose_epoch(lane, x.ev, tu[TuserEpoch]);
+      e = choose_epoch(lane, x.ev, tuser[TuserEpoch]);
       if (e < 0) begin
-        expected[lane] = model.predict(x.ev, epoch_cfg[last_epoch[lane]], tu[TuserEpoch]);
+        expected[lane] = model.predict(x.ev, epoch_cfg[last_epoch[lane]], tuser[TuserEpoch]);
         e = epochs[lane].position(x.ev.start_cycle + DistStages);
         fail(lane, $sformatf(
      "epoch parity %0d not expected: start at the instance in cycle %0d uses copy %0d made at cycle %0d, lane at copy %0d",
-     tu[TuserEpoch],
+     tuser[TuserEpoch],
      x.ev.start_cycle + DistStages,
      e,
      epochs[lane].copy_at(e),
@@ -980,8 +980,8 @@ package brm_chip_pkg;
       end
       last_position[lane] = e;
       last_epoch[lane] = epochs[lane].cfg_index[e];
-      parity_seen[tu[TuserEpoch]]++;
-      expected[lane] = model.predict((x.played != null) ? x.played : x.ev, epoch_cfg[last_epoch[lane]], tu[TuserEpoch]);
+      parity_seen[tuser[TuserEpoch]]++;
+      expected[lane] = model.predict((x.played != null) ? x.played : x.ev, epoch_cfg[last_epoch[lane]], tuser[TuserEpoch]);
       if (x.played != null) begin
         expected[lane].flags[`BRM_FLAG_PLAYBACK] = 1;
         events_played++;

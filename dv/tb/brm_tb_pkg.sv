@@ -791,7 +791,7 @@ package brm_tb_pkg;
       int eta;
       int kind;
       int core_r;
-      int nheld;
+      int n_held;
       int pos;
       int last_kept;
       int first_dropped;
@@ -802,7 +802,7 @@ package brm_tb_pkg;
         eta = sext(fwd_obj[i].payload[`BRM_OBJ_ETA], `BRM_ETA_W);
         kind = link_kind(fwd_link[i]);
         core_r = 3 * (q / SectorW) + core_band(eta);
-        nheld = 0;
+        n_held = 0;
         for (int s = 0; s < NSectors; s++) begin
           if (!sector_holds(q, s)) continue;
           for (int b = 0; b < NBands; b++) begin
@@ -812,10 +812,10 @@ package brm_tb_pkg;
             pos = region_list[3*s+b][kind].size();
             while (pos > 0 && ranks_above(o, region_list[3*s+b][kind][pos-1])) pos--;
             region_list[3*s+b][kind].insert(pos, o);
-            nheld++;
+            n_held++;
           end
         end
-        if (nheld >= 1 && nheld <= 4) res.held_by[nheld]++;
+        if (n_held >= 1 && n_held <= 4) res.held_by[n_held]++;
         else res.held_by[0]++;
       end
       for (int r = 0; r < NRegions; r++) begin
@@ -841,13 +841,13 @@ package brm_tb_pkg;
     local function void build_region(int r, brm_cfg cfg, brm_result res);
       int sector;
       int band;
-      int nt;
-      int nc;
-      int nm;
-      int teta[$];
-      int tlp[$];
-      int ceta[$];
-      int clp[$];
+      int n_trk;
+      int n_clu;
+      int n_mu;
+      int trk_eta[$];
+      int trk_lphi[$];
+      int clu_eta[$];
+      int clu_lphi[$];
       int muon_linked[$];
       bit primary[$];
       int nb_eta[$];
@@ -856,11 +856,11 @@ package brm_tb_pkg;
       int w;
       int cluster_of[$];
       int sum[$];
-      int nlinked[$];
+      int n_linked[$];
       int best;
-      longint bestd;
+      longint best_d2;
       longint d2;
-      int mpt;
+      int clu_pt;
       cand_t cands[$];
       cand_t c;
       int pos;
@@ -868,74 +868,75 @@ package brm_tb_pkg;
       bit [46:0] p;
       sector = r / 3;
       band = r % 3;
-      nt = region_list[r][KindTrk].size();
-      nc = region_list[r][KindClu].size();
-      nm = region_list[r][KindMu].size();
+      n_trk = region_list[r][KindTrk].size();
+      n_clu = region_list[r][KindClu].size();
+      n_mu = region_list[r][KindMu].size();
 
-      for (int t = 0; t < nt; t++) begin
+      for (int t = 0; t < n_trk; t++) begin
         p = region_list[r][KindTrk][t].payload;
-        teta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
-        tlp.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
+        trk_eta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
+        trk_lphi.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
         z0 = sext(p[`BRM_OBJ_Z0], `BRM_Z0_W);
-        primary.push_back(is_primary(cfg, z0, teta[t], vertex_z0, vertex_valid));
-        if (!vertex_valid && !is_primary(cfg, z0, teta[t], vertex_z0, 1)) res.tracks_kept_primary++;
+        primary.push_back(is_primary(cfg, z0, trk_eta[t], vertex_z0, vertex_valid));
+        if (!vertex_valid && !is_primary(cfg, z0, trk_eta[t], vertex_z0, 1))
+          res.tracks_kept_primary++;
         muon_linked.push_back(0);
         cluster_of.push_back(-1);
       end
-      for (int k = 0; k < nc; k++) begin
+      for (int k = 0; k < n_clu; k++) begin
         p = region_list[r][KindClu][k].payload;
-        ceta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
-        clp.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
+        clu_eta.push_back(sext(p[`BRM_OBJ_ETA], `BRM_ETA_W));
+        clu_lphi.push_back(region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector));
         sum.push_back(0);
-        nlinked.push_back(0);
+        n_linked.push_back(0);
       end
 
       // Muon to track
-      for (int m = 0; m < nm; m++) begin
-        int meta;
-        int mlp;
+      for (int m = 0; m < n_mu; m++) begin
+        int mu_eta;
+        int mu_lphi;
         p = region_list[r][KindMu][m].payload;
-        meta = sext(p[`BRM_OBJ_ETA], `BRM_ETA_W);
-        mlp = region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector);
+        mu_eta = sext(p[`BRM_OBJ_ETA], `BRM_ETA_W);
+        mu_lphi = region_lphi(phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)), sector);
         best = -1;
-        bestd = 0;
-        for (int t = 0; t < nt; t++) begin
-          d2 = longint'(meta - teta[t]) * longint'(meta - teta[t]) +
-               longint'(mlp - tlp[t]) * longint'(mlp - tlp[t]);
-          if (d2 <= longint'(cfg.muon_cone) && (best < 0 || d2 < bestd)) begin
+        best_d2 = 0;
+        for (int t = 0; t < n_trk; t++) begin
+          d2 = longint'(mu_eta - trk_eta[t]) * longint'(mu_eta - trk_eta[t]) +
+               longint'(mu_lphi - trk_lphi[t]) * longint'(mu_lphi - trk_lphi[t]);
+          if (d2 <= longint'(cfg.muon_cone) && (best < 0 || d2 < best_d2)) begin
             best  = t;
-            bestd = d2;
+            best_d2 = d2;
           end
         end
         if (best >= 0) muon_linked[best] = 1;
       end
 
       // Track to cluster
-      for (int t = 0; t < nt; t++) begin
+      for (int t = 0; t < n_trk; t++) begin
         if (muon_linked[t]) continue;
         best  = -1;
-        bestd = 0;
-        for (int k = 0; k < nc; k++) begin
-          d2 = longint'(teta[t] - ceta[k]) * longint'(teta[t] - ceta[k]) +
-               longint'(tlp[t] - clp[k]) * longint'(tlp[t] - clp[k]);
-          if (d2 <= longint'(cfg.link_cone) && (best < 0 || d2 < bestd)) begin
+        best_d2 = 0;
+        for (int k = 0; k < n_clu; k++) begin
+          d2 = longint'(trk_eta[t] - clu_eta[k]) * longint'(trk_eta[t] - clu_eta[k]) +
+               longint'(trk_lphi[t] - clu_lphi[k]) * longint'(trk_lphi[t] - clu_lphi[k]);
+          if (d2 <= longint'(cfg.link_cone) && (best < 0 || d2 < best_d2)) begin
             best  = k;
-            bestd = d2;
+            best_d2 = d2;
           end
         end
         cluster_of[t] = best;
         if (best >= 0) begin
           sum[best] += region_list[r][KindTrk][t].pt;
-          nlinked[best]++;
+          n_linked[best]++;
         end
       end
 
       // Track candidates
-      for (int t = 0; t < nt; t++) begin
+      for (int t = 0; t < n_trk; t++) begin
         p = region_list[r][KindTrk][t].payload;
         c.index = t;
         c.pt = region_list[r][KindTrk][t].pt;
-        c.eta = teta[t];
+        c.eta = trk_eta[t];
         c.phi = phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)) - PhiHalf;
         c.charge = int'(p[`BRM_OBJ_CHARGE]);
         c.z0w = int'(p[`BRM_OBJ_Z0]);
@@ -956,24 +957,24 @@ package brm_tb_pkg;
       end
 
       // Cluster candidates
-      for (int k = 0; k < nc; k++) begin
+      for (int k = 0; k < n_clu; k++) begin
         p = region_list[r][KindClu][k].payload;
         c.index = TrkCandBase + k;
-        c.eta = ceta[k];
+        c.eta = clu_eta[k];
         c.phi = phi_q(sext(p[`BRM_OBJ_PHI], `BRM_PHI_W)) - PhiHalf;
         c.charge = 0;
         c.core = region_list[r][KindClu][k].core;
         c.ctype = p[`BRM_OBJ_EM] ? int'(`BRM_TYPE_PHOTON) : int'(`BRM_TYPE_NEUTRAL);
-        mpt = region_list[r][KindClu][k].pt;
-        if (nlinked[k] == 0) begin
-          c.pt = mpt;
+        clu_pt = region_list[r][KindClu][k].pt;
+        if (n_linked[k] == 0) begin
+          c.pt = clu_pt;
           res.clusters_free++;
         end else begin
           int n;
           n = sum[k] >> 4;
           if (n > NRes - 1) n = NRes - 1;
-          if (mpt - sum[k] > cfg.res_thr[n]) begin
-            c.pt = mpt - sum[k];
+          if (clu_pt - sum[k] > cfg.res_thr[n]) begin
+            c.pt = clu_pt - sum[k];
             res.residuals++;
           end else begin
             res.residuals_cut++;
@@ -987,7 +988,7 @@ package brm_tb_pkg;
       foreach (cands[i]) begin
         if (cands[i].index < TrkCandBase && primary[cands[i].index]) begin
           nb_eta.push_back(cands[i].eta);
-          nb_lphi.push_back(tlp[cands[i].index]);
+          nb_lphi.push_back(trk_lphi[cands[i].index]);
           nb_pt.push_back(cands[i].pt);
         end
       end
@@ -999,7 +1000,7 @@ package brm_tb_pkg;
               cfg,
               band,
               neighbour_sum(
-                  cfg, cands[i].eta, clp[cands[i].index-TrkCandBase], nb_eta, nb_lphi, nb_pt)
+                  cfg, cands[i].eta, clu_lphi[cands[i].index-TrkCandBase], nb_eta, nb_lphi, nb_pt)
           );
           cands[i].z0w = weight_field(w);
         end
@@ -1157,16 +1158,16 @@ package brm_tb_pkg;
 
     // Jets from the primary vertex
     function void add_jets();
-      int njets;
-      njets = $urandom_range(4, 1);
-      for (int j = 0; j < njets; j++) begin
+      int n_jets;
+      n_jets = $urandom_range(4, 1);
+      for (int j = 0; j < n_jets; j++) begin
         int eta0;
         int phi0;
-        int np;
+        int n_particles;
         eta0 = $urandom_range(1800, 0) - 900;
         phi0 = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
-        np   = $urandom_range(16, 4);
-        for (int i = 0; i < np; i++) begin
+        n_particles = $urandom_range(16, 4);
+        for (int i = 0; i < n_particles; i++) begin
           int eta;
           int phi;
           int pt;
@@ -1330,20 +1331,20 @@ package brm_tb_pkg;
     function void pack_event(brm_event ev);
       bit [63:0] words[NObjLinks][$];
       int first;
-      int nlinks;
+      int n_links;
       int k;
       for (int kind = 0; kind < 3; kind++) begin
         first  = (kind == KindTrk) ? 0 : (kind == KindClu) ? NTrk : NTrk + NClu;
-        nlinks = (kind == KindTrk) ? NTrk : (kind == KindClu) ? NClu : `BRM_N_MU_LINKS;
+        n_links = (kind == KindTrk) ? NTrk : (kind == KindClu) ? NClu : `BRM_N_MU_LINKS;
         objs[kind].shuffle();
         foreach (objs[kind][i]) begin
-          k = first + $urandom_range(nlinks - 1, 0);
-          for (int tries = 0; tries < nlinks && words[k].size() >= link_limit(k); tries++)
-          k = first + (k - first + 1) % nlinks;
+          k = first + $urandom_range(n_links - 1, 0);
+          for (int tries = 0; tries < n_links && words[k].size() >= link_limit(k); tries++)
+          k = first + (k - first + 1) % n_links;
           if (words[k].size() < link_limit(k)) words[k].push_back(object_word(objs[kind][i]));
         end
         if (full) begin
-          for (k = first; k < first + nlinks; k++) begin
+          for (k = first; k < first + n_links; k++) begin
             while (words[k].size() < link_limit(
                 k
             )) begin
@@ -2031,7 +2032,7 @@ package brm_tb_pkg;
     // One output cycle
     function void sample (longint cycle, bit [NStreams*64-1:0] tdata, bit [NStreams-1:0] tvalid,
                           bit [NStreams-1:0] tlast, bit [NStreams*48-1:0] tuser, bit ran_last);
-      bit [47:0] tu;
+      bit [47:0] tuser0;
       int e;
       now = cycle;
       if (!ran_last) begin
@@ -2060,29 +2061,29 @@ package brm_tb_pkg;
         fail($sformatf("streams not aligned, TVALID %b at cycle %0d", tvalid, cycle), -1, 0, 0, 0,
              0);
 
-      tu = tuser[47:0];
+      tuser0 = tuser[47:0];
       if (current == null) begin
         if (pending.size() == 0)
-          fail($sformatf("output beat with no event expected at cycle %0d, TUSER %012h", cycle, tu),
-               -1, 0, 0, 0, tu);
+          fail($sformatf("output beat with no event expected at cycle %0d, TUSER %012h", cycle,
+                         tuser0), -1, 0, 0, 0, tuser0);
         current = pending.pop_front();
         beat = 0;
-        e = choose_epoch(current, tu[32+`BRM_FLAG_EPOCH]);
+        e = choose_epoch(current, tuser0[32+`BRM_FLAG_EPOCH]);
         if (e < 0) begin
-          expected = model.predict(current, epoch_cfg[last_epoch], tu[32+`BRM_FLAG_EPOCH]);
+          expected = model.predict(current, epoch_cfg[last_epoch], tuser0[32+`BRM_FLAG_EPOCH]);
           e = epochs.position(current.start_cycle);
           fail($sformatf(
                "epoch parity %0d not expected: start at cycle %0d uses copy %0d made at cycle %0d, last copy used %0d",
-               tu[32+`BRM_FLAG_EPOCH],
+               tuser0[32+`BRM_FLAG_EPOCH],
                current.start_cycle,
                e,
                epochs.copy_at(e),
                last_position
-               ), -1, 0, 0, 0, tu);
+               ), -1, 0, 0, 0, tuser0);
         end
         last_position = e;
         last_epoch = epochs.cfg_index[e];
-        expected = model.predict(current, epoch_cfg[last_epoch], tu[32+`BRM_FLAG_EPOCH]);
+        expected = model.predict(current, epoch_cfg[last_epoch], tuser0[32+`BRM_FLAG_EPOCH]);
         expected_tuser = {expected.flags, current.start_id};
         if (cycle != current.t0 + out_first) begin
           fail($sformatf(
@@ -2091,7 +2092,7 @@ package brm_tb_pkg;
                current.t0,
                out_first,
                current.t0 + out_first
-               ), -1, 0, 0, 0, tu);
+               ), -1, 0, 0, 0, tuser0);
         end
       end
 
@@ -2100,10 +2101,11 @@ package brm_tb_pkg;
         if (tuser[48*s+:48] != expected_tuser)
           fail($sformatf("TUSER on stream %0d beat %0d", s, beat), -1, 0, 0, 0, tuser[48*s+:48]);
         if (tlast[s] != (beat == OutBeats - 1))
-          fail($sformatf("TLAST %0d on stream %0d beat %0d", tlast[s], s, beat), -1, 0, 0, 0, tu);
+          fail($sformatf("TLAST %0d on stream %0d beat %0d", tlast[s], s, beat), -1, 0, 0, 0,
+               tuser0);
         if (tdata[64*s+:64] != expected.words[s][beat])
           fail($sformatf("candidate word, stream %0d beat %0d", s, beat), s, beat,
-               expected.words[s][beat], tdata[64*s+:64], tu);
+               expected.words[s][beat], tdata[64*s+:64], tuser0);
       end
       beats_out++;
       beat++;
@@ -2112,7 +2114,7 @@ package brm_tb_pkg;
         if (cycle - current.t0 < latency_min) latency_min = cycle - current.t0;
         if (cycle - current.t0 > latency_max) latency_max = cycle - current.t0;
         if (cycle - current.t0 != latency)
-          fail($sformatf("last beat at T0 + %0d", cycle - current.t0), -1, 0, 0, 0, tu);
+          fail($sformatf("last beat at T0 + %0d", cycle - current.t0), -1, 0, 0, 0, tuser0);
         check_unique();
         cov.sample(current, expected, expected.flags);
         count(expected);

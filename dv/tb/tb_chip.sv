@@ -715,6 +715,7 @@ module tb_chip;
     offsets = '{-6, -5, -4, -3, -2, -1, 0, 1, 23, 41, 42, 43, 44, 45, 46, 47};
     start_traffic(n_events);
     ticks(400);
+
     // A write of the value SOFT_RESET holds, which times the later writes
     apb_write(RegSoftReset, 32'h0);
     foreach (offsets[n]) begin

@@ -436,6 +436,7 @@ module tb_instance;
     for (int t = 0; t < 3; t++) gen.objs[t].delete();
     gen.zpv = 0;
     pt = 3000;
+
     // Four-region corners at the phi wrap, with aliases of the wrap outside -720 to 719
     foreach (phis[i]) begin
       foreach (etas[j]) begin
@@ -545,6 +546,7 @@ module tb_instance;
   task automatic run_corner();
     longint t0;
     int edges[$] = '{-58, -57, -1, 0, 1, 239, 296, 297};
+
     // Flat weight tables give every neutral weight 1.0, so that every
     // particle of these events leaves exactly once
     for (int b = 0; b < NBands; b++)

@@ -195,7 +195,7 @@ module tb_csr;
   end
 
   // Model
-  logic   [ CFG_W-1:0] sh_bank;
+  logic   [ CFG_W-1:0] shadow_bank;
   logic   [ CFG_W-1:0] default_bank;
   logic                commit_m;
   logic   [N_INST-1:0] waiting_m;
@@ -319,19 +319,19 @@ module tb_csr;
   endfunction
 
   function automatic logic [CFG_W-1:0] shadow_vec();
-    return sh_bank;
+    return shadow_bank;
   endfunction
 
   function automatic logic [31:0] config_read(logic [15:0] a);
-    return field_of(sh_bank, a);
+    return field_of(shadow_bank, a);
   endfunction
 
   task automatic config_write(logic [15:0] a, logic [31:0] d, logic [3:0] s);
     int lsb;
     int width = cfg_field(a, lsb);
     if (width != 0)
-      sh_bank = with_field(
-          sh_bank, a, merge(field_of(sh_bank, a), d, s, 32'((64'd1 << width) - 1))
+      shadow_bank = with_field(
+          shadow_bank, a, merge(field_of(shadow_bank, a), d, s, 32'((64'd1 << width) - 1))
       );
   endtask
 
@@ -345,11 +345,11 @@ module tb_csr;
   endfunction
 
   task automatic model_apb_reset();
-    sh_bank  = default_bank;
+    shadow_bank = default_bank;
     commit_m = 1'b0;
-    soft_m   = '0;
+    soft_m = '0;
     status_m = '0;
-    mask_m   = '0;
+    mask_m = '0;
   endtask
 
   task automatic model_datapath_reset();

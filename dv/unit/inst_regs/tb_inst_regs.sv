@@ -95,7 +95,7 @@ module tb_inst_regs;
   );
 
   // Model state. The shadow model is a bank image, so a copy is a plain assignment.
-  logic   [CFG_W-1:0] sh_bank;
+  logic   [CFG_W-1:0] shadow_bank;
   logic   [CFG_W-1:0] default_bank;
   logic   [CFG_W-1:0] bank_m       [         2];
   logic               epoch_m;
@@ -225,7 +225,7 @@ module tb_inst_regs;
   endfunction
 
   function automatic logic [CFG_W-1:0] shadow_vec();
-    return sh_bank;
+    return shadow_bank;
   endfunction
 
   function automatic logic [CFG_W-1:0] default_vec();
@@ -233,17 +233,18 @@ module tb_inst_regs;
   endfunction
 
   task automatic shadow_defaults();
-    sh_bank = default_bank;
+    shadow_bank = default_bank;
   endtask
 
   function automatic logic [31:0] config_read(logic [11:0] a);
-    return field_of(sh_bank, a);
+    return field_of(shadow_bank, a);
   endfunction
 
   task automatic config_write(logic [11:0] a, logic [31:0] d, logic [3:0] s);
     int lsb;
     int width = cfg_field(a, lsb);
-    if (width != 0) sh_bank = with_field(sh_bank, a, merge(field_of(sh_bank, a), d, s, width));
+    if (width != 0)
+      shadow_bank = with_field(shadow_bank, a, merge(field_of(shadow_bank, a), d, s, width));
   endtask
 
   // Any word of the configuration space 0x100 to 0x3FC, mapped or not

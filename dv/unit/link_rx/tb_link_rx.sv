@@ -620,6 +620,7 @@ module tb_link_rx;
         rx_win_hdr = (t_reg <= HdrLast);
         rx_win_evt = (t_reg <= EvtLast);
         rx_deadline = (t_reg == Deadline);
+
         // The sequencer is reset with the receiver and forgets the event
         if (started.reset_time >= 0 && t_reg >= started.reset_time) begin
           rx_win_hdr = 1'b0;

@@ -17,6 +17,7 @@ module tb_link_rx_frontend (
   localparam int LastBeat = `BRM_EVT_WINDOW - 1;
   localparam int HdrLast = `BRM_HDR_WINDOW - 1;
   localparam int CloseAtDeadline = `BRM_T_DEADLINE + 2;
+
   // Sequencer port cycles, one ahead of the schedule for the registered copies
   localparam int TLink = `BRM_T_FLAGS;
   localparam int TLoad = `BRM_T_LOAD - 1;
@@ -446,19 +447,19 @@ module tb_link_rx_frontend (
       evt_offset[t0+offset] = offset;
       for (int link = 0; link < NLinks; link++) begin
         int kind = (($urandom % 3) == 0) ? 0 : int'($urandom % NCases);
-        logic [2:0] lf = make_link(link, t0, offset, id, slot, kind);
+        logic [2:0] link_flags = make_link(link, t0, offset, id, slot, kind);
         case_count[kind]++;
-        f.crc[link]     = lf[0];
-        f.framing[link] = lf[1];
-        f.id[link]      = lf[2];
+        f.crc[link]     = link_flags[0];
+        f.framing[link] = link_flags[1];
+        f.id[link]      = link_flags[2];
       end
       begin
         int kind = (($urandom % 2) == 0) ? 0 : int'($urandom % NVtxCases);
-        logic [2:0] vf = make_vertex(t0, offset, id, kind);
+        logic [2:0] vertex_flags = make_vertex(t0, offset, id, kind);
         vtx_case_count[kind]++;
-        f.crc[2]     = vf[0];
-        f.framing[2] = vf[1];
-        f.id[2]      = vf[2];
+        f.crc[2]     = vertex_flags[0];
+        f.framing[2] = vertex_flags[1];
+        f.id[2]      = vertex_flags[2];
       end
       exp_flags[t0+TLink] = f;
 

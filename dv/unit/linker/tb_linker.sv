@@ -17,6 +17,7 @@ module tb_linker;
   localparam int SectorW = `BRM_SECTOR_W;
   localparam int Halo = `BRM_HALO;
   localparam int EtaSplit = `BRM_ETA_SPLIT;
+
   // Region token is {epoch, ctx[2:0], slot[1:0]}
   localparam int EpochBit = 5;
   localparam int RandomRegions = 2400;
@@ -400,6 +401,7 @@ module tb_linker;
     @(negedge clk);
     in_start = 1'b0;
     repeat (Period - 2) @(negedge clk);
+
     // Scramble the inputs outside the window to catch late reads
     if (gap > 0) begin
       @(negedge clk);

@@ -921,11 +921,11 @@ module tb_pf_front;
           end
           rc[d].trk_cnt = 21;
         end else begin
-          int z0s [4] = '{-500, -512, 497, 496};
+          int z0_values [4] = '{-500, -512, 497, 496};
           int etas[4] = '{200, 600, 200, 200};
           for (int t = 0; t < 4; t++) begin
             rc[d].trk[t] = make_obj(100 - t, etas[t], 10 * t, s, 2);
-            rc[d].trk[t][`BRM_OBJ_Z0] = 10'(z0s[t]);
+            rc[d].trk[t][`BRM_OBJ_Z0] = 10'(z0_values[t]);
           end
           rc[d].trk_cnt = 4;
         end

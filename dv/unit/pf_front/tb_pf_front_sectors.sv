@@ -447,9 +447,9 @@ module tb_pf_front_sectors (
       r.clu[c] = random_obj(centre_eta, centre_lphi, int'($urandom_range(0, 1)));
       // Exact copies of an earlier position make ties
       if (c > 0 && $urandom_range(0, 3) == 0) begin
-        int src = int'($urandom_range(0, c - 1));
-        r.clu[c].eta  = r.clu[src].eta;
-        r.clu[c].lphi = r.clu[src].lphi;
+        int source = int'($urandom_range(0, c - 1));
+        r.clu[c].eta  = r.clu[source].eta;
+        r.clu[c].lphi = r.clu[source].lphi;
       end
       // Some clusters near the electron window of a track
       if ($urandom_range(0, 3) == 0) r.clu[c].pt = (r.trk[c].pt * int'($urandom_range(8, 32))) / 16;
@@ -457,9 +457,9 @@ module tb_pf_front_sectors (
     for (int m = 0; m < N_MU; m++) begin
       r.mu[m] = random_obj(centre_eta, centre_lphi, 0);
       if ($urandom_range(0, 1) == 0) begin
-        int src = int'($urandom_range(0, N_TRK - 1));
-        r.mu[m].eta  = r.trk[src].eta + int'($urandom_range(0, 4)) - 2;
-        r.mu[m].lphi = r.trk[src].lphi;
+        int source = int'($urandom_range(0, N_TRK - 1));
+        r.mu[m].eta  = r.trk[source].eta + int'($urandom_range(0, 4)) - 2;
+        r.mu[m].lphi = r.trk[source].lphi;
       end
     end
     r.trk_cnt = ($urandom_range(0, 2) == 0) ? int'($urandom_range(0, N_TRK)) : N_TRK;
@@ -524,6 +524,7 @@ module tb_pf_front_sectors (
     regions++;
     @(negedge clk);
     load_start = 1'b0;
+
     // The regionizer shows zeros once a bank is popped
     for (int d = 0; d < N_DUT; d++) begin
       bank_trk[d][slot*N_TRK*OBJ_W+:N_TRK*OBJ_W] = '0;

@@ -22,6 +22,7 @@ module tb_pu_weight;
   localparam int LphiMin = -(1 << (`BRM_LPHI_W - 1));
   localparam int LphiMax = (1 << (`BRM_LPHI_W - 1)) - 1;
   localparam int LphiHeld = SectorW / 2 + Halo;
+
   // Region token is {epoch, ctx[2:0], slot[1:0]}, and slot j is eta band j
   localparam int EpochBit = 5;
   localparam int DefaultEvents = 1000;
@@ -344,6 +345,7 @@ module tb_pu_weight;
     @(negedge clk);
     in_start = 1'b0;
     repeat (Period - 2) @(negedge clk);
+
     // Scramble the inputs outside the window to catch late reads
     if (gap > 0) begin
       @(negedge clk);
@@ -462,8 +464,8 @@ module tb_pu_weight;
   function automatic region_case random_case(string name, brm_cfg cfg, int band);
     region_case rc;
     int centres;
-    int ceta[4];
-    int clphi[4];
+    int centre_eta[4];
+    int centre_lphi[4];
     int spread;
     int valid_pct;
     int primary_pct;
@@ -473,8 +475,8 @@ module tb_pu_weight;
     rc.tok[1:0] = 2'(band);
     centres = rand_range(1, 4);
     for (int j = 0; j < centres; j++) begin
-      ceta[j]  = band_eta(band);
-      clphi[j] = rand_range(-LphiHeld, LphiHeld);
+      centre_eta[j]  = band_eta(band);
+      centre_lphi[j] = rand_range(-LphiHeld, LphiHeld);
     end
     spread = ($urandom % 3 == 0) ? 120 : 25;
     valid_pct = rand_range(20, 100);
@@ -489,11 +491,11 @@ module tb_pu_weight;
         continue;
       end
       k   = rand_range(0, centres - 1);
-      eta = clamp(ceta[k] + rand_range(-spread, spread), EtaMin, EtaMax);
+      eta = clamp(centre_eta[k] + rand_range(-spread, spread), EtaMin, EtaMax);
       if (band == 0) eta = clamp(eta, EtaMin, -(EtaSplit - Halo) - 1);
       if (band == 1) eta = clamp(eta, -(EtaSplit + Halo), EtaSplit + Halo - 1);
       if (band == 2) eta = clamp(eta, EtaSplit - Halo, EtaMax);
-      lphi = clamp(clphi[k] + rand_range(-spread, spread), -LphiHeld, LphiHeld);
+      lphi = clamp(centre_lphi[k] + rand_range(-spread, spread), -LphiHeld, LphiHeld);
       pt   = ($urandom % 20 == 0) ? 0 : rand_range(1, pt_max);
       if (i < NumCharged) rc.charged(i, pt, eta, lphi, rand_range(1, 100) <= primary_pct);
       else rc.neutral(i - NumCharged, pt, eta, lphi);
@@ -697,20 +699,20 @@ module tb_pu_weight;
 
     // Phi wrap: positions from global phi near +-720 through the region transform
     for (int sector = 0; sector < NSectors; sector += NSectors - 1) begin
-      int nphi[3];
-      int gphi[6];
-      nphi = '{719, -720, 716};
-      gphi = '{-720, -718, 719, 717, -715, 712};
+      int neutral_phi[3];
+      int charged_phi[6];
+      neutral_phi = '{719, -720, 716};
+      charged_phi = '{-720, -718, 719, 717, -715, 712};
       c = def.copy();
       c.pu_r0 = 400;
       rc = new($sformatf("neighbours across the phi wrap, sector %0d", sector), c);
-      foreach (nphi[n]) begin
-        rc.set(NumCharged + n, int'(`BRM_TYPE_NEUTRAL), 600 + n, 20 * n, nphi[n], region_lphi(
-               phi_q(nphi[n]), sector), 1'b0);
+      foreach (neutral_phi[n]) begin
+        rc.set(NumCharged + n, int'(`BRM_TYPE_NEUTRAL), 600 + n, 20 * n, neutral_phi[n],
+               region_lphi(phi_q(neutral_phi[n]), sector), 1'b0);
       end
-      foreach (gphi[i]) begin
-        rc.set(i, int'(`BRM_TYPE_CHARGED), 50 + 10 * i, 20 * (i % 3) + 1, gphi[i], region_lphi(
-               phi_q(gphi[i]), sector), 1'b1);
+      foreach (charged_phi[i]) begin
+        rc.set(i, int'(`BRM_TYPE_CHARGED), 50 + 10 * i, 20 * (i % 3) + 1, charged_phi[i],
+               region_lphi(phi_q(charged_phi[i]), sector), 1'b1);
       end
       send_directed(rc);
     end

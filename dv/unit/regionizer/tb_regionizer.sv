@@ -747,6 +747,7 @@ module tb_regionizer;
     int best;
     int seed;
     worst = 0;
+
     // The reset copies inside the unit hold random levels until the first
     // edge, so the bound checkers stay off until the reset has reached them
     $assertoff;

@@ -274,6 +274,7 @@ module tb_pipe_back (
     for (int e = 0; e < N_EVENTS_A; e++) event_t0[e] = BASE_A + PERIOD * e;
     reset_at  = event_t0[N_EVENTS_A-1] + 200;
     reset_end = reset_at + RESET_LEN;
+
     // First weight start of the second run on the first cycle out of reset
     for (int e = N_EVENTS_A; e < N_EVENTS; e++)
     event_t0[e] = reset_end - T_WEIGHT + PERIOD * (e - N_EVENTS_A);

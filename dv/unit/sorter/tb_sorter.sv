@@ -243,6 +243,7 @@ module tb_sorter;
     @(negedge clk);
     in_start = 1'b0;
     repeat (Period - 2) @(negedge clk);
+
     // Scramble the inputs outside the window to catch late reads
     if (gap > 0) begin
       @(negedge clk);

@@ -132,8 +132,8 @@ module tb_tm_collector;
   function automatic void expect_event(int lane, int due, int id, int reset_at = MAX_CYCLES);
     bit start_ok = 1'b1;
     for (int q = 0; q < streams; q++) begin
-      int oq = lane * N_STREAMS + q;
-      start_ok &= inst_valid[due][oq] && inst_user[due][oq][31:0] == id[31:0];
+      int stream_index = lane * N_STREAMS + q;
+      start_ok &= inst_valid[due][stream_index] && inst_user[due][stream_index][31:0] == id[31:0];
     end
     for (int p = 0; p < streams; p++) begin
       int o = lane * N_STREAMS + p;

@@ -356,6 +356,7 @@ module tb_tm_distributor;
     clear_case();
     reset_cycles(0, 4);
     random_offsets(min_offset);
+
     // Slot 3 starts one period late so that no slot locks on the skewed lane 3
     for (int n = 0; n < 20; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
