@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level test in Verilator: run_gate.sh instance|instance_pipe|instance_regionizer|UNIT <netlist> [plusargs]
-# A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
-# of its RTL. instance_pipe and instance_regionizer run the instance testbench
-# with the netlist of brm_region_pipe in sector 0, or of brm_regionizer, and the
-# RTL everywhere else.
+# Gate-level test in Verilator
 set -u
 cd "$(dirname "$0")/../.."
 usage="usage: run_gate.sh instance|instance_pipe|instance_regionizer|UNIT <netlist> [plusargs]"
@@ -17,6 +13,11 @@ export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL gate $bench: FLOW_HOME not set"; exit 1; fi
 if [ ! -s "$netlist" ]; then echo "FAIL gate $bench: no netlist $netlist"; exit 1; fi
+
+# A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
+# of its RTL. instance_pipe and instance_regionizer run the instance testbench
+# with the netlist of brm_region_pipe in sector 0, or of brm_regionizer, and the
+# RTL everywhere else.
 if [ "$bench" = instance ]; then
   top=tb_instance
   sources="dv/tb/brm_tb_pkg.sv dv/tb/tb_instance.sv"

@@ -16,7 +16,7 @@ Z_CM = 0.05
 WPT_GEV = 1.0 / 256.0
 WEIGHT_FIELD_ONE = 512.0
 
-# Instance sizes and region geometry, integer rules as specified
+# Instance sizes and region geometry
 N_TRK_LINKS = 12
 N_CLU_LINKS = 6
 N_OBJ_LINKS = 20
@@ -50,15 +50,15 @@ RES_THR = tuple(8 + 4 * n for n in range(16))
 MEDIAN = (5.9, 5.9, 5.9)
 RMS = (4.0, 4.5, 4.1)
 
-# Targets of the requirements
+# Accuracy targets
 NEUTRAL_PT_MIN = 2.0
 NEUTRAL_TOLERANCE = 0.03
 NEUTRAL_TARGET = 0.99
 LINK_TARGET = 0.995
 
 # Two real distances that agree to this relative margin are one value. The
-# links carry integer coordinates, so exact ties are common, and we resolve
-# them as the specification does instead of by rounding noise.
+# links carry integer coordinates, so exact ties are common, and we break them
+# by the block's rule (lower index) instead of by rounding noise.
 TIE = 1e-9
 
 

@@ -14,11 +14,9 @@ for arg in "$@"; do
 done
 
 # brm_instance is verilated once as a hierarchical block and reused for all
-# six instances (dv/tb/brm_hier.vlt). As in run_tb.sh, the testbench module's
-# own files are compiled at -O0 because its initial block is one huge
-# coroutine. Loops stay loops past four passes, as in run_tb.sh. Under make the
-# compiles share its job slots. The file list and options must stay those of
-# run_tb.sh, so that the blocks' compiles come from the compiler cache.
+# six instances (dv/tb/brm_hier.vlt). The file list and options, the -O0
+# compile of the testbench module included, must stay those of run_tb.sh, so
+# that the blocks' compiles come from the compiler cache.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
 

@@ -16,20 +16,16 @@ for arg in "$@"; do
 done
 
 # The instance and the region pipeline stages are verilated as hierarchical
-# blocks (dv/tb/brm_hier.vlt). The generated C++ is split and compiled at -O1,
-# because gcc spends tens of minutes on unsplit -Os output and the run is only
-# a little slower. The testbench module itself becomes one coroutine of some
-# 45,000 lines that no split can cut, so its files are compiled at -O0, which
-# takes under a minute instead of over ten. Loops of more than four passes stay
-# loops (--unroll-count 4), which takes the instance block from 258 to 145 MB
-# of C++ and its Verilator run from 184 to 73 CPU-seconds. Under make the
-# compiles share its job slots.
+# blocks (dv/tb/brm_hier.vlt). The C++ is split and compiled at -O1, because
+# gcc takes tens of minutes over unsplit -Os output. The testbench module is
+# one coroutine that no split can cut, so its own files are compiled at -O0.
+# Loops of more than four passes stay loops, which nearly halves the C++ of the
+# instance block. Under make the compiles share its job slots.
 #
-# The chip testbench (run_chip.sh) reads the same file list, both testbench
-# modules included, with the same options, and the model class reaches
-# brm_main.cpp through tb_top.mk rather than -CFLAGS. The hierarchical blocks
-# then come out nearly the same in both builds, and the second build takes
-# most of their compiles from the compiler cache. Keep the two scripts in step.
+# run_chip.sh builds from the same file list with the same options, and the
+# model class reaches brm_main.cpp through tb_top.mk rather than -CFLAGS, so
+# the second build takes most block compiles from the compiler cache. Keep the
+# two scripts in step.
 jobs="-j ${TB_JOBS:-$(nproc)}"
 [[ ${MAKEFLAGS:-} == *jobserver* ]] && jobs=""
 
