@@ -72,7 +72,7 @@
 #define BRM_DZ_CUT_DEFAULT(n)   ((n) == 0 ? 12u : (n) == 1 ? 14u : (n) == 2 ? 16u : 20u)
 #define BRM_PU_R0_DEFAULT       4728u
 #define BRM_PU_RMIN_DEFAULT     5u
-#define BRM_PU_ALPHA0_DEFAULT   0x000EF9D4u
+#define BRM_PU_ALPHA0_DEFAULT   0x000F736Du
 
 /* Instance registers, i = 0 to 5 */
 #define BRM_N_INST              6u
