@@ -63,7 +63,8 @@ RESULTS      := $(BUILD)/results
 INST_BIN     := $(BUILD)/tb/instance/Vtb_instance
 CHIP_BIN     := $(BUILD)/tb/chip/obj/Vtb_chip
 TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.f dv/tb/*.vlt dv/tb/*.cpp) $(RTL_SOURCES)
-LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slang checkers,lint-$(tool)-$(top)))
+LINT_CHECKS  := $(foreach top,brm_top brm_instance,$(foreach tool,verilator slang checkers,lint-$(tool)-$(top))) \
+                lint-header-brm_top
 ELAB_CHECKS  := elab-instance elab-top
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Verilator -Wall or slang on one shipped build, or slang on it with the bound
-# checkers: lint.sh [verilator|slang|checkers] [brm_top|brm_instance]
-# With no arguments every tool runs on every top.
+# Verilator -Wall or slang on one shipped build, slang on it with the bound
+# checkers, or the register header against the chip top:
+#   lint.sh [verilator|slang|checkers|header] [brm_top|brm_instance]
+# Without a top every tool runs on both tops, and the header on brm_top alone.
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 mkdir -p "$build/lint"
-tools=${1:-verilator slang checkers}
+tools=${1:-verilator slang checkers header}
 tops=${2:-brm_top brm_instance}
 status=0
 # The platform macro is read from its simulation model
@@ -32,6 +33,7 @@ top_sources() {
 for top in $tops; do
   for tool in $tools; do
     log=$build/lint/${tool}_$top.log
+    [[ $tool == header && $top != brm_top && -z ${2:-} ]] && continue
     case $tool in
       verilator)
         sources=(-f rtl/brm.f "$macros")
@@ -72,6 +74,18 @@ for top in $tops; do
           echo "PASS lint checkers $top"
         else
           echo "FAIL lint checkers $top"; { grep -A2 "error:" "$log" || tail -5 "$log"; } | head -40; status=1
+        fi
+        ;;
+      header)
+        # sw/brm_regs.h describes the APB space of the chip top, so an instance
+        # has nothing to check it against.
+        if [[ $top != brm_top ]]; then
+          echo "FAIL lint header $top (the header is checked against brm_top)"; status=1; continue
+        fi
+        if python3 syn/check_header.py sw/brm_regs.h "$build/lint" > "$log" 2>&1; then
+          echo "PASS lint header $top: $(tail -1 "$log")"
+        else
+          echo "FAIL lint header $top"; head -40 "$log"; status=1
         fi
         ;;
       *) echo "FAIL lint: unknown tool $tool"; status=1 ;;
