@@ -1,13 +1,17 @@
 `include "brm_defs.vh"
 
 // Truncating store of one region and object type. The ranked list keeps the
-// best CAP objects of the filling event, and a bundle is merged in one cycle
-// by comparing every new object with every entry and with the other new
-// objects, after which each list place takes the object of its new rank. A
-// completed list moves to a two-bank FIFO of closed events, whose oldest bank
-// is shown at the close until popped. If the event has not completed by then,
-// we hand over the list as it is, flag an overrun and drop the rest of the
-// event, counting those late objects on m_late_drops a cycle after they arrive.
+// best CAP objects of the filling event. A bundle is registered as it arrives
+// and merged in the next cycle, by comparing every new object with every
+// entry, after which each list place takes the object of its new rank; the
+// ranks among the new objects are compared before the register. The counts,
+// the hand-over and the late drops are decided in the arrival cycle, so the
+// list register runs one bundle behind them, and a hand-over takes the merge
+// output, which is the list with every bundle that came before. A completed
+// list moves to a two-bank FIFO of closed events, whose oldest bank is shown
+// at the close until popped. If the event has not completed by then, we hand
+// over the list as it is, flag an overrun and drop the rest of the event,
+// counting those late objects on m_late_drops a cycle after they arrive.
 module brm_trunc_store #(
     parameter integer CAP   = `BRM_CAP_TRK,
     parameter integer CNT_W = 5,
@@ -40,7 +44,7 @@ module brm_trunc_store #(
   localparam integer LATE_W = `BRM_LATE_W;
 
   // A lower tie-break key wins a tie, so it is inverted below the pT
-  function [KEY_W-1:0] rank_key;
+  function automatic [KEY_W-1:0] rank_key;
     input [`BRM_PT_W-1:0] pt;
     input [`BRM_KEY_W-1:0] key;
     begin
@@ -48,53 +52,104 @@ module brm_trunc_store #(
     end
   endfunction
 
-  // Filling list
-  reg     [     LIST_W-1:0] list_reg;
-  reg     [      CNT_W-1:0] count_reg;
-  reg     [     DROP_W-1:0] arrivals_reg;
+  // Filling list, one bundle behind the counts, and the registered bundle
+  reg     [   LIST_W-1:0] list_reg;
+  reg     [     N_IN-1:0] merge_ok_reg;
+  reg     [   N_IN*W-1:0] merge_data_reg;
+  reg     [N_IN*N_IN-1:0] merge_beats_reg;
+  reg     [    CNT_W-1:0] merge_base_reg;
+  reg     [    CNT_W-1:0] count_reg;
+  reg     [   DROP_W-1:0] arrivals_reg;
 
   // Closed banks, bank 0 is the head
-  reg     [     LIST_W-1:0] bank0_reg;
-  reg     [     LIST_W-1:0] bank1_reg;
-  reg     [      CNT_W-1:0] bank0_cnt_reg;
-  reg     [      CNT_W-1:0] bank1_cnt_reg;
-  reg     [     DROP_W-1:0] bank0_drops_reg;
-  reg     [     DROP_W-1:0] bank1_drops_reg;
-  reg                       bank0_overrun_reg;
-  reg                       bank1_overrun_reg;
-  reg     [            1:0] banks_reg;
-  reg                       shown_reg;
+  reg     [   LIST_W-1:0] bank0_reg;
+  reg     [   LIST_W-1:0] bank1_reg;
+  reg     [    CNT_W-1:0] bank0_cnt_reg;
+  reg     [    CNT_W-1:0] bank1_cnt_reg;
+  reg     [   DROP_W-1:0] bank0_drops_reg;
+  reg     [   DROP_W-1:0] bank1_drops_reg;
+  reg                     bank0_overrun_reg;
+  reg                     bank1_overrun_reg;
+  reg     [          1:0] banks_reg;
+  reg                     shown_reg;
 
   // Force-closed events still to complete
-  reg     [            1:0] owed_reg;
+  reg     [          1:0] owed_reg;
 
   // Bank hand-over
-  wire                      owing = owed_reg != 2'd0;
-  wire                      push_normal = s_complete && !owing;
-  wire                      unshown = (banks_reg > {1'b0, shown_reg}) || push_normal;
-  wire                      force_close = s_close && !unshown;
-  wire                      pop = shown_reg && (s_bank_pop || s_close);
-  wire                      push = push_normal || force_close;
-  wire    [            1:0] owed_after = owed_reg - {1'b0, s_complete && owing};
-  wire                      drop_bundle = force_close || (owed_after != 2'd0);
-  wire                      restart = s_complete || force_close;
+  wire                    owing = owed_reg != 2'd0;
+  wire                    push_normal = s_complete && !owing;
+  wire                    unshown = (banks_reg > {1'b0, shown_reg}) || push_normal;
+  wire                    force_close = s_close && !unshown;
+  wire                    pop = shown_reg && (s_bank_pop || s_close);
+  wire                    push = push_normal || force_close;
+  wire    [          1:0] owed_after = owed_reg - {1'b0, s_complete && owing};
+  wire                    drop_bundle = force_close || (owed_after != 2'd0);
+  wire                    restart = s_complete || force_close;
 
-  wire    [     DROP_W-1:0] push_drops = arrivals_reg - {{(DROP_W - CNT_W) {1'b0}}, count_reg};
-  wire    [            1:0] banks_after_pop = banks_reg - {1'b0, pop};
+  wire    [   DROP_W-1:0] push_drops = arrivals_reg - {{(DROP_W - CNT_W) {1'b0}}, count_reg};
+  wire    [          1:0] banks_after_pop = banks_reg - {1'b0, pop};
 
-  // Merge
+  // Arrival cycle: which new objects are kept, how they rank among
+  // themselves, and the counts. beats[j*N_IN+k] is set when object k of the
+  // bundle ranks above object j.
+  reg     [    CNT_W-1:0] count_base;
+  reg     [     N_IN-1:0] new_ok;
+  reg     [N_IN*N_IN-1:0] beats;
+  reg     [    CNT_W-1:0] count_next;
+  reg     [   DROP_W-1:0] arrivals_next;
+  reg     [   RANK_W-1:0] new_count;
+  reg     [     DROP_W:0] arrivals_sum;
+  integer                 a;
+  integer                 b;
+
+  always @* begin
+    count_base = restart ? {CNT_W{1'b0}} : count_reg;
+    for (a = 0; a < N_IN; a = a + 1) new_ok[a] = s_valid[a] && !drop_bundle;
+
+    for (a = 0; a < N_IN; a = a + 1) begin
+      for (b = 0; b < N_IN; b = b + 1) begin
+        beats[a*N_IN+b] = (b != a) &&
+            (rank_key(s_data[b*W+:`BRM_PT_W], s_data[b*W+KEY_LSB+:`BRM_KEY_W]) >
+             rank_key(s_data[a*W+:`BRM_PT_W], s_data[a*W+KEY_LSB+:`BRM_KEY_W]));
+      end
+    end
+
+    new_count = {1'b0, count_base};
+    for (a = 0; a < N_IN; a = a + 1) begin
+      if (new_ok[a]) new_count = new_count + 1'b1;
+    end
+    count_next   = (new_count > CAP_RANK) ? CAP_CNT : new_count[CNT_W-1:0];
+
+    arrivals_sum = {1'b0, (restart ? {DROP_W{1'b0}} : arrivals_reg)};
+    for (a = 0; a < N_IN; a = a + 1) begin
+      if (new_ok[a]) arrivals_sum = arrivals_sum + 1'b1;
+    end
+    arrivals_next = arrivals_sum[DROP_W] ? DROP_MAX : arrivals_sum[DROP_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_ok_reg   <= {N_IN{1'b0}};
+      merge_base_reg <= {CNT_W{1'b0}};
+    end else begin
+      merge_ok_reg   <= new_ok;
+      merge_base_reg <= count_base;
+    end
+  end
+
+  always @(posedge clk) begin
+    merge_data_reg  <= s_data;
+    merge_beats_reg <= beats;
+  end
+
+  // Merge cycle: the registered bundle against the list it was counted on
   reg     [        CAP-1:0] base_valid;
-  reg     [       N_IN-1:0] new_ok;
   reg     [   CAP*N_IN-1:0] new_above;
   reg     [N_IN*RANK_W-1:0] new_rank;
-  reg     [     LIST_W-1:0] list_next;
-  reg     [      CNT_W-1:0] count_next;
-  reg     [     DROP_W-1:0] arrivals_next;
-  reg     [      CNT_W-1:0] count_base;
+  reg     [     LIST_W-1:0] list_merged;
   reg     [     RANK_W-1:0] shift;
   reg     [     RANK_W-1:0] rank;
-  reg     [     RANK_W-1:0] new_count;
-  reg     [       DROP_W:0] arrivals_sum;
   reg     [          W-1:0] place;
   reg     [     RANK_W-1:0] p_rank;
   reg     [     RANK_W-1:0] i_rank;
@@ -104,14 +159,13 @@ module brm_trunc_store #(
   integer                   p;
 
   always @* begin
-    count_base = restart ? {CNT_W{1'b0}} : count_reg;
-    for (i = 0; i < CAP; i = i + 1) base_valid[i] = i[CNT_W-1:0] < count_base;
-    for (j = 0; j < N_IN; j = j + 1) new_ok[j] = s_valid[j] && !drop_bundle;
+    for (i = 0; i < CAP; i = i + 1) base_valid[i] = i[CNT_W-1:0] < merge_base_reg;
 
     // One compare layer
     for (i = 0; i < CAP; i = i + 1) begin
       for (j = 0; j < N_IN; j = j + 1) begin
-        new_above[i*N_IN+j] = rank_key(s_data[j*W+:`BRM_PT_W], s_data[j*W+KEY_LSB+:`BRM_KEY_W]) >
+        new_above[i*N_IN+j] =
+            rank_key(merge_data_reg[j*W+:`BRM_PT_W], merge_data_reg[j*W+KEY_LSB+:`BRM_KEY_W]) >
             rank_key(list_reg[i*W+:`BRM_PT_W], list_reg[i*W+KEY_LSB+:`BRM_KEY_W]);
       end
     end
@@ -123,18 +177,13 @@ module brm_trunc_store #(
         if (base_valid[i] && !new_above[i*N_IN+j]) rank = rank + 1'b1;
       end
       for (k = 0; k < N_IN; k = k + 1) begin
-        if ((k != j) && new_ok[k] && (rank_key(
-                s_data[k*W+:`BRM_PT_W], s_data[k*W+KEY_LSB+:`BRM_KEY_W]
-            ) > rank_key(
-                s_data[j*W+:`BRM_PT_W], s_data[j*W+KEY_LSB+:`BRM_KEY_W]
-            )))
-          rank = rank + 1'b1;
+        if (merge_ok_reg[k] && merge_beats_reg[j*N_IN+k]) rank = rank + 1'b1;
       end
       new_rank[j*RANK_W+:RANK_W] = rank;
     end
 
     // Every place takes the entry or new object of its rank
-    list_next = {LIST_W{1'b0}};
+    list_merged = {LIST_W{1'b0}};
     p_rank = {RANK_W{1'b0}};
     for (p = 0; p < CAP; p = p + 1) begin
       place  = {W{1'b0}};
@@ -143,31 +192,19 @@ module brm_trunc_store #(
         if ((i <= p) && (i + N_IN >= p)) begin
           shift = {RANK_W{1'b0}};
           for (j = 0; j < N_IN; j = j + 1) begin
-            if (new_ok[j] && new_above[i*N_IN+j]) shift = shift + 1'b1;
+            if (merge_ok_reg[j] && new_above[i*N_IN+j]) shift = shift + 1'b1;
           end
           if (base_valid[i] && (shift == p_rank - i_rank)) place = place | list_reg[i*W+:W];
         end
         i_rank = i_rank + 1'b1;
       end
       for (j = 0; j < N_IN; j = j + 1) begin
-        if (new_ok[j] && (new_rank[j*RANK_W+:RANK_W] == p_rank)) place = place | s_data[j*W+:W];
+        if (merge_ok_reg[j] && (new_rank[j*RANK_W+:RANK_W] == p_rank))
+          place = place | merge_data_reg[j*W+:W];
       end
       p_rank = p_rank + 1'b1;
-      list_next[p*W+:W] = place;
+      list_merged[p*W+:W] = place;
     end
-
-    // Counts
-    new_count = {1'b0, count_base};
-    for (j = 0; j < N_IN; j = j + 1) begin
-      if (new_ok[j]) new_count = new_count + 1'b1;
-    end
-    count_next   = (new_count > CAP_RANK) ? CAP_CNT : new_count[CNT_W-1:0];
-
-    arrivals_sum = {1'b0, (restart ? {DROP_W{1'b0}} : arrivals_reg)};
-    for (j = 0; j < N_IN; j = j + 1) begin
-      if (new_ok[j]) arrivals_sum = arrivals_sum + 1'b1;
-    end
-    arrivals_next = arrivals_sum[DROP_W] ? DROP_MAX : arrivals_sum[DROP_W-1:0];
   end
 
   // Late objects of force-closed events
@@ -213,7 +250,7 @@ module brm_trunc_store #(
       pop ? bank1_overrun_reg : bank0_overrun_reg;
 
   always @(posedge clk) begin
-    list_reg <= list_next;
+    list_reg <= list_merged;
     bank0_overrun_reg <= bank0_overrun_next;
 
     if (pop) begin
@@ -222,12 +259,12 @@ module brm_trunc_store #(
       bank0_drops_reg <= bank1_drops_reg;
     end
     if (push && (banks_after_pop == 2'd0)) begin
-      bank0_reg       <= list_reg;
+      bank0_reg       <= list_merged;
       bank0_cnt_reg   <= count_reg;
       bank0_drops_reg <= push_drops;
     end
     if (push && (banks_after_pop == 2'd1)) begin
-      bank1_reg         <= list_reg;
+      bank1_reg         <= list_merged;
       bank1_cnt_reg     <= count_reg;
       bank1_drops_reg   <= push_drops;
       bank1_overrun_reg <= force_close;

@@ -7,6 +7,7 @@ cd "$(dirname "$0")/../.."
 name=${1:?usage: run.sh NAME}
 sby_file=dv/formal/$name.sby
 work=${BUILD:-build}/formal
+[[ $work == /* ]] || work=$PWD/$work
 mkdir -p "$work"
 [[ -s $sby_file ]] || { echo "FAIL formal $name: no $sby_file"; exit 1; }
 command -v sby > /dev/null || { echo "FAIL formal $name: sby not found"; exit 1; }
@@ -19,7 +20,7 @@ for task in $tasks; do
   dir=$work/${name}_$task
   rm -rf "$dir"
   start=$SECONDS
-  (cd dv/formal && timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "../../$dir" "$name.sby" "$task") > "$work/${name}_$task.log" 2>&1
+  (cd dv/formal && timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$dir" "$name.sby" "$task") > "$work/${name}_$task.log" 2>&1
   status=$(awk '{print $1; exit}' "$dir/status" 2>/dev/null)
   mode=$(grep -m1 -E '^mode ' "$dir/config.sby" 2>/dev/null | awk '{print $2}')
   depth=$(grep -m1 -E '^depth ' "$dir/config.sby" 2>/dev/null | awk '{print $2}')
