@@ -2,16 +2,13 @@
 
 // Truncating store of one region and object type. The ranked list keeps the
 // best CAP objects of the filling event. A bundle is registered as it arrives
-// and merged in the next cycle, by comparing every new object with every
-// entry, after which each list place takes the object of its new rank; the
-// ranks among the new objects are compared before the register. The counts,
-// the hand-over and the late drops are decided in the arrival cycle, so the
-// list register runs one bundle behind them, and a hand-over takes the merge
-// output, which is the list with every bundle that came before. A completed
-// list moves to a two-bank FIFO of closed events, whose oldest bank is shown
-// at the close until popped. If the event has not completed by then, we hand
-// over the list as it is, flag an overrun and drop the rest of the event,
-// counting those late objects on m_late_drops a cycle after they arrive.
+// and merged in the next cycle, where every list place takes the object of its
+// new rank, while the counts, the hand-over and the late drops are decided in
+// the arrival cycle, so a hand-over takes the merge output. A completed list
+// moves to a two-bank FIFO of closed events, shown at the close until popped,
+// and an event that has not completed by its close is handed over as it is,
+// flagged as an overrun, and the rest of it is dropped and counted on
+// m_late_drops a cycle after it arrives.
 module brm_trunc_store #(
     parameter integer CAP   = `BRM_CAP_TRK,
     parameter integer CNT_W = 5,
@@ -52,12 +49,8 @@ module brm_trunc_store #(
     end
   endfunction
 
-  // Filling list, one bundle behind the counts, and the registered bundle
+  // Filling list, one bundle behind the counts
   reg     [   LIST_W-1:0] list_reg;
-  reg     [     N_IN-1:0] merge_ok_reg;
-  reg     [   N_IN*W-1:0] merge_data_reg;
-  reg     [N_IN*N_IN-1:0] merge_beats_reg;
-  reg     [    CNT_W-1:0] merge_base_reg;
   reg     [    CNT_W-1:0] count_reg;
   reg     [   DROP_W-1:0] arrivals_reg;
 
@@ -90,9 +83,8 @@ module brm_trunc_store #(
   wire    [   DROP_W-1:0] push_drops = arrivals_reg - {{(DROP_W - CNT_W) {1'b0}}, count_reg};
   wire    [          1:0] banks_after_pop = banks_reg - {1'b0, pop};
 
-  // Arrival cycle: which new objects are kept, how they rank among
-  // themselves, and the counts. beats[j*N_IN+k] is set when object k of the
-  // bundle ranks above object j.
+  // Arrival cycle
+  // beats[j*N_IN+k] is set when object k of the bundle ranks above object j.
   reg     [    CNT_W-1:0] count_base;
   reg     [     N_IN-1:0] new_ok;
   reg     [N_IN*N_IN-1:0] beats;
@@ -128,6 +120,12 @@ module brm_trunc_store #(
     arrivals_next = arrivals_sum[DROP_W] ? DROP_MAX : arrivals_sum[DROP_W-1:0];
   end
 
+  // Registered bundle
+  reg [     N_IN-1:0] merge_ok_reg;
+  reg [   N_IN*W-1:0] merge_data_reg;
+  reg [N_IN*N_IN-1:0] merge_beats_reg;
+  reg [    CNT_W-1:0] merge_base_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       merge_ok_reg   <= {N_IN{1'b0}};
@@ -143,7 +141,7 @@ module brm_trunc_store #(
     merge_beats_reg <= beats;
   end
 
-  // Merge cycle: the registered bundle against the list it was counted on
+  // Merge cycle
   reg     [        CAP-1:0] base_valid;
   reg     [   CAP*N_IN-1:0] new_above;
   reg     [N_IN*RANK_W-1:0] new_rank;
