@@ -2,11 +2,11 @@ Broome-PFC interface
 ====================
 
 The chip top ``brm_top`` takes six input lanes of 21 links, sends six output
-lanes of six candidate streams and is configured over APB4. The instance-level
-testbench drives one ``brm_instance`` through its own ports, which are given at
-the end. A bit-exact model of the block can be written from what is seen at
-these ports together with the algorithm rules in the specification
-(``doc/spec.rst``, section Algorithms).
+lanes of six candidate streams and is configured over APB4. Inside it, each of
+six ``brm_instance`` blocks serves one time-multiplex slot, and the
+instance-level testbench drives one of them through its own ports. What is
+seen at these ports, together with the rules in section Algorithms of the
+Broome-PFC specification, is enough to write a bit-exact model of the block.
 
 Conventions
 -----------
@@ -29,11 +29,11 @@ Chip ports
    * - ``clk``
      - in
      - 1
-     - Clock, 400 MHz
+     - Clock
    * - ``rst_n``
      - in
      - 1
-     - Datapath reset: distributor, collector, all instances
+     - Datapath reset of the distributor, the collector and every instance
    * - ``s_apb_presetn``
      - in
      - 1
@@ -236,7 +236,7 @@ Output streams
 Output lane ``s`` carries the events of slot ``s``. Each event leaves as 48
 consecutive beats on every one of the lane's six streams, with TLAST on the
 48th beat. The 48th beat leaves exactly 300 cycles after the grid point of the
-event at the input ports. TVALID is high on exactly these beats. The six
+event at the input ports. TVALID is high on these beats only. The six
 streams of a lane are beat-aligned.
 
 Stream ``p`` carries phi sector ``p``. Beats 0 to 15 are eta band 0 (eta below
@@ -279,8 +279,8 @@ in an event that the collector cuts short (see Collector checks):
    * - 31:0
      - Event id
    * - 32
-     - Error: OR of bits 33 to 38. An event that the instance flags has null
-       words on all 48 beats of every stream.
+     - Error, the OR of bits 33 to 38. An event that the instance flags has
+       null words on all 48 beats of every stream.
    * - 33
      - CRC-32 error on an object link
    * - 34
@@ -292,11 +292,12 @@ in an event that the collector cuts short (see Collector checks):
    * - 37
      - Regionizer overrun
    * - 38
-     - Substituted by the collector: a null word in place of the instance's
+     - Substituted, the collector sent a null word in place of the
+       instance's
    * - 39
-     - Truncated: some region and type held more than its cap
+     - Truncated, a region held more objects of one type than its cap
    * - 40
-     - Playback: the spy memory replaced the event's input (see Spy memory)
+     - Playback, the spy memory replaced the event's input (see Spy memory)
    * - 41
      - Configuration epoch parity of the event
    * - 47:42
@@ -354,8 +355,9 @@ Resets
 An APB access to an instance register while that instance is in soft reset,
 or while ``rst_n`` is asserted, completes with PSLVERR and has no effect. The
 same holds for the chip counters, SOFT_RESET and CNT_CLEAR while ``rst_n`` is
-asserted, because they belong to the datapath reset. Configuration registers
-stay accessible during ``rst_n``.
+asserted, because they belong to the datapath reset. A transfer that is
+waiting for an instance when ``rst_n`` is asserted completes with PSLVERR as
+well. Configuration registers stay accessible during ``rst_n``.
 
 Reset timing
 ~~~~~~~~~~~~
@@ -422,17 +424,14 @@ flight sees when ``cfg_rst_n`` alone is low is not defined.
 Events around a soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A SOFT_RESET write that sets bit ``i``, with its access phase beginning in
-cycle ``A``, holds instance ``i`` in reset from cycle ``A + 2``. The write that
-clears the bit, with its access phase beginning in cycle ``B``, lets the
-instance run again from cycle ``B + 2``. ``s_apb_presetn`` releases every held
-instance in the same way, with ``B`` the first cycle in which it is low. The
-collector keeps the lane's output going the whole time. Each event of the lane
-leaves in one of three ways, decided by the cycles of its output beats, which
-are ``G + 253`` to ``G + 300`` at the output ports for grid point ``G``, and by
-the cycle ``G + n + 3`` in which its start reaches the instance, where ``n`` is
-the offset of the header that claimed it (0 unless the lane's earliest header
-is missing):
+Let the SOFT_RESET write that sets bit ``i`` begin its access phase in cycle
+``A``, and the write that clears it (or ``s_apb_presetn`` low) begin in cycle
+``B``, as in Reset timing. The collector keeps the lane's output going the
+whole time. Each event of the lane leaves in one of three ways, decided by the
+cycles of its output beats, which are ``G + 253`` to ``G + 300`` at the output
+ports for grid point ``G``, and by the cycle ``G + n + 3`` in which its start
+reaches the instance, where ``n`` is the offset of the header that claimed it
+(0 unless the lane's earliest header is missing):
 
 .. list-table::
    :header-rows: 1
@@ -501,10 +500,9 @@ forwarded until it fails on its own. TVALID and TLAST keep the schedule
 whatever the instance sends, with 48 beats per event on every stream and
 TLAST on beat 47, and the instance's TLAST is ignored.
 
-SUBSTITUTED counts an event once, at its first null beat on any stream, and
-IRQ_STATUS bit 10 is set. Every event that does not leave whole is therefore
-counted, whether it is substituted from beat 0 or cut short. ORDER_ERRORS
-counts, and sets IRQ_STATUS bit 9, in three cases:
+SUBSTITUTED counts an event once, at its first null beat on any stream, so
+every event that does not leave whole is counted, whether it is substituted
+from beat 0 or cut short. ORDER_ERRORS counts in three cases:
 
 - At beat 0, when at least one stream is valid but not all six show the
   scheduled id.
@@ -528,9 +526,10 @@ beat 17 leaves.
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned byte addresses. Reads of
-unmapped addresses return zero with PSLVERR. Counters are 32-bit, saturating,
-read-only, and cleared by the CNT_CLEAR bits.
+All registers are 32 bits wide at word-aligned byte addresses. An access to
+an unmapped or unaligned address completes with PSLVERR, has no effect and
+reads zero. A write to a read-only register is accepted and has no effect.
+Counters are 32-bit, saturating, read-only, and cleared by the CNT_CLEAR bits.
 
 Chip registers:
 
@@ -658,12 +657,12 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
      - Bit 0: active configuration epoch parity. Bit 1: commit pending.
    * - 0x900 + 4 x (3 x ``k`` + ``e``)
      - LINK_ERR
-     - Link ``k`` (0 to 20), ``e`` 0 CRC, 1 framing, 2 id: events flagged
+     - Events flagged on link ``k`` (0 to 20) for error ``e`` (0 CRC, 1
+       framing, 2 id)
    * - 0xA00 + 4 x (3 x ``r`` + ``t``)
      - TRUNC
-     - Region ``r``, type ``t`` (0 track, 1 cluster, 2 muon): objects dropped,
-       both those truncated at the cap and those that reach a force-closed
-       region after its close
+     - Objects of type ``t`` (0 track, 1 cluster, 2 muon) dropped in region
+       ``r``
    * - 0xC00
      - SPY_CTRL
      - WO, commands (see Spy memory)
@@ -692,10 +691,9 @@ Counter timing
 Each count lands in one fixed cycle. The table gives, at the chip ports, the
 first cycle in which the counter holds the new value. ``G`` is the event's
 grid point at the input ports and ``n`` the offset of the header that claimed
-the event (0 unless the lane's earliest header is missing). The instance sees
-the event three cycles later than the ports, and its beat 47 leaves at
-``G + 300``. For example, a flagged event with ``G = 1000`` adds to FLAGGED
-in cycle 1251, two cycles before its beat 0 leaves.
+the event (0 unless the lane's earliest header is missing). For example, a
+flagged event with ``G = 1000`` adds to FLAGGED in cycle 1251, two cycles
+before its beat 0 leaves.
 
 .. list-table::
    :header-rows: 1
@@ -736,7 +734,7 @@ in cycle 1251, two cycles before its beat 0 leaves.
      - ``c + 1``
 
 TRUNC also counts the objects that reach a force-closed region after its
-close. Those arrive through the elastic part of the regionizer, so their cycle
+close. They arrive through the elastic part of the regionizer, so their cycle
 is not fixed at the ports. They only occur with input beyond the link limits,
 and the event is then flagged as an overrun. The instance counts FLAGGED for
 its own flag (bit 32 as the instance sends it), so an event that the collector
@@ -775,10 +773,9 @@ Interrupt timing
 IRQ_STATUS bit ``i`` (0 to 5) is set by the strobe that adds to FLAGGED of
 instance ``i``, and bits 8, 9 and 10 by the strobes of TM_ERRORS,
 ORDER_ERRORS and SUBSTITUTED. A bit therefore reads 1 from the cycle in which
-its counter first holds the new value, as given in Counter timing (``G +
-251`` for a flagged event), and ``irq`` is asserted in that same cycle when
-the bit is unmasked. Bit 11 is set in the first cycle in which COMMIT reads 0
-after a commit.
+its counter first holds the new value, as given in Counter timing, and
+``irq`` is asserted in that same cycle when the bit is unmasked. Bit 11 is set
+in the first cycle in which COMMIT reads 0 after a commit.
 
 An IRQ_STATUS read with its access phase beginning in cycle ``X`` returns the
 bits held in cycle ``X``, as for a chip counter. An instance counter is read
@@ -885,10 +882,11 @@ row ``n`` in the start cycle. For example, a window captured on its grid point
 and played into a start 3 cycles late sends rows 3 to 59, and rows 0 to 2 are
 not sent.
 
-Software reaches the memory through SPY_ADDR and SPY_DATA. A SPY_DATA read
-takes two wait states more than the other instance registers. A SPY_DATA write
-reads the row of the word, merges the enabled bytes and writes the row back,
-because the macro has no write mask. SPY_ADDR is not incremented.
+Software reaches the memory through SPY_ADDR and SPY_DATA. An accepted
+SPY_DATA read or write takes two wait states more than the other instance
+registers. A write reads the row of the word, merges the enabled bytes and
+writes the row back, because the macro has no write mask. SPY_ADDR is not
+incremented.
 
 Requests that meet on the spy have these outcomes:
 
@@ -952,9 +950,8 @@ The copy cycle of an instance is the later of two cycles:
 - The end of the drain of the instance's previous copy, 304 cycles after that
   copy, when no event of the older epoch is still in flight. A datapath reset
   ends the drain early, so the copy can happen in the cycle after the first
-  cycle in which the instance is in reset. A copy made while the instance is
-  in reset starts no drain. The instance sees ``rst_n`` one cycle late, and a
-  soft reset from the second cycle after the SOFT_RESET access phase begins.
+  cycle in which the instance is in reset (see Reset timing). A copy made
+  while the instance is in reset starts no drain.
 
 At the input ports this means that a COMMIT with its access phase beginning
 in cycle ``A`` and no drain pending gives the new configuration to every event
@@ -971,9 +968,7 @@ whose access phase begins two or more cycles after the latest copy cycle of
 the six instances returns 0. At the instance ports ``m_commit_ack`` rises in
 the cycle after the copy. A shadow write that meets a pending COMMIT waits for
 it. ``s_apb_presetn`` abandons the copy of every instance whose copy cycle is
-not before the first cycle of that reset. Resets never change the active
-configuration except while ``rst_n`` and ``s_apb_presetn`` are asserted
-together.
+not before the first cycle of that reset.
 
 Instance ports
 --------------
@@ -1038,12 +1033,16 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_reg_addr``
      - in
      - 12
-     - Byte offset: 0x100 to 0x37F configuration, 0x800 to 0xAFF and 0xC00 to
-       0xC1B instance
+     - Byte offset, 0x100 to 0x37F for configuration, 0x800 to 0xAFF and
+       0xC00 to 0xC1B for the instance registers
    * - ``s_reg_wdata``
      - in
      - 32
      -
+   * - ``s_reg_strb``
+     - in
+     - 4
+     - Byte strobes of a write, as ``s_apb_pstrb``
    * - ``m_reg_rdata``
      - out
      - 32
@@ -1051,9 +1050,9 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``m_reg_ready``
      - out
      - 1
-     - One-cycle answer to each strobe. It comes in the next cycle, in the
-       third cycle after the strobe for SPY_DATA, and in the ninth for a
-       SPY_CTRL write that starts a playback.
+     - One-cycle answer to each strobe, in the cycle after it. SPY_DATA and
+       a SPY_CTRL write that starts a playback answer later by their extra
+       wait states (see Spy memory).
    * - ``m_reg_error``
      - out
      - 1
@@ -1082,9 +1081,7 @@ words 0 to 31, and the 48 output beats at 248 to 295. The instance latency,
 ``300 - 3 - 2``, leaves three cycles for the distributor and two for the
 collector.
 
-The CSR has one register-bus access open at a time. Configuration writes go
-to every instance and do not wait for an answer. Every other access goes to
-one instance, configuration reads to instance 0, and the APB transfer waits
-for ``m_reg_ready`` of that instance. With ``m_reg_error`` it completes with
-PSLVERR. A transfer that waits for an instance held in reset completes with
-PSLVERR.
+The CSR keeps one register-bus access open at a time. A configuration write
+goes to every instance and does not wait for an answer. Any other access goes
+to one instance, and the APB transfer waits for ``m_reg_ready`` of that
+instance and completes with PSLVERR when ``m_reg_error`` comes with it.
