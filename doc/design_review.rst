@@ -1,18 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written by reviewers who had no part
-in it and saw only the requirements and the plan. They worked concrete cases
-through it (operations meeting on the same state, full queues, errors and
-resets in the middle of an event) and recomputed its budgets. A second reading
-of the plan and the requirements found six more cases (S1 to S6). Every finding
-below held for the plan, and the design as built carries the fix.
-
-The "covered by" column names the test or run that exercises the case. Where a
-case has no test yet, it says so.
-
-First review
-------------
+The table holds the faults found in the design before any RTL was written,
+by working concrete cases through it step by step (operations meeting on the
+same state, full queues, errors and resets in the middle of an event) and by
+recomputing its budgets. Cases 1 to 9 were found by readers who had no part in
+the design and had only the requirements and the design to go on. Every case
+failed on the design as it then stood, and the RTL carries the fix. The last
+column names the test or run that exercises the case.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +18,7 @@ First review
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - 1
      - The instance took T0 from the first header it saw. A missing header on
        the earliest link, a soft reset released in a header window or varying
        skew moved T0 by up to 7 cycles, and the next event then collided with
@@ -36,7 +31,7 @@ First review
        wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``,
        ``chip_soft_window`` (soft reset released at grid point -1 to +8, then
        10 unflagged events and an exact SUBSTITUTED count).
-   * - R2
+   * - 2
      - A particle in the halo of two regions was sent by both, and halo
        objects could push core particles out of a region's top 16.
      - critical
@@ -44,7 +39,7 @@ First review
        candidates. Halo objects serve linking only.
      - ``inst_corner`` (corner at the phi wrap, sector boundary, halo jet next
        to 16 core particles), ``sorter``.
-   * - R3
+   * - 3
      - A soft reset in the middle of an instance's output window cut the event
        short on the chip ports, without TLAST or error flag.
      - critical
@@ -56,7 +51,7 @@ First review
        and 41 to 47, 48 beats per stream with TLAST on the 48th, the first
        null beat predicted to the cycle, cut events counted once in
        SUBSTITUTED).
-   * - R4
+   * - 4
      - COMMIT waited for every stage of every instance. An instance held in
        soft reset never loaded, so COMMIT never cleared and the next shadow
        write stalled the bus forever.
@@ -70,7 +65,7 @@ First review
        first cycle after each reset), ``inst_regs``, ``inst_config``,
        ``chip_config``, ``chip_commit_soft`` (COMMIT with one instance held
        in soft reset, at chip level).
-   * - R5
+   * - 5
      - A played-back event carried its recorded id, so the collector replaced
        it and flagged the next live event.
      - major
@@ -78,7 +73,7 @@ First review
        and have their headers checked against the recorded id.
      - ``chip_spy`` (capture, playback of one and three events, the next live
        event unflagged), ``chip_spy_reset``, ``spy``.
-   * - R6
+   * - 6
      - The rule "id equals previous plus 6" flagged the first good event after
        every reset, discard or missing event.
      - major
@@ -87,7 +82,7 @@ First review
        loads it.
      - ``tm_distributor`` cases a, b and d, ``chip_reset`` (resync after
        ``rst_n`` inside a window).
-   * - R7
+   * - 7
      - The vertex was framed as a three-word link, and z of the primary vertex
        had no storage per event.
      - major
@@ -99,38 +94,25 @@ First review
        ``accuracy_high`` (every event with its own vertex, one in sixteen with
        the valid bit clear, every track's tag compared with the
        double-precision model).
-   * - R8
+   * - 8
      - Stages of 20 cycles with one input copy could not hold the linker's
        fill, and the pile-up engine's lane count was open.
      - major
      - Each stage takes a region every 20 cycles and has its own latency and
-       output register. The schedule is a fixed sum in ``brm_defs.vh``.
-     - ``linker``, ``pu_weight``, ``inst_random``, and ``make synth``
-       (linker 1013 ps and ``brm_pu_weight`` over 500 ps of slack after
-       synthesis). The weight engine has 24 lanes and keeps its 32-cycle
-       latency.
-   * - R9
+       output register, and the weight engine has 24 lanes. The schedule is a
+       fixed sum in ``brm_defs.vh``.
+     - ``linker``, ``pu_weight``, ``inst_random``, and ``make synth`` (slack
+       of ``brm_linker`` and ``brm_pu_weight`` in the timing document,
+       section Synthesis).
+   * - 9
      - The region's event completed at the last marker pop, so an object
        selected in the same cycle could reach the store after its bank had
        been handed on.
      - minor
-     - Completion is the later of the last marker pop and the last store
-       write.
+     - Completion is the later of the last marker pop and the last bundle
+       sent to the store.
      - Bound checker ``brm_trunc_store_chk`` and ``regionizer``.
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 40 8 30 26
-
-   * - #
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - S1
+   * - 10
      - After a reset released in a window, a slot could lock to a late link's
        header. The earliest link then fell before the grid point in every
        event, so the slot lost its events and relocked to the same wrong
@@ -140,7 +122,7 @@ Second review
        any header naming it, counted from the reset or unlock.
      - ``tm_distributor`` case b (reset three cycles into a window, links at
        offsets 0 and 5), ``chip_reset``.
-   * - S2
+   * - 11
      - One pT format with an LSB of 0.25 GeV rounds a weighted neutral of
        2.25 GeV and weight 0.6 to 1.25 or 1.50 GeV, missing the 3 % target
        whatever the weight.
@@ -149,7 +131,7 @@ Second review
        the weight stage to the output word.
      - ``sorter``, ``inst_random`` (format), ``accuracy_low`` and
        ``accuracy_high`` (the accuracy target).
-   * - S3
+   * - 12
      - A stage that copied its configuration at its first new-epoch event
        changed tables under the previous event's last region while that
        region was still in the stage.
@@ -161,7 +143,7 @@ Second review
        during traffic, every event checked against the configuration of its
        epoch, the copy cycle predicted exactly and placed on an event's start
        at the instance or the cycle before it).
-   * - S4
+   * - 13
      - One corrupt event id in a header reloaded the expected id, so the next
        healthy event was flagged too, and the first event left under the
        corrupt id.
@@ -170,7 +152,7 @@ Second review
        event continues from the mismatching id. The event leaves with the
        expected id.
      - ``tm_distributor`` cases c and d, ``chip_errors``.
-   * - S5
+   * - 14
      - A wrong slot field in the earliest header made the lane's event either
        disappear or start, depending on which rule won.
      - major
@@ -178,7 +160,7 @@ Second review
        window. The stray header is discarded and the instance flags the event,
        so it leaves at the fixed latency.
      - ``tm_distributor`` case e.
-   * - S6
+   * - 15
      - A datapath reset loaded the active configuration from a half-written
        shadow, so one instance ran an uncommitted table.
      - major
