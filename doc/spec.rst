@@ -15,8 +15,8 @@ regions each. The regionizer is the only elastic part. Everything after it runs
 on a fixed schedule counted from the event's grid point, so we never stall a
 link and never wait for data.
 
-Word formats, port timing and registers are in ``doc/interface.rst``. This
-document gives the design and the rules a model needs on top of that.
+Word formats, port timing and registers are specified in
+``doc/interface.rst`` and are not repeated here.
 
 Event schedule
 --------------
@@ -33,11 +33,12 @@ time from the load on. Slot ``j`` of pipeline ``p`` is region ``3p + j``.
    * - 0 to 7
      - Header window
    * - 0 to 31
-     - Event window. A link not closed by 31 closes at 32.
+     - Event window
    * - 36
      - Receiver flags are sampled into the event context
    * - 87
-     - Latest last store write of the regionizer within the link limits
+     - Latest arrival of an event's last bundle at its store, within the link
+       limits
    * - 88
      - Close. A region that has not completed is force-closed.
    * - 89
@@ -59,8 +60,8 @@ A stage that starts at cycle ``S`` may read its input register during cycles
 ``S`` to ``S + 19``, and its own output register holds the result from
 ``S + L`` to ``S + L + 19``, where ``L`` is the stage latency. The start of the
 next stage is ``S + L``. The latencies are load 4, linker 24, builder 20,
-weight 32 and sorter 20. The load stage's four cycles and the weight stage's 32
-are sized for vertex association and the pile-up weight engine.
+weight 32 and sorter 20, and the load and weight stages are sized for vertex
+association and the pile-up weight engine.
 
 Algorithms
 ----------
@@ -391,10 +392,10 @@ Strobes and resets
 No strobe of the schedule crosses from one unit into another without a
 register. The unit that takes a strobe keeps a registered copy of its own
 (``brm_strobe_copy``), and the sender issues the strobe one cycle early, so
-every cycle of the event schedule is still the cycle in which the strobe acts
-at its unit. A copy drives at most about 2,000 pins, where the close alone
-used to reach about 11,700 pins of the 54 stores in one cycle. Now each region
-output's copy of the close drives at most 217 of them. The largest copies are
+every cycle of the event schedule is the cycle in which the strobe acts at its
+unit. A copy drives at most about 2,000 pins. Without the copies the close
+alone would reach about 11,700 pins of the 54 stores in one cycle, and each
+region output's copy of it drives at most 217 of them. The largest copies are
 a pipeline's load strobe, which enables the bank capture of the load stage
 (2,586 pins before synthesis drops the 440 key bits that the load stage
 overwrites, about 2,150 after), and a track region output's bank pop, which
@@ -457,7 +458,7 @@ leave from flops.
      - 246
      - One at the instance registers, which also drives ``m_flagged_event``
 
-The receiver flags (``rx_err_*``, ``vtx_*``) are still sampled at 36, and
+The receiver flags (``rx_err_*``, ``vtx_*``) are sampled at 36, and
 ``rpt_overrun`` and ``rpt_truncated`` at 89. Other unit ports follow from the
 copies. The regionizer takes ``close`` and ``s_bank_pop`` one cycle ahead of
 the cycle they act in, its ``rpt_valid`` leads ``rpt_overrun`` and
@@ -482,12 +483,11 @@ in the same cycle.
 
 The reset request of an instance (its ``rst_n`` port, driven by the chip top
 without a register) is registered once per unit by ``brm_reset_copy``, whose
-flop has no reset. Every unit is in reset one cycle after the request, as it
-was when the chip top registered one copy for the whole instance, and every
-strobe copy is reset by the copy of its unit. Yosys merges flops with equal
-inputs inside one module even when they are marked keep, so every copy is an
-instance of its own, and the full-size synthesis keeps them apart because it
-keeps the hierarchy. Reset pins are the flops with ``rst_n`` as their
+flop has no reset. Every unit is in reset one cycle after the request, and
+every strobe copy is reset by the copy of its unit. Yosys merges flops with
+equal inputs inside one module even when they are marked keep, so every copy
+is an instance of its own, and the full-size synthesis keeps them apart
+because it keeps the hierarchy. Reset pins are the flops with ``rst_n`` as their
 synchronous reset after ``proc`` and ``opt_dff`` in Yosys, counted per unit.
 
 .. list-table::
@@ -517,7 +517,7 @@ synchronous reset after ``proc`` and ``opt_dff`` in Yosys, counted per unit.
      - 90
    * - ``brm_region_out``
      - 54
-     - 66 for tracks, 46 for clusters, 30 for muons
+     - 75 for tracks, 55 for clusters, 35 for muons
    * - Regionizer report strobe
      - 1
      - 1
@@ -571,15 +571,36 @@ popped its marker and the last selected object is in the store. In the cycle
 the last marker pops, crosspoints that finished earlier already offer the next
 event's objects.
 
-The store keeps the ranked top of the event. A bundle of up to four objects is
-merged into the ranked list in one cycle. Every new object is compared with
-every stored entry, and each entry takes the object of its new rank. A
-completed event's list moves to one of two closed banks, and the list restarts
-empty. At the close, the oldest closed bank is reported and waits for its load.
-If the event has not completed, the list is force-closed, the event is flagged
-as an overrun, and its later objects are dropped. Each of them is added to the
-region's TRUNC counter of its type a few cycles after it arrives. They are not
-part of any close report, so they never set an event's truncation flag.
+The store (``brm_trunc_store``) keeps the ranked top of the event. A bundle
+of up to four objects (two for muons) is registered as it arrives and merged
+into the ranked list in the next cycle. The objects of the bundle are ranked
+among themselves before the register, and the register keeps those compare
+results with the objects. In the merge cycle every new object is compared with
+every list entry, its rank is counted, and each list place selects the entry
+or new object of its new rank.
+
+The list count, the bank hand-over, the overrun decision and the late drops
+are decided in the arrival cycle. The list register therefore runs one bundle
+behind the count, and a hand-over takes the merge output, which is the list
+with every bundle before it. A bundle that arrives with the completion belongs
+to the next event and is merged into an empty list. None of this shows at the
+store's ports, which behave cycle for cycle as if the merge took place in the
+arrival cycle.
+
+We register the bundle to split the store's longest path, which runs from the
+bundle input through the compares and the rank count into the list register
+and does not close in the unit layout once the input budget is taken off the
+cycle. The cost is one bundle register per store (232 flops for a track or
+cluster store and 116 for a muon store), and beside it the ranks within the
+bundle, its valid bits and the list count (21 and 7 flops).
+
+A completed event's list moves to one of two closed banks, and the list
+restarts empty. At the close, the oldest closed bank is reported and waits for
+its load. If the event has not completed, the list is force-closed, the event
+is flagged as an overrun, and its later objects are dropped. Each of them is
+added to the region's TRUNC counter of its type a few cycles after it arrives.
+They are not part of any close report, so they never set an event's
+truncation flag.
 
 Region pipeline
 ~~~~~~~~~~~~~~~
@@ -589,9 +610,9 @@ every entry. From here on an entry's index in rank order replaces its key, so
 the load stage writes local phi (10 bits, signed) into the key field (bits
 56:47). A region token ``{epoch, context, slot}`` (6 bits) travels with the
 data from stage to stage, and a one-cycle start strobe marks the first cycle
-of every output register's contents. Configuration comes from the two active banks, and
-every stage picks the bank by the epoch parity of the region it is working on,
-so an event never sees a configuration swap.
+of every output register's contents. Configuration comes from the two active
+banks, and every stage picks the bank by the epoch parity of the region it is
+working on, so an event never sees a configuration swap.
 
 The linker has 32 distance lanes. It issues the four muons against the 24
 tracks in four cycles and the 24 tracks against the 16 clusters, two tracks a
@@ -667,7 +688,7 @@ its own copy of the sequencer's start rule, so it knows T0 and the row of the
 current cycle (cycles since T0) without waiting for the sequencer. The memory
 is six ``fakeram7_64x256`` macros behind ``brm_ram_sp``, read and written a
 whole row at a time (6 x 256 bits, of which 1,386 are used) with one shared
-address. Rows, words and registers are given in ``doc/interface.rst``.
+address.
 
 A capture writes the live row in every cycle from the accepted start to row
 59. A start that comes ``n`` cycles after T0 is written to row ``n``, and the
