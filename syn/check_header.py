@@ -520,7 +520,7 @@ def main():
         check.expect(name, at(name), kinds.get(words), "document")
     for name, words in TYPES.items():
         check.expect(name, at(name), types.get(words), "document")
-    link_limit = re.search(r"Link k \((\d+) to (\d+)\)", link_row[2])
+    link_limit = re.search(r"link k \((\d+) to (\d+)\)", link_row[2], re.IGNORECASE)
     check.agree("LINK_ERR link count (BRM_N_LINKS)", n_links, int(link_limit.group(2)) + 1)
     for i, link, kind in itertools.product(range(n_inst), range(n_links), range(3)):
         check.expect(f"BRM_INST_LINK_ERR({i}, {link}, {kind})",
