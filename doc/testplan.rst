@@ -608,6 +608,15 @@ its pT. The harness assumes the following of its environment:
   force-closed events as the 2-bit owed counter holds. The checker's
   ``owed_no_saturation`` watches this in simulation.
 
+The store registers each bundle and merges it in the next cycle, while its
+counts, hand-over and late drops stay in the arrival cycle (Broome-PFC
+specification, Regionizer). That form was proved equal at the ports to the
+earlier one-cycle merge on a copy outside the repository: a miter of the two
+stores at a cap of three with two inputs and 2-bit fields, fed the same inputs
+from a reset with quiet inputs, asserted equal counts, drop counts, overrun
+flags, full flags, late drops and bank entries below the count, and abc pdr
+proved it unbounded. The miter is not kept, because the earlier form is not.
+
 The checker applies the same rules at full size to every object instead of a
 watched one. It keeps each event's entered objects, checks every one of them
 against the reported bank, and checks the sums once the event has completed
@@ -667,7 +676,7 @@ that ``brm_event_seq`` registers are checked against the decode of
      - abc pdr, unbounded
      - ``brm_trunc_store_chk``, ``keep_ranked``
      - ``brm_trunc_store.v``, ``rank_key = {pt, ~key}`` made
-       ``{pt, key}``. ``ranks`` fails ``keep_ranked`` at step 4.
+       ``{pt, key}``. ``ranks`` fails ``keep_ranked`` at step 3.
    * - An object that is not kept leaves cap entries that all rank above it
      - ``brm_trunc_store.sby``, ``ranks``
      - abc pdr, unbounded
@@ -680,7 +689,7 @@ that ``brm_event_seq`` registers are checked against the decode of
      - abc pdr, unbounded
      - ``brm_trunc_store_chk``, ``kept_count``
      - ``brm_trunc_store.v``, ``? CAP_CNT :`` made ``? CAP_CNT - 1'b1 :`` in
-       ``count_next``. ``counts`` fails ``kept_count`` at step 5.
+       ``count_next``. ``counts`` fails ``kept_count`` at step 4.
    * - A close that reaches an event before its first object reports it
        empty with the overrun flag
      - ``brm_trunc_store.sby``, ``counts``
@@ -688,7 +697,7 @@ that ``brm_event_seq`` registers are checked against the decode of
      - ``brm_trunc_store_chk``, ``empty_force_close``
      - ``brm_trunc_store.v``, ``restart = s_complete || force_close`` made
        ``restart = s_complete``. ``counts`` fails ``empty_force_close`` at
-       step 6.
+       step 4.
    * - Kept plus ``m_drops`` plus the late drops of the event equal the
        objects that entered, also after a force-close
      - ``brm_trunc_store.sby``, ``counts``
@@ -696,7 +705,7 @@ that ``brm_event_seq`` registers are checked against the decode of
      - ``brm_trunc_store_chk``, ``conserved``
      - ``brm_trunc_store.v``, ``s_valid[n] && drop_bundle`` made
        ``s_valid[n] && force_close`` in ``late_next``. ``counts`` fails
-       ``conserved`` at step 6.
+       ``conserved`` at step 5.
 
 Each test bug was applied to a copy of the unit outside the repository and run
 against a copy of the ``.sby`` file. The store proof does not cover bundles of
