@@ -93,11 +93,10 @@ Each unit has a time-out, which applies to synthesis and again to timing,
 and a memory figure in ``syn/units.txt``. The time-out is three times the
 run time measured on a loaded machine, rounded up to ten minutes and never
 under 1800 s, because ABC runs single-threaded and slows down with the load.
-ABC spends far longer on the one-cycle merge of the truncating store than
-its cell count suggests (974 s for ``brm_trunc_store`` and 1,091 s for
-``brm_region_out``, against 151 s for ``brm_pipe_load``, which is about the
-size of the store), so the store gets 3000 s, ``brm_region_out`` 3600 s and
-``brm_pu_weight`` 4200 s. The memory figure is twice the measured peak,
+ABC spends longer on the merge of the truncating store than its cell count
+suggests (963 s for the whole synthesis and timing of ``brm_trunc_store`` and
+955 s for ``brm_region_out`` on a loaded machine), so the store gets 3000 s,
+``brm_region_out`` 3600 s and ``brm_pu_weight`` 4200 s. The memory figure is twice the measured peak,
 rounded up to a whole GB. At most ``SYNTH_JOBS`` units run at a time (two by
 default), within ``SYNTH_MEMORY_GB`` (8 by default) of memory figures.
 ``SYNTH_TIMEOUT`` overrides every time-out.
@@ -111,7 +110,9 @@ made on the RTL before the registered reset and strobe copies, the size
 parameters of ``brm_pf_builder`` (its default size is unchanged) and the
 collector's count of cut events. ``brm_spy`` and ``brm_pipe_load`` were
 synthesized again alone after their last change, and their rows carry those
-figures. ``brm_tm_collector`` has changed since and has not been run again.
+figures, and so were ``brm_trunc_store`` and the three ``brm_region_out``
+rows after the store gained its bundle register.
+``brm_tm_collector`` has changed since and has not been run again.
 The reset and strobe copies and ``brm_pf_builder.small`` were not part of
 the run. Slack is the worst setup slack at the slow corner.
 
@@ -159,21 +160,21 @@ the run. Slack is the worst setup slack at the slow corner.
      - 314.6
      - ``s_head_valid[10]`` to ``m_pop[11]``
    * - ``brm_trunc_store``
-     - 34,191
-     - 490.0
-     - ``s_data[2]`` to ``list_reg[1161]``
+     - 34,991
+     - 896.1
+     - ``merge_data_reg[66]`` to ``list_reg[465]``
    * - ``brm_region_out``
-     - 50,825
-     - 509.6
-     - ``g_xp[6].u_xp.count_reg[1]`` to ``m_xp_pop[4]``
+     - 52,666
+     - 479.4
+     - ``g_xp[8].u_xp.count_reg[1]`` to ``m_xp_pop[7]``
    * - ``brm_region_out.clu``
-     - 31,810
-     - 769.7
-     - ``s_close`` to ``u_store.list_reg[580]``
+     - 33,596
+     - 852.1
+     - ``g_xp[3].u_xp.count_reg[0]`` to ``m_xp_pop[5]``
    * - ``brm_region_out.mu``
-     - 6,926
-     - 1376.1
-     - ``s_close`` to ``u_store.list_reg[221]``
+     - 7,567
+     - 1110.5
+     - ``s_close`` to ``m_overrun_next``
    * - ``brm_pipe_load``
      - 30,282
      - 1665.7
@@ -290,15 +291,17 @@ the rotation by ``ptr_reg``, the running count ``taken`` of the round-robin
 pick and the rotation back to ``pick``, and leave as ``m_pop``. On its own
 the unit is timed against both 500 ps port budgets. Inside
 ``brm_region_out`` the loop runs from a crosspoint count register through
-the pick to the crosspoint entries (``g_xp[6].u_xp.count_reg[1]`` to
-``g_xp[4].u_xp.entry_reg[225]``) and has 930.6 ps of slack. The worst path of
-``brm_region_out`` (509.6 ps) is the same pick leaving as ``m_xp_pop``, which
+the pick to the crosspoint entries (worst endpoint
+``g_xp[5].u_xp.entry_reg[166]``) and has 869.2 ps of slack. The worst path of
+``brm_region_out`` (479.4 ps) is the same pick leaving as ``m_xp_pop``, which
 carries the output budget because it returns to the ingress as a credit.
 
-``brm_trunc_store`` (490.0 ps) goes from its bundle input through the
-compares, the ranks and the place multiplexers of the one-cycle merge into
-``list_reg``. Inside ``brm_region_out`` the bundle comes from the
-concentrator, and every path into the list there has at least 551.7 ps.
+``brm_trunc_store`` (896.1 ps) goes from its bundle register through the
+compare against the list, the rank count and the place multiplexers of the
+merge into ``list_reg``. The bundle input only reaches the bundle register
+and the compares among the new objects, so no path from a port carries the
+merge. Inside ``brm_region_out`` every path into the list has at least
+864.4 ps, from ``u_store.list_reg[1]`` to ``u_store.list_reg[631]``.
 
 ``brm_pu_weight`` (510.4 ps) starts at its input port, which carries the
 500 ps budget, and goes through the 14 x 14 square of a lane's charged pT
@@ -470,10 +473,8 @@ Strobes and resets). Before placement a net has no buffer tree, so a flop
 that drives thousands of pins shows up as a slow path here and as a long
 wire in layout. Without the copies, two sequencer strobes reached every load
 stage and all 54 region outputs in the same cycle, and the regionizer's
-``close`` input limited its slack. ``close`` reaches 217 pins (four in each
-of the 54 stores and the report flop), and driven by the port's ``BUFx2`` it
-arrived 415 ps after its 500 ps input budget, before the one-cycle merge of
-the store took about 1.5 ns into ``list_reg``. The copies remove these nets:
+``close`` input limited its slack, because a port's ``BUFx2`` drove it to
+every store. The copies remove these nets:
 
 .. list-table::
    :header-rows: 1
