@@ -127,6 +127,29 @@ Regionizer and truncation
      - None, because input within the link limits is never force-closed
      - None. The test counts the events, late drops and truncated objects of
        each late type and fails if any count is zero.
+   * - The last objects of an event reach their store in the cycles around
+       its close, so that the event completes in the cycle before the close,
+       in the close cycle or in the cycle after it, for each type
+     - ``regionizer``
+     - None, because input within the link limits completes every event by
+       cycle 74
+     - None. The test counts each case at the store ports and fails if any
+       count is zero.
+   * - A force-close while the store holds a bundle that arrived in the
+       cycle before, with the next event's first objects reaching the store
+       within a cycle of the completion, for each type
+     - ``regionizer``
+     - None, because input within the link limits is never force-closed
+     - None. The test counts each case at the store ports and fails if any
+       count is zero.
+   * - Events back to back into one region with objects in every cycle, up
+       to and past the cap, and a close that finds the next event already in
+       the second bank
+     - ``regionizer``
+     - Not counted, because the count is kept by the unit testbench
+     - None. The test counts closes with the second bank full for each type,
+       and for tracks completions with objects in the cycles before, of and
+       after them, and fails if any count is zero.
 
 The ``regionizer`` test compares ``rpt_overrun``, ``rpt_drops`` and the late
 drops of every region and type with its model in every event it checks. Late
@@ -142,6 +165,41 @@ objects sent before the close, and every copy sent after the close must show
 up as a late drop of its region and type. For example, in an event where only
 the muon links close late, a report OR that leaves out the muon flag clears
 every bit of ``rpt_overrun``.
+
+The close-edge cases send one type into one region, with a light random load
+on the other types. Each link of the type sends up to three objects (four for
+clusters) from cycle 0 and closes. The last links of the type, as many as the
+concentrator takes in a cycle, each send one more object and close after the
+event window at cycle 59, one cycle (gap 1) or three cycles (gap 3) after that
+object. Because these markers come late, the next event's first objects
+already wait in the crosspoints when the event completes. We find the
+earliest close ``C`` at which every event completes, and then run four events
+at every close from ``C - gap - 3`` to ``C + 1``. For example, with ``C`` at
+62 and gap 3 the close runs from 56 to 63, over the cycles in which the last
+objects and then the close markers reach the store.
+
+Which side of the close an object falls on depends on the latency inside the
+regionizer, which its ports do not fix. In these cases the testbench watches
+the input port of every store and gives the model the copies that reached the
+store before its close. The model then gives the bank, the drops, the overrun
+flag and the late drops, which are checked at the regionizer ports as in
+every other case, and a copy at a store that its region does not hold fails
+the test. At the store port we use the rules of ``brm_trunc_store_chk``.
+Events are numbered by completions, a bundle that comes with the completion
+belongs to the next event, and a bundle that arrives in the close cycle of an
+event that has not completed is late.
+
+The back-to-back cases send nine events into one region with the close at
+88. The first links of the type (four, or two for muons) share one less than
+the cap, the cap, one more than the cap or the most those links can carry, and
+each sends one object a cycle from cycle 0. Each of these events completes
+before the close of the event ahead of it, so that close finds the second bank
+full. For
+tracks every third event fills the region from all 12 links (240 tracks),
+which drains for a whole period, so the next event's objects follow its
+completion with no idle cycle. Clusters and muons cannot fill a period within
+the link limits, so for them the objects run in every cycle only inside an
+event. These cases are checked against the model of the stimulus alone.
 
 The credit invariant is also proved by ``make formal`` at 2 links by 2
 regions.

@@ -97,6 +97,7 @@ package brm_region_model_pkg;
     int drops[NumRegions][NumTypes];
     int late[NumRegions][NumTypes];
     bit [NumTypes-1:0] forced;
+    bit [NumTypes-1:0] store_forced[NumRegions];
     bit overrun[NumRegions];
     int arrivals;
     int copies;
@@ -129,6 +130,25 @@ package brm_region_model_pkg;
       forced[kind] = 1'b1;
     endfunction
 
+    // Only the copies that reached the store before its close stay held, and
+    // the rest of the region's copies count as late drops. Returns an error
+    // for a copy that the region does not hold.
+    function string keep_arrived(int region, int kind, robj_t arrived[$], bit store_was_forced);
+      robj_t rest[$] = held[region][kind];
+      foreach (arrived[i]) begin
+        int found = -1;
+        foreach (rest[j]) if (found < 0 && rest[j] === arrived[i]) found = j;
+        if (found < 0)
+          return $sformatf("region %0d type %0d: copy %h reached the store but is not held",
+                           region, kind, arrived[i]);
+        rest.delete(found);
+      end
+      late[region][kind] += rest.size();
+      held[region][kind] = arrived;
+      store_forced[region][kind] = store_was_forced;
+      return "";
+    endfunction
+
     // Truncation to the caps in rank order
     function void finish();
       for (int r = 0; r < NumRegions; r++)
@@ -148,7 +168,7 @@ package brm_region_model_pkg;
           for (int i = 0; i < sorted.size() && i < cap; i++) kept[r][kind].push_back(sorted[i]);
           drops[r][kind] = sorted.size() - kept[r][kind].size();
         end
-      for (int r = 0; r < NumRegions; r++) overrun[r] = |forced;
+      for (int r = 0; r < NumRegions; r++) overrun[r] = |forced || |store_forced[r];
     endfunction
   endclass
 

@@ -19,6 +19,7 @@ module tb_regionizer;
   localparam int LightTracks = 6;
   localparam int LightClusters = 8;
   localparam int LateTypeEvents = 24;
+  localparam int EdgeEvents = 4;
   localparam int ResetCycles = 6;
   localparam int ReceiverLatency = 2;
   localparam int WatchdogCycles = 400_000;
@@ -50,6 +51,12 @@ module tb_regionizer;
     int pos[NumLinks][Period];
     int late_seen[NumRegions][NumTypes];
     brm_region_model model;
+
+    // What each store saw of the event, for a model cut at the store ports
+    bit cut_at_store;
+    robj_t arrived[NumRegions][NumTypes][$];
+    bit [NumTypes-1:0] store_closed[NumRegions];
+    bit [NumTypes-1:0] store_forced[NumRegions];
 
     function new(string name);
       label = name;
@@ -296,6 +303,79 @@ module tb_regionizer;
     return ev;
   endfunction
 
+  function automatic int type_selections(int kind);
+    case (kind)
+      TypeTrack: return `BRM_CONC_TRK;
+      TypeCluster: return `BRM_CONC_CLU;
+      default: return `BRM_CONC_MU;
+    endcase
+  endfunction
+
+  function automatic void put_object(rgn_event ev, int link, int t, int pos, geometry_e geo,
+                                     int region, bit ties);
+    ev.item[link][t] = ItemObject;
+    ev.data[link][t] = make_payload(link, geo, region, ties);
+    ev.pos[link][t] = pos;
+    ev.model.add(link, pos, ev.data[link][t]);
+  endfunction
+
+  // Light random load on the links of the other types, closed on time
+  function automatic void add_light_links(rgn_event ev, int kind);
+    for (int k = 0; k < NumLinks; k++)
+      if (link_type(k) != kind) begin
+        int count = $urandom_range(2);
+        for (int i = 0; i < count; i++) put_object(ev, k, i, i, GEO_RANDOM, 0, 1'b0);
+        ev.item[k][count] = ItemClose;
+      end
+  endfunction
+
+  // One type into one region. Each link of the type sends a few objects from
+  // t = 0 and closes, except the last links of the type (as many as the
+  // concentrator takes a cycle), which send one more object at t_last and
+  // close gap cycles later. Those close after the event window, so that the
+  // next event's first objects are already waiting when the event completes.
+  function automatic rgn_event make_edge_event(string name, int kind, int region, int t_last,
+                                               int gap, bit ties);
+    rgn_event ev = new(name);
+    int early_most = (kind == TypeCluster) ? 4 : 3;
+    int links = 0;
+    int index = 0;
+    for (int k = 0; k < NumLinks; k++) if (link_type(k) == kind) links++;
+    for (int k = 0; k < NumLinks; k++)
+      if (link_type(k) == kind) begin
+        int count = $urandom_range(early_most);
+        for (int i = 0; i < count; i++) put_object(ev, k, i, i, GEO_ONE_REGION, region, ties);
+        if (index >= links - type_selections(kind)) begin
+          put_object(ev, k, t_last, count, GEO_ONE_REGION, region, ties);
+          ev.item[k][t_last+gap] = ItemClose;
+        end else begin
+          ev.item[k][count] = ItemClose;
+        end
+        index++;
+      end
+    add_light_links(ev, kind);
+    ev.model.finish();
+    return ev;
+  endfunction
+
+  // total objects of one type into one region, shared by the first links of
+  // the type, each sending one a cycle from t = 0
+  function automatic rgn_event make_burst_event(string name, int kind, int region, int links,
+                                                int total, bit ties);
+    rgn_event ev = new(name);
+    int index = 0;
+    for (int k = 0; k < NumLinks; k++)
+      if (link_type(k) == kind) begin
+        int count = (index < links) ? total / links + int'(index < total % links) : 0;
+        for (int i = 0; i < count; i++) put_object(ev, k, i, i, GEO_ONE_REGION, region, ties);
+        ev.item[k][count] = ItemClose;
+        index++;
+      end
+    add_light_links(ev, kind);
+    ev.model.finish();
+    return ev;
+  endfunction
+
   // Clock, reset and ports
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -362,6 +442,136 @@ module tb_regionizer;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // Store-port watch. Each store numbers its events by completions, a close
+  // names the oldest event not yet closed, and an object that arrives once
+  // its event is closed is late. A bundle that comes with the completion
+  // belongs to the next event.
+  typedef enum int {
+    EDGE_DONE_BEFORE,
+    EDGE_DONE_WITH,
+    EDGE_DONE_AFTER,
+    EDGE_HELD_AT_FORCE,
+    EDGE_NEXT_AT_ONCE,
+    EDGE_BACK_TO_BACK,
+    EDGE_TWO_BANKS
+  } edge_hit_e;
+  localparam int EdgeHitKinds = 7;
+
+  class store_watch;
+    bit recording;
+    int completes;
+    int closes;
+    int done_at[$];
+    int objects_in[$];
+    int forced_close_at = -1;
+    int held_event = -1;
+    int last_in = -1;
+    int newest_event = -1;
+    bit [2:0] busy;
+    bit done_last;
+  endclass
+
+  store_watch watch[NumRegions][NumTypes];
+  bit watching = 1'b0;
+  int watched_region;
+  int watched_kind;
+  rgn_event watched_events[$];
+  int edge_hits[NumTypes][EdgeHitKinds];
+
+  function automatic void note_hit(store_watch w, int region, int kind, edge_hit_e hit);
+    if (w.recording && region == watched_region && kind == watched_kind)
+      edge_hits[kind][hit]++;
+  endfunction
+
+  function automatic rgn_event watched_event(int region, int kind, int index);
+    if (index >= watched_events.size())
+      $fatal(1, "region %0d type %0d: the store saw event %0d of a list of %0d", region, kind,
+             index, watched_events.size());
+    return watched_events[index];
+  endfunction
+
+  task automatic note_store(int region, int kind, bit store_rst_n, logic [3:0] valid,
+                            logic [4*RobjW-1:0] data, bit complete, bit close_now);
+    store_watch w = watch[region][kind];
+    int current;
+    bit late;
+    if (!store_rst_n || w == null) begin
+      watch[region][kind] = new();
+      watch[region][kind].recording = watching;
+      return;
+    end
+    current = w.completes + int'(complete);
+    late = w.closes + int'(close_now) > current;
+    if (complete) w.done_at.push_back(cycle);
+    w.busy = {w.busy[1:0], valid != '0};
+
+    // Objects
+    if (valid != '0 && !late) begin
+      if (current > w.newest_event && current - 1 == w.held_event &&
+          w.done_at[current-1] >= cycle - 1)
+        note_hit(w, region, kind, EDGE_NEXT_AT_ONCE);
+      w.last_in = cycle;
+      w.newest_event = current;
+      while (w.objects_in.size() <= current) w.objects_in.push_back(0);
+      w.objects_in[current] += $countones(valid);
+      if (w.recording) begin
+        rgn_event ev = watched_event(region, kind, current);
+        for (int j = 0; j < 4; j++)
+          if (valid[j]) ev.arrived[region][kind].push_back(data[j*RobjW+:RobjW]);
+      end
+    end
+    if (w.busy == 3'b111 && w.done_last) note_hit(w, region, kind, EDGE_BACK_TO_BACK);
+    w.done_last = complete;
+
+    // Completion after a force-close
+    if (complete && w.closes == w.completes + 1 && cycle - w.forced_close_at == 1 &&
+        w.objects_in.size() > w.completes && w.objects_in[w.completes] > 0)
+      note_hit(w, region, kind, EDGE_DONE_AFTER);
+
+    // Close
+    if (close_now) begin
+      bit forced = current <= w.closes;
+      bit filled = w.objects_in.size() > w.closes && w.objects_in[w.closes] > 0;
+      if (w.recording) begin
+        rgn_event ev = watched_event(region, kind, w.closes);
+        ev.store_closed[region][kind] = 1'b1;
+        ev.store_forced[region][kind] = forced;
+      end
+      if (filled && !forced && cycle - w.done_at[w.closes] == 1)
+        note_hit(w, region, kind, EDGE_DONE_BEFORE);
+      if (filled && !forced && cycle == w.done_at[w.closes])
+        note_hit(w, region, kind, EDGE_DONE_WITH);
+      if (filled && current >= w.closes + 2) note_hit(w, region, kind, EDGE_TWO_BANKS);
+      if (forced) w.forced_close_at = cycle;
+      if (forced && w.last_in == cycle - 1 && w.newest_event == w.closes) begin
+        note_hit(w, region, kind, EDGE_HELD_AT_FORCE);
+        w.held_event = w.closes;
+      end
+      w.closes++;
+    end
+    w.completes = current;
+  endtask
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_watch
+    always @(posedge clk) begin
+      note_store(r, TypeTrack, u_regionizer.g_region[r].u_trk.u_store.rst_n,
+                 u_regionizer.g_region[r].u_trk.u_store.s_valid,
+                 u_regionizer.g_region[r].u_trk.u_store.s_data,
+                 u_regionizer.g_region[r].u_trk.u_store.s_complete,
+                 u_regionizer.g_region[r].u_trk.u_store.s_close);
+      note_store(r, TypeCluster, u_regionizer.g_region[r].u_clu.u_store.rst_n,
+                 u_regionizer.g_region[r].u_clu.u_store.s_valid,
+                 u_regionizer.g_region[r].u_clu.u_store.s_data,
+                 u_regionizer.g_region[r].u_clu.u_store.s_complete,
+                 u_regionizer.g_region[r].u_clu.u_store.s_close);
+      note_store(r, TypeMuon, u_regionizer.g_region[r].u_mu.u_store.rst_n,
+                 u_regionizer.g_region[r].u_mu.u_store.s_valid,
+                 u_regionizer.g_region[r].u_mu.u_store.s_data,
+                 u_regionizer.g_region[r].u_mu.u_store.s_complete,
+                 u_regionizer.g_region[r].u_mu.u_store.s_close);
+    end
   end
 
   int checked_banks = 0;
@@ -534,6 +744,14 @@ module tb_regionizer;
                             e, events[e].label, t);
           end
 
+          if (t == close_t + 1 && !killed[e] && ok && events[e].cut_at_store) begin
+            string s = apply_cut(events[e]);
+            if (s != "") begin
+              ok = 0;
+              why = $sformatf("event %0d (%s) at the store ports:%s", e, events[e].label, s);
+            end
+          end
+
           // Overruns and drops follow the report strobe by a cycle
           if (t == close_t + 1 && !killed[e] && ok) begin
             string s;
@@ -614,6 +832,37 @@ module tb_regionizer;
               for (int r = j; r < NumRegions; r += `BRM_N_BANDS) s_bank_pop[r] = 1'b1;
         end
     end
+  endtask
+
+  // Model of an event from the copies that reached each store before its close
+  function automatic string apply_cut(rgn_event ev);
+    for (int r = 0; r < NumRegions; r++)
+      for (int kind = 0; kind < NumTypes; kind++) begin
+        string s;
+        if (!ev.store_closed[r][kind])
+          return $sformatf("\n  region %0d type %0d: no close seen at the store", r, kind);
+        s = ev.model.keep_arrived(r, kind, ev.arrived[r][kind], ev.store_forced[r][kind]);
+        if (s != "") return {"\n  ", s};
+      end
+    ev.model.finish();
+    ev.cut_at_store = 1'b0;
+    return "";
+  endfunction
+
+  // Strict run that counts the cases seen at one store. With cut set, the
+  // model keeps the copies that reached each store before its close and
+  // counts the others as late.
+  task automatic run_watched(input rgn_event events[$], input int close_t, input int region,
+                             input int kind, input bit cut);
+    bit ok;
+    string why;
+    foreach (events[e]) events[e].cut_at_store = cut;
+    watched_events = events;
+    watched_region = region;
+    watched_kind = kind;
+    watching = 1'b1;
+    run_events(events, close_t, 1'b1, -1, ok, why);
+    watching = 1'b0;
   endtask
 
   // An event whose links send only their close markers
@@ -875,6 +1124,75 @@ module tb_regionizer;
       if (late_type_events[kind] == 0 || late_type_drops[kind] == 0 ||
           late_type_truncated[kind] == 0)
         $fatal(1, "type %0d late: a case was never hit", kind);
+    end
+
+    // Close edge, per type. The last objects reach their store around the
+    // close, so the close is swept from before they arrive to after the
+    // completion, starting from the earliest close that completes every event.
+    edge_hits = '{default: 0};
+    for (int kind = 0; kind < NumTypes; kind++)
+      for (int gap = 1; gap <= 3; gap += 2) begin
+        int region;
+        string label;
+        region = (7 * kind + 4 * gap) % NumRegions;
+        label = $sformatf("close edge type %0d gap %0d", kind, gap);
+        part.delete();
+        for (int i = 0; i < EdgeEvents; i++)
+          part.push_back(make_edge_event(label, kind, region, Period - 1 - gap, gap, i % 2));
+        earliest_close(label, part, best);
+        for (int close_t = best - gap - 3; close_t <= best + 1; close_t++) begin
+          part.delete();
+          for (int i = 0; i < EdgeEvents; i++)
+            part.push_back(make_edge_event(label, kind, region, Period - 1 - gap, gap, i % 2));
+          run_watched(part, close_t, region, kind, 1'b1);
+        end
+      end
+    for (int kind = 0; kind < NumTypes; kind++) begin
+      $display("close edge type %0d: completions before, with and after the close %0d %0d %0d",
+               kind, edge_hits[kind][EDGE_DONE_BEFORE], edge_hits[kind][EDGE_DONE_WITH],
+               edge_hits[kind][EDGE_DONE_AFTER]);
+      $display("close edge type %0d: force-closed holding the cycle before %0d, next at once %0d",
+               kind, edge_hits[kind][EDGE_HELD_AT_FORCE], edge_hits[kind][EDGE_NEXT_AT_ONCE]);
+      for (int hit = EDGE_DONE_BEFORE; hit <= EDGE_NEXT_AT_ONCE; hit++)
+        if (edge_hits[kind][hit] == 0) begin
+          edge_hit_e missed = edge_hit_e'(hit);
+          $fatal(1, "close edge type %0d: %s never hit", kind, missed.name());
+        end
+    end
+
+    // Back to back into one region with objects in every cycle, up to and past
+    // the cap. Each event completes before the close of the one ahead of it,
+    // which then finds the second bank full. A full track region drains for a
+    // whole period, so the next event's objects follow its completion at once.
+    edge_hits = '{default: 0};
+    for (int kind = 0; kind < NumTypes; kind++) begin
+      int cap;
+      int links;
+      int sizes[4];
+      int region;
+      int most;
+      cap = type_cap(kind);
+      links = type_selections(kind);
+      most = (kind == TypeMuon) ? `BRM_MAX_MU_OBJ : `BRM_MAX_OBJ;
+      sizes = '{cap - 1, cap, cap + 1, links * most};
+      region = 5 + 6 * kind;
+      part.delete();
+      for (int i = 0; i < 9; i++)
+        if (kind == TypeTrack && i % 3 == 0)
+          part.push_back(make_burst_event("back to back, full track region", kind, region,
+                                          `BRM_N_TRK_LINKS, `BRM_N_TRK_LINKS * `BRM_MAX_OBJ, 0));
+        else
+          part.push_back(make_burst_event($sformatf("back to back type %0d, %0d objects", kind,
+                                                    sizes[i%4]), kind, region, links,
+                                          sizes[i%4], i % 2));
+      run_watched(part, CloseTime, region, kind, 1'b0);
+    end
+    for (int kind = 0; kind < NumTypes; kind++) begin
+      $display("back to back type %0d: closes with the second bank full %0d, busy completions %0d",
+               kind, edge_hits[kind][EDGE_TWO_BANKS], edge_hits[kind][EDGE_BACK_TO_BACK]);
+      if (edge_hits[kind][EDGE_TWO_BANKS] == 0 ||
+          (kind == TypeTrack && edge_hits[kind][EDGE_BACK_TO_BACK] == 0))
+        $fatal(1, "back to back type %0d: a case was never hit", kind);
     end
 
     // Completion: sweep the close earlier until some region is not complete
