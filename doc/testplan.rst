@@ -194,10 +194,9 @@ The back-to-back cases send nine events into one region with the close at
 the cap, the cap, one more than the cap or the most those links can carry, and
 each sends one object a cycle from cycle 0. Each of these events completes
 before the close of the event ahead of it, so that close finds the second bank
-full. For
-tracks every third event fills the region from all 12 links (240 tracks),
-which drains for a whole period, so the next event's objects follow its
-completion with no idle cycle. Clusters and muons cannot fill a period within
+full. For tracks every third event fills the region from all 12 links (240
+tracks), which drains for a whole period, so the next event's objects follow
+its completion with no idle cycle. Clusters and muons cannot fill a period within
 the link limits, so for them the objects run in every cycle only inside an
 event. These cases are checked against the model of the stimulus alone.
 
