@@ -40,7 +40,10 @@ run_unit() {
   local vars=(UNIT="$module" WORK_HOME="$dir" VERILOG_TOP_PARAMS="$params"
         UNIT_FILES="$(grep -v -e '^[-+]' -e '^[[:space:]]*$' "$list" | tr '\n' ' ')")
   [ "${utilization:--}" = - ] || vars+=(CORE_UTILIZATION="$utilization")
-  [ "$pins" != spread ] || vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl")
+  case $pins in
+    spread) vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl") ;;
+    tight) vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl" PIN_TRACK_STEP=1) ;;
+  esac
   [ "${density:--}" = - ] || vars+=(PLACE_DENSITY="$density")
 
   local status=0

@@ -50,7 +50,12 @@ proc snap_to_track { block layer position } {
 }
 
 # A quarter of the pins per edge, alternating between a lower and an upper
-# layer, each layer's pins evenly spaced along the core span of the edge
+# layer, each layer's pins evenly spaced along the core span of the edge, at
+# least PIN_TRACK_STEP tracks apart (two unless set)
+set track_step 2
+if { [info exists ::env(PIN_TRACK_STEP)] } {
+  set track_step $::env(PIN_TRACK_STEP)
+}
 set edge 0
 foreach side {bottom right top left} {
   set first [expr { $edge * $total / 4 }]
@@ -79,12 +84,12 @@ foreach side {bottom right top left} {
     }
     set count [llength $group]
     set step [lindex [track_pattern $block $layer] 2]
-    set previous [expr { $low - 2 * $step }]
+    set previous [expr { $low - $track_step * $step }]
     for { set index 0 } { $index < $count } { incr index } {
       set along [expr { $low + ($index + 0.5) * ($high - $low) / $count }]
       set along [snap_to_track $block $layer [expr { round($along) }]]
-      if { $along - $previous < 2 * $step } {
-        error "$count pins on [$layer getName] do not fit along the $side edge two tracks apart"
+      if { $along - $previous < $track_step * $step } {
+        error "$count pins on [$layer getName] do not fit along the $side edge $track_step tracks apart"
       }
       set previous $along
       switch $side {
