@@ -1100,6 +1100,14 @@ and M6 at the sides), with the connected pins interleaved among the
 unconnected ones. It stops the flow when a layer would need pins closer than
 two tracks apart.
 
+With ``tight``, the same script places the pins one track apart. The die of a
+unit whose ports set its size then shrinks by about half in each direction.
+This matters for the detailed router, whose memory grows with the core area
+as much as with the cell count (7.0 GB for ``brm_spy.small`` on
+13,007 µm², 11.5 GB for ``brm_region_out.clu`` on 10,986 µm², 16.7 GB
+before its first pass ended for ``brm_trunc_store`` on 23,115 µm², and over
+24 GB within its first pass for ``brm_tm_collector`` on 68,620 µm²).
+
 Placement density (fifth column) spreads the cells of a unit whose wiring is
 too dense for the detailed router. The placer packs the cells to this
 density whatever the die size, so a lower utilization alone only adds empty
@@ -1161,21 +1169,27 @@ core around them. The utilization must be lower than the density.
      - 4,019 port bits, where the die at 22% has room for about 3,770 at
        every other track of M4 and M5.
    * - ``brm_pipe_load``
-     - 7%
-     - spread
+     - 25%
+     - tight
      - 0.60
      - 21600
      - 14,254 port bits, 9,102 of them connected. Placed by wire length they
-       need 1,368 µm of die perimeter, which allows at most 3%. Spread, half
-       of each edge goes on M6 or M7, whose 64 nm pitch is the limit at 1,782
-       pins per edge. That needs 228.1 µm of core edge and allows up to 8%.
-       Global placement and its repair take over an hour.
+       need 1,368 µm of die perimeter, which allows at most 3%. Spread two
+       tracks apart, half of each edge goes on M6 or M7, whose 64 nm pitch
+       sets 228.1 µm of core edge for 1,782 pins, and the core at 7% is
+       60,967 µm². That is close to the core of ``brm_tm_collector`` at 9%,
+       whose detailed router did not fit in memory. One track apart the same
+       pins need 114.0 µm of core edge, which allows about 33%.
    * - ``brm_tm_collector``
-     - 9%
-     - placer
+     - 30%
+     - spread
      - 0.60
      - 5400
-     - About 8,400 port bits, from the 36 candidate streams in and out.
+     - 8,430 port bits, from the 36 candidate streams in and out. At 9% with
+       pins from the placer the core is 68,620 µm², and the detailed router
+       passed 24 GB in its first pass with four threads and grew by about
+       1.3 GB a minute with one. Spread two tracks apart, the pins need
+       134.9 µm of core edge, which allows about 34%.
    * - ``brm_trunc_store``
      - 20%
      - spread
