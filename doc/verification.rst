@@ -95,6 +95,22 @@ only, written by Yosys from the RTL, because Verilator would otherwise
 elaborate each of the six instances on its own. The instance itself is linted
 whole.
 
+Register header
+---------------
+
+``make lint`` also checks the register header ``sw/brm_regs.h`` against the
+design (``syn/check_header.py``). Every macro is evaluated with the C
+compiler over its whole index range and compared with the register tables of
+``doc/interface.rst`` and the sizes and defaults in ``rtl/brm_defs.vh``. A
+small Verilator bench (``dv/header/tb_header.sv``, ``brm_csr`` with six
+copies of ``brm_inst_regs`` and ``brm_spy``) then reads every word address
+after reset, tries the writable bits of each read-write register, and drives
+each counter, interrupt and spy command over APB. An address, field, mask or
+default that differs from the document or the RTL fails the lint, and so does
+a header line or document table that the check cannot parse. The check reads
+the wording of those tables, so a reworded row must still name its fields the
+same way.
+
 Bound checkers
 --------------
 
@@ -221,11 +237,23 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds one-line RTL faults, one a row with the unit
 test that must catch it, the file and line, the class (control or data), the
 old text and the new text. ``dv/mutants/draw.sh`` draws the lines with
-``shuf`` and picks each fault from a fixed list of operators. Rows are only
-added, and a row leaves the table only if its line is gone or it does not
-build. ``make mutants`` fails on such a row until it has left. Rows 7 and 61
-left when the sequencer's start flop and the regionizer's close flop moved
-into the strobe copies.
+``shuf`` and picks each fault from a fixed list of operators. A line that
+already has a row is not drawn again, because the same operator would give the
+same fault, so in ``brm_counter`` and ``brm_min_tree`` no line is left to
+draw. Rows are only added, and a row leaves the table only if its line is
+gone or it does not build. ``make mutants`` fails on such a row until it has
+left. Rows 7 and 61 left when the sequencer's start flop and the regionizer's
+close flop moved into the strobe copies, and rows 6, 15 and 24 when the lines
+they named were removed from the sequencer, the sorter and the instance
+registers.
+
+Four modules have no rows, because ``draw.sh`` finds no line in them that an
+operator applies to. ``brm_pf_front``, ``brm_region_out`` and
+``brm_region_pipe`` contain only instances of other units and their
+connections, and ``brm_reset_copy`` is a single flop that copies its input.
+Faults in the logic they connect are drawn in the modules they instantiate.
+``brm_instance`` and ``brm_top`` have lines to draw, but only the instance
+and chip testbenches reach them (see the README's known issues).
 
 Each mutant is a make job that copies the tree, applies its row, rebuilds only
 its unit testbench and runs it. A mutant starts after its unit's own build, so
