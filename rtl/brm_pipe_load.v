@@ -76,7 +76,7 @@ module brm_pipe_load #(
   localparam [ARITH_W-1:0] NEG_HALF = NEG_HALF_INT[ARITH_W-1:0];
 
   // Fold into -720 to 719, one period is enough for an 11-bit phi
-  function [ARITH_W-1:0] fold_phi;
+  function automatic [ARITH_W-1:0] fold_phi;
     input [ARITH_W-1:0] value;
     begin
       if (!value[ARITH_W-1] && value >= HALF) fold_phi = value - PERIOD;
