@@ -1252,15 +1252,15 @@ buffers that the flow adds for repair and hold, and leaves out tap and filler
 cells. Utilization is that cell area over the core area. Routed nets are the
 signal nets that have a wire.
 
-Detailed routing that stops for time or memory can be resumed from the
-global routing result of the same build, with the same RTL, list and flow.
-The router is deterministic, so its passes repeat those of the stopped run.
-The unit is then signed off with the command that ``syn/pnr.sh`` uses (the
-flow's ``run`` target with ``syn/signoff.tcl``), and ``syn/pnr.sh --report``
-prints its row like any other. The rows of ``brm_tm_lane``,
-``brm_pf_builder.small``, ``brm_pu_back`` and ``brm_region_out.clu`` come
-from detailed routing resumed in this way, so the whole flow of these units has not been shown to
-finish within its limit in one run. ``brm_sort_layer`` and
+Detailed routing that stops for time or memory can be resumed from the global
+routing result of the same build, with the same RTL, list and flow. The router
+is deterministic, so its passes repeat those of the stopped run. The unit is
+then signed off with the command that ``syn/pnr.sh`` uses (the flow's ``run``
+target with ``syn/signoff.tcl``), and ``syn/pnr.sh --report`` prints its row
+like any other. The rows of ``brm_tm_lane``, ``brm_pf_builder.small``,
+``brm_pu_back``, ``brm_region_out.clu`` and ``brm_region_out.mu`` come from
+detailed routing resumed in this way, so the whole flow of these units has not
+been shown to finish within its limit in one run. ``brm_sort_layer`` and
 ``brm_ingress.mu`` ran with their time-out lifted and were signed off in the
 same way afterwards, and ``brm_packer`` ran without a time-out. Their limits
 were set from the time they took.
@@ -1271,10 +1271,12 @@ Results
 The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
-violation count of the detailed router. ``brm_spy.small`` and
-``brm_region_out.clu``, ``brm_region_out.mu`` and ``brm_event_seq`` were
-laid out on this tree. The RTL of every other unit that passes has changed
-only in comments since its run.
+violation count of the detailed router. ``brm_trunc_store`` and
+``brm_region_out.mu`` were laid out on this tree. ``brm_region_out.clu`` was
+laid out before the store gained its bundle register, so its row is that of
+the earlier store. The RTL of every other unit that passes has changed only
+in comments, local names and the declaration of a function as automatic
+since its run.
 
 .. list-table::
    :header-rows: 1
@@ -1451,12 +1453,12 @@ only in comments since its run.
      - 0
      - pass
    * - ``brm_region_out.mu``
-     - 6,869
-     - 2535.6
-     - 42%
-     - 1072.8 / 1299.8
-     - 55.7 / 35.0
-     - 6,922
+     - 7,408
+     - 2777.7
+     - 41%
+     - 1030.2 / 1295.2
+     - 52.5 / 29.4
+     - 7,458
      - 0
      - pass
    * - ``brm_sort_layer``
@@ -1539,7 +1541,7 @@ only in comments since its run.
      - –
      - –
      - –
-     - not run on this tree
+     - no detailed routing
    * - ``brm_tm_collector``
      - –
      - –
@@ -1548,7 +1550,7 @@ only in comments since its run.
      - –
      - –
      - –
-     - detailed router out of memory
+     - no detailed routing
    * - ``brm_region_out.clu``
      - 30,758
      - 10986.0
@@ -1559,31 +1561,64 @@ only in comments since its run.
      - 0
      - pass
    * - ``brm_trunc_store``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - stopped in detailed routing
+     - 35,337
+     - 24481.3
+     - 21%
+     - 202.8 / 1311.9
+     - 18.0 / 18.4
+     - 35,319
+     - 0
+     - pass
 
-Three units of the list have no sign-off. ``brm_trunc_store`` was stopped
-in its first pass of detailed routing (see Worst path of the truncating
-store). ``brm_pipe_load`` has not been run on this tree. On the tree before
-the unused bank pop outputs of the load stage were removed, at 7% with spread
-pins, it had +435.0 ps of setup slack and no hold violation after placement
-on estimated wires, and that run was stopped there for time.
-``brm_tm_collector`` at 9% reached global routing in about 30 minutes with
-no overflow, 12.1% of the routing resources in use (24.3% of M2) and
-+1194.6 ps of setup slack on global-routing parasitics. Its die is large for
-its cells, and with four threads the detailed router passed 14 GB within two
-minutes of its first pass and was stopped by the kernel at 24.4 GB, on a
-machine with nothing else running. Fewer router threads, or spread pins on
-a smaller die, should bring it down. A unit of 30,000 cells at normal
-utilization needs one to two hours of flow and 11 to 17 GB in its detailed
-router, so only one such router fits the 24 GB of our build machine at a
-time.
+``brm_trunc_store`` passes on this tree at its listed settings, in one run of
+141 minutes within its 10,800 s (see Worst path of the truncating store).
+
+``brm_pipe_load`` and ``brm_tm_collector`` have no detailed routing at the
+settings of the list. Each was run twice, once at the settings it had before
+(7% with spread pins, and 9% with pins from the placer) and once at the
+settings of the list, and every run reached global routing without overflow.
+The figures are on global-routing parasitics at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Settings
+     - Core area (µm²)
+     - Routing resources used
+     - Setup (ps)
+     - Detailed routing
+   * - ``brm_pipe_load``
+     - 7%, spread
+     - 60,967
+     - 26.5% (33.5% of M2)
+     - +408.8
+     - stopped as it started, because its core is that of the collector at
+       9%
+   * - ``brm_pipe_load``
+     - 25%, tight
+     - 17,084
+     - 52.4% (66.3% of M6, 63.1% of M4)
+     - +764.2
+     - not run
+   * - ``brm_tm_collector``
+     - 9%, placer
+     - 68,620
+     - 12.1% (24.3% of M2)
+     - +1194.6
+     - killed by the kernel at 24.4 GB in its first pass with four threads,
+       and stopped when it grew by 1.3 GB a minute with one
+   * - ``brm_tm_collector``
+     - 30%, spread
+     - 20,570
+     - 40.3% (49.2% of M3)
+     - +1344.5
+     - not run
+
+Only one detailed router of 11 to 18 GB fits the 24 GB of our build machine
+at a time, and the router of ``brm_trunc_store`` held it for most of the time
+that these runs had. The flow up to global routing took 98 and 73 minutes
+for the two load-stage runs.
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
@@ -1593,12 +1628,12 @@ unrouted net.
 
 The spread of the clock leaves within a unit is within the 16 ps that the
 minimum input delay allows for at the fast corner on every unit but
-``brm_packer``, where it reaches 18.8 ps and its worst hold path at that
-corner (a flop of ``m_axis_tuser`` to its port) still has 32.0 ps left. At
-the slow corner the spread reaches 20.9 ps on ``brm_region_out.mu``, more
-than the allowance, but there the flop's clock-to-output delay is far above
-the fast-corner figure that the 30 ps rests on. Every unit that passes meets
-hold at both corners.
+``brm_packer`` (18.8 ps) and ``brm_trunc_store`` (34.1 ps, on its large die at
+21%), whose worst hold paths at that corner still have 32.0 ps and 18.4 ps
+left. At the slow corner the spread reaches 43.8 ps on ``brm_trunc_store``,
+more than the allowance, but there the flop's clock-to-output delay is far
+above the fast-corner figure that the 30 ps rests on. Every unit that passes
+meets hold at both corners.
 
 Note that OpenSTA warns (STA-1111) that the XOR, XNOR and half-adder cells
 of the fast-corner liberty files have an arc that the slow-corner files lack.
@@ -1607,31 +1642,30 @@ We have not checked how this affects the fast-corner figures.
 Worst path of the truncating store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The one-cycle merge of ``brm_trunc_store`` sits in each of the 54 stores of
-an instance (18 regions and three object types), so its worst path sets the
-margin of the whole regionizer. After synthesis it has 490.0 ps (see
-Synthesis, Worst paths). The unit has not reached sign-off, so the figures
-below are on global-routing parasitics at the slow corner.
+The merge of ``brm_trunc_store`` sits in each of the 54 stores of an
+instance (18 regions and three object types), so its worst path sets the
+margin of the whole regionizer. The store registers each bundle and merges it
+in the next cycle (Broome-PFC specification, Regionizer), so the merge runs
+from the bundle register and the list register back into the list register
+and into the banks, and the bundle input only reaches the bundle register and
+the compares among the new objects. After synthesis the merge has 896.1 ps
+(see Synthesis, Worst paths).
 
-At 20% utilization, spread pins and a placement density of 0.30, global
-routing leaves no overflow and uses 22.8% of the routing resources (40.5% of
-M2). The worst setup slack is -9.9 ps, from the bundle input ``s_data[181]``
-to ``list_reg[554]``. After the 500 ps input budget the path takes about
-1.9 ns: an input buffer and a placement buffer tree across the die (190 ps),
-the pT compare of the new object against the list (an ``AO221``, ``OR4`` and
-``OA221`` chain with two XOR stages), the rank count (a chain of seven XOR
-and XNOR cells) and the insert select into the list register. The
-register-to-register paths of the merge have 432.6 ps. The first pass of
-detailed routing reached 90% with 14,483 violations after 17 minutes, and
-the router had grown to 16.7 GB when it was stopped, because it no longer fit
-beside the other runs of the machine.
+With the merge in the arrival cycle, the path from the bundle input through
+the compare and the rank count into ``list_reg`` carried the 500 ps input
+budget and an input buffer tree across the die, and at 20% with spread pins
+and a placement density of 0.30 it had -9.9 ps on global-routing parasitics.
+With the bundle register, the same settings give +251.7 ps after clock tree
+synthesis and +187.5 ps on global-routing parasitics, with no overflow and
+22.5% of the routing resources in use (40.0% of M2, 40.1% of M3). The worst
+path then runs from ``merge_data_reg[65]`` through the compare against the
+list, the rank count and the insert select into the head bank
+(``m_bank[8]``), which takes the merge output at a hand-over.
 
-The input side of the merge is therefore the store's critical path once its
-wires are long. In the instance the bundle comes from the concentrator's
-output register next to the store, so the 500 ps input budget is
-pessimistic there, but the unit must meet it on its own. Registering the
-compare results of the new objects before the insert select would split
-the path in two, at one cycle more per push. The store completes every event
-by cycle 74 and closes at 87, so the extra cycle fits the schedule, but the
-close and the force-close must then count the bundle that is still in the
-register.
+Detailed routing took six passes (20,244, 5,860, 4,880, 241, 6 and 0
+violations) in 109 minutes with two threads, and the router peaked at
+18.3 GB. At sign-off the unit has 202.8 ps of setup slack at the slow corner
+and 1311.9 ps at the fast one, and 18.0 and 18.4 ps of hold slack. The worst
+setup path goes from ``merge_data_reg[12]`` through a placement buffer tree
+of three stages (335 ps), the compare against the list, the rank count and
+the insert select into the head bank (``m_bank[1334]``).

@@ -113,12 +113,13 @@ A gate-level target takes a netlist given on the command line as it is, without 
 ## Measured results
 
 Every figure was measured on this tree, the candidate for release 1.0, unless
-its row says otherwise. The rows of `make gate` (but for its `inst_muon`
-runs) and `make xstart` were measured before the unused bank pop outputs of
-the region pipelines were removed and before the flops on the regionizer
-boundary, and those runs have not been repeated since. The
-layout rows come from runs on earlier trees whose RTL of those units differs
-from this tree's only in comments.
+its row says otherwise. The full-size synthesis and the rows of `make gate`
+and `make xstart` were measured before the truncating store gained its
+bundle register, and the `make gate` rows (but for its `inst_muon` runs) and
+`make xstart` also before the unused bank pop outputs of the region pipelines
+were removed and before the flops on the regionizer boundary. Those runs have
+not been repeated since. The layout table says which tree each unit was laid
+out on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -128,16 +129,16 @@ from this tree's only in comments.
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
 | Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
-| Regionizer, last store write for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
+| Regionizer, last bundle of an event at its store for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded: crosspoint credits, the regionizer slice (delivery once and order), the concentrator, the truncating store, the configuration epochs, the spy memory port and the collector lanes. Each was shown to fail on a deliberate test bug. | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (745 of 747 points) and branches 99.4 % (1,316 of 1,324) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
 | Mutants killed | 30 drawn | 58 rows in the table (ids 1 to 64, six retired because their lines are gone). 54 killed and rows 13, 32, 40 and 54 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on this tree: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
-| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of this tree (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events. `brm_trunc_store` (896.1 ps) and the three `brm_region_out` rows were synthesized again on this tree | `make synth` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on the tree before the store's bundle register: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
+| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of the tree before the store's bundle register (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of the earlier tree named above: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 28 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_trunc_store` was stopped in detailed routing, `brm_pipe_load` has not been run on this tree and the detailed router of `brm_tm_collector` ran out of memory (see known issues). `brm_spy.small`, `brm_region_out.clu`, `brm_region_out.mu` and `brm_event_seq` were laid out on this tree. | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have no detailed routing (see known issues). `brm_trunc_store` and `brm_region_out.mu` were laid out on this tree. | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME, beside one layout run: 23.5 minutes and 94.0 CPU-minutes (5,260 s user and 376 s system), passing: 38 of 38 tests, coverage, 54 mutants killed and 4 proved equivalent, 23 proof tasks. On two cores an earlier tree, before the interrupt edge cases of `chip_soft_apb_reset` and the regionizer's single-type overrun cases, took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -154,10 +155,11 @@ others.
 
 The units were laid out by `make pnr` (`syn/pnr.sh`, which prints one result
 line per unit). Setup and hold are the worst slack at the slow (WC) and fast
-(BC) corner on extracted parasitics. `brm_spy.small`, `brm_region_out.clu`,
-`brm_region_out.mu` and `brm_event_seq` were laid out on this tree. Since the
-runs of the others their RTL has changed only in comments, and
-`doc/timing.rst` says how each unit was run.
+(BC) corner on extracted parasitics. `brm_trunc_store` and
+`brm_region_out.mu` were laid out on this tree, and `brm_region_out.clu`
+before the store gained its bundle register. Since the runs of the others
+their RTL has changed only in comments, local names and the declaration of a
+function as automatic, and `doc/timing.rst` says how each unit was run.
 
 | Unit | Cells | Core area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -179,7 +181,7 @@ runs of the others their RTL has changed only in comments, and
 | `brm_concentrator` | 4,860 | 2587.5 | 22% | 115.1 / 859.6 | 72.4 / 36.5 | 5,568 | 0 | pass |
 | `brm_pu_sum` | 6,063 | 1899.0 | 45% | 1562.3 / 1795.6 | 66.4 / 36.0 | 7,191 | 0 | pass |
 | `brm_pu_lane` | 6,598 | 2016.1 | 40% | 699.3 / 1398.8 | 62.9 / 35.4 | 6,681 | 0 | pass |
-| `brm_region_out.mu` | 6,869 | 2535.6 | 42% | 1072.8 / 1299.8 | 55.7 / 35.0 | 6,922 | 0 | pass |
+| `brm_region_out.mu` | 7,408 | 2777.7 | 41% | 1030.2 / 1295.2 | 52.5 / 29.4 | 7,458 | 0 | pass |
 | `brm_sort_layer` | 10,569 | 5251.6 | 18% | 685.5 / 1133.5 | 131.9 / 63.0 | 12,233 | 0 | pass |
 | `brm_ingress.mu` | 7,898 | 2780.6 | 41% | 854.0 / 1479.0 | 47.1 / 39.0 | 7,917 | 0 | pass |
 | `brm_tm_lane` | 11,593 | 9042.9 | 22% | 1449.7 / 1814.2 | 13.7 / 10.8 | 12,821 | 0 | pass |
@@ -188,10 +190,10 @@ runs of the others their RTL has changed only in comments, and
 | `brm_pu_back` | 20,088 | 8108.1 | 24% | 478.0 / 1284.8 | 24.7 / 24.0 | 23,339 | 0 | pass |
 | `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
 | `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
-| `brm_pipe_load` | – | – | – | – | – | – | – | not run on this tree |
-| `brm_tm_collector` | – | – | – | – | – | – | – | detailed router out of memory |
-| `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass |
-| `brm_trunc_store` | – | – | – | – | – | – | – | stopped in detailed routing |
+| `brm_pipe_load` | – | – | – | – | – | – | – | no detailed routing |
+| `brm_tm_collector` | – | – | – | – | – | – | – | no detailed routing |
+| `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass (before the store's bundle register) |
+| `brm_trunc_store` | 35,337 | 24481.3 | 21% | 202.8 / 1311.9 | 18.0 / 18.4 | 35,319 | 0 | pass |
 
 ## Known issues
 
@@ -202,7 +204,7 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 28 of the 31 units of its list | `brm_trunc_store`, at the 20% utilization, spread pins and 0.30 placement density that `brm_concentrator` needed, routes globally without overflow, but its worst setup slack on global-routing parasitics is -9.9 ps, from the bundle input through the pT compare and the rank count of the one-cycle merge into the list register. Its first pass of detailed routing reached 90% with 14,483 violations, and the router had grown to 16.7 GB when it was stopped. Registering the compare results before the insert select would split that path (see `doc/timing.rst`, Worst path of the truncating store). `brm_pipe_load` has not been run on this tree. On the tree before the unused bank pop outputs were removed it had +435.0 ps of setup slack and no hold violation after placement at 7% with spread pins. `brm_tm_collector` at 9% routes globally without overflow with +1194.6 ps of setup slack on global-routing parasitics, but its detailed router, with four threads on its large die, was stopped by the kernel at 24.4 GB in its first pass. A unit of 30,000 cells at normal utilization needs one to two hours of flow and 11 to 17 GB in its detailed router, so only one such router fits our 24 GB build machine at a time. `brm_spy.small` lays out every kind of logic of the spy (state machine, capture, playback, start-row flops, discard counter and register window) with 5 links on two macros, and it leaves out four macros and the capture, playback and flop rows of 16 links, which repeat its own but load the start offset and the row-load enables about four times as heavily. |
+| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` were each run twice, at their earlier settings and at those of the list, and every run reached global routing without overflow and with positive setup slack on global-routing parasitics (best +764.2 ps for `brm_pipe_load` at 25% with pins one track apart, +1344.5 ps for `brm_tm_collector` at 30% with spread pins). Their ports set their die, and the detailed router's memory grows with the core area: at 9% the collector's router passed 24 GB in its first pass. At the settings of the list the cores are 17,084 and 20,570 µm², but only one router of 11 to 18 GB fits the 24 GB of our build machine at a time, and neither router was run at those settings (see `doc/timing.rst`, Results). `brm_region_out.clu` was laid out before the store gained its bundle register and has not been laid out since. |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,882,202 cells) has not run it. |
