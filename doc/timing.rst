@@ -1613,12 +1613,15 @@ The figures are on global-routing parasitics at the slow corner.
      - 20,570
      - 40.3% (49.2% of M3)
      - +1344.5
-     - not run
+     - stopped at 10% of its first pass at 9.4 GB, growing by about 2.2 GB
+       a minute with two threads
 
 Only one detailed router of 11 to 18 GB fits the 24 GB of our build machine
 at a time, and the router of ``brm_trunc_store`` held it for most of the time
-that these runs had. The flow up to global routing took 98 and 73 minutes
-for the two load-stage runs.
+that these runs had. The collector's router grows faster than any other of
+the list in its first pass, on either die, so a smaller die alone does not
+bring it within the machine. The flow up to global routing took 98 and 73
+minutes for the two load-stage runs.
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
