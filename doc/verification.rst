@@ -95,6 +95,22 @@ only, written by Yosys from the RTL, because Verilator would otherwise
 elaborate each of the six instances on its own. The instance itself is linted
 whole.
 
+Functions and the Yosys frontend
+--------------------------------
+
+Yosys reads the RTL through read_slang in lint, elaboration, the proofs and
+the synthesis of ``make synth``, ``make synth-full`` and ``make pnr``.
+read_slang gives a function that is not declared automatic one set of argument
+nets for all its calls, and when two always blocks call it, the optimized
+netlist connects one call's argument to the other's, so a register can be
+loaded from an unrelated input. We therefore declare every RTL function that
+is called from more than one process automatic (``rank_key`` of the store and
+``fold_phi`` of the load stage). The other functions are called from one
+process or only at elaboration. Note that ``equiv_make`` and a ``sat`` miter
+both miss this fault, because they merge the tied inputs, while ``check``
+after ``proc`` reports it as multiple drivers, which ``make elab`` turns into
+a failure for ``brm_instance`` and ``brm_top``.
+
 Register header
 ---------------
 
