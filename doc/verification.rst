@@ -184,7 +184,7 @@ are the top-level test runs (about 45 CPU-minutes, with the 3,200-event
 throughput run and the two accuracy runs), the instance and chip testbench
 builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes
 with their builds). A whole run of this tree on six cores, beside one layout
-run, took 23.5 minutes and 94.0 CPU-minutes.
+run, took 18.5 minutes and 83.7 CPU-minutes.
 
 Random draws
 ------------
