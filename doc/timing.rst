@@ -1600,7 +1600,8 @@ The figures are on global-routing parasitics at the slow corner.
      - 17,084
      - 52.4% (66.3% of M6, 63.1% of M4)
      - +764.2
-     - not run
+     - stopped for time as its second pass started, after a first pass of
+       30 minutes that left 18,332 violations, at 15.2 GB
    * - ``brm_tm_collector``
      - 9%, placer
      - 68,620
@@ -1618,7 +1619,9 @@ The figures are on global-routing parasitics at the slow corner.
 
 Only one detailed router of 11 to 18 GB fits the 24 GB of our build machine
 at a time, and the router of ``brm_trunc_store`` held it for most of the time
-that these runs had. The collector's router grows faster than any other of
+that these runs had. The first pass of the load stage at 25% left about as
+many violations as that of ``brm_trunc_store``, which then converged in five
+more passes, but its later passes were not run. The collector's router grows faster than any other of
 the list in its first pass, on either die, so a smaller die alone does not
 bring it within the machine. The flow up to global routing took 98 and 73
 minutes for the two load-stage runs.

@@ -204,7 +204,7 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` were each run twice, at their earlier settings and at those of the list, and every run reached global routing without overflow and with positive setup slack on global-routing parasitics (best +764.2 ps for `brm_pipe_load` at 25% with pins one track apart, +1344.5 ps for `brm_tm_collector` at 30% with spread pins). Their ports set their die, and the detailed router's memory grows with the core area: at 9% the collector's router passed 24 GB in its first pass. At the settings of the list the cores are 17,084 and 20,570 µm². Only one router of 11 to 18 GB fits the 24 GB of our build machine at a time, the load stage's router was not run at its listed settings, and the collector's router at 30% was stopped at 10% of its first pass at 9.4 GB, still growing by about 2.2 GB a minute (see `doc/timing.rst`, Results). `brm_region_out.clu` was laid out before the store gained its bundle register and has not been laid out since. |
+| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` were each run twice, at their earlier settings and at those of the list, and every run reached global routing without overflow and with positive setup slack on global-routing parasitics (best +764.2 ps for `brm_pipe_load` at 25% with pins one track apart, +1344.5 ps for `brm_tm_collector` at 30% with spread pins). Their ports set their die, and the detailed router's memory grows with the core area: at 9% the collector's router passed 24 GB in its first pass. At the settings of the list the cores are 17,084 and 20,570 µm². Only one router of 11 to 18 GB fits the 24 GB of our build machine at a time, the load stage's router at its listed settings was stopped for time as its second pass started (18,332 violations after the first, at 15.2 GB), and the collector's router at 30% was stopped at 10% of its first pass at 9.4 GB, still growing by about 2.2 GB a minute (see `doc/timing.rst`, Results). `brm_region_out.clu` was laid out before the store gained its bundle register and has not been laid out since. |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,882,202 cells) has not run it. |
