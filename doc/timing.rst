@@ -1541,7 +1541,7 @@ since its run.
      - –
      - –
      - –
-     - no detailed routing
+     - detailed routing not finished
    * - ``brm_tm_collector``
      - –
      - –
@@ -1550,7 +1550,7 @@ since its run.
      - –
      - –
      - –
-     - no detailed routing
+     - detailed routing not finished
    * - ``brm_region_out.clu``
      - 30,758
      - 10986.0
@@ -1573,8 +1573,8 @@ since its run.
 ``brm_trunc_store`` passes on this tree at its listed settings, in one run of
 141 minutes within its 10,800 s (see Worst path of the truncating store).
 
-``brm_pipe_load`` and ``brm_tm_collector`` have no detailed routing at the
-settings of the list. Each was run twice, once at the settings it had before
+``brm_pipe_load`` and ``brm_tm_collector`` have not finished detailed
+routing. Each was run twice, once at the settings it had before
 (7% with spread pins, and 9% with pins from the placer) and once at the
 settings of the list, and every run reached global routing without overflow.
 The figures are on global-routing parasitics at the slow corner.

@@ -138,7 +138,7 @@ out on.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on the tree before the store's bundle register: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
 | Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of the tree before the store's bundle register (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of the earlier tree named above: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have no detailed routing (see known issues). `brm_trunc_store` and `brm_region_out.mu` were laid out on this tree. | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have not finished detailed routing (see known issues). `brm_trunc_store` and `brm_region_out.mu` were laid out on this tree. | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME, beside one layout run: 18.5 minutes and 83.7 CPU-minutes (4,630 s user and 390 s system), passing: 38 of 38 tests, coverage, 63 mutants killed and 5 proved equivalent, 23 proof tasks. On two cores an earlier tree, before the interrupt edge cases of `chip_soft_apb_reset` and the regionizer's single-type overrun cases, took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -190,8 +190,8 @@ function as automatic, and `doc/timing.rst` says how each unit was run.
 | `brm_pu_back` | 20,088 | 8108.1 | 24% | 478.0 / 1284.8 | 24.7 / 24.0 | 23,339 | 0 | pass |
 | `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
 | `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
-| `brm_pipe_load` | – | – | – | – | – | – | – | no detailed routing |
-| `brm_tm_collector` | – | – | – | – | – | – | – | no detailed routing |
+| `brm_pipe_load` | – | – | – | – | – | – | – | detailed routing not finished |
+| `brm_tm_collector` | – | – | – | – | – | – | – | detailed routing not finished |
 | `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass (before the store's bundle register) |
 | `brm_trunc_store` | 35,337 | 24481.3 | 21% | 202.8 / 1311.9 | 18.0 / 18.4 | 35,319 | 0 | pass |
 
