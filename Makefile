@@ -57,7 +57,10 @@ MUTANT_VFLAGS_regionizer := -fno-dfg dv/mutants/regionizer.vlt
 
 UNIT_TESTS   := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/top_tests.txt)
-MUTANT_IDS   := $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
+# Rows whose test is a top-level test need an instance or chip build each, so
+# they run in make mutants-top, outside CI
+MUTANT_IDS   := $(shell awk -F'\t' 'NR == FNR {split($$0, word, " "); top[word[1]] = 1; next} FNR > 1 && !($$2 in top) {print $$1}' dv/top_tests.txt dv/mutants/mutants.tsv)
+MUTANT_TOP_IDS := $(shell awk -F'\t' 'NR == FNR {split($$0, word, " "); top[word[1]] = 1; next} FNR > 1 && ($$2 in top) {print $$1}' dv/top_tests.txt dv/mutants/mutants.tsv)
 EQUIV_IDS    := $(shell awk '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.txt)
 RESULTS      := $(BUILD)/results
 INST_BIN     := $(BUILD)/tb/instance/Vtb_instance
@@ -166,6 +169,12 @@ $(BUILD)/mutants/outcome-$(1): FORCE | $(BUILD)/$(call mutant_unit,$(1))/Vtb_$(c
 	+@bash dv/mutants/run_mutants.sh one $(1)
 endef
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_rule,$(id))))
+
+# Top-level rows, one at a time because each builds a whole testbench
+.PHONY: mutants-top
+mutants-top:
+	@for id in $(MUTANT_TOP_IDS); do bash dv/mutants/run_mutants.sh one $$id; done; \
+	  bash dv/mutants/run_mutants.sh summary $(MUTANT_TOP_IDS)
 
 # Coverage of the runs of make test. In one make run with test the tests run
 # once and this report reads their data.

@@ -30,14 +30,24 @@ PY
   # Under make the nested build takes its compile jobs from the same jobserver.
   # Mutants are built without coverage, which verilates about three times
   # faster, and the mutants of one unit share their compiles through ccache.
-  local bin=build/$test_name/Vtb_$test_name
+  local bin=build/$test_name/Vtb_$test_name runner="" args=""
+  read -r _ runner args < <(grep -E "^$test_name[[:space:]]" dv/top_tests.txt)
+  if [[ -n $runner ]]; then
+    bin=build/tb/instance/Vtb_instance
+    [[ $runner == dv/tb/run_chip.sh ]] && bin=build/tb/chip/obj/Vtb_chip
+  fi
   make -C "$dir" BUILD=build COVERAGE=0 MUTANT=1 "$bin" > "$dir/build.log" 2>&1
   if [[ ! -x $dir/$bin ]]; then echo "nobuild $id"; return; fi
-  if (cd "$dir" && bash dv/run_test.sh "$test_name" "$bin" "build/$test_name/run.log") > "$dir/run.log" 2>&1; then
-    echo "survived $id"
+
+  # A top-level test runs through its own runner and arguments
+  local status
+  if [[ -n $runner ]]; then
+    (cd "$dir" && TB_NOBUILD=1 bash "$runner" $args) > "$dir/run.log" 2>&1 && grep -q '^TEST PASSED' "$dir/run.log"
   else
-    echo "killed $id"
+    (cd "$dir" && bash dv/run_test.sh "$test_name" "$bin" "build/$test_name/run.log") > "$dir/run.log" 2>&1
   fi
+  status=$?
+  if [[ $status -eq 0 ]]; then echo "survived $id"; else echo "killed $id"; fi
 
   # Keep the logs and drop the objects
   find "$dir/build" -type f ! -name '*.log' -delete
