@@ -296,6 +296,14 @@ and ``equiv_induct``) that it is equivalent to the original, listed with its
 reason in ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at
 most two waived rows, each with its reason.
 
+Rows whose test is an instance or chip test (``dv/top_tests.txt``) are on
+``brm_instance`` and ``brm_top``. Each of them needs a whole instance or chip
+build, so ``make mutants`` leaves them out and ``make mutants-top`` runs them
+one after another outside CI, with the same judgement. Its last run on this
+tree killed rows 85 and 86 with ``chip_reset``, row 84 survived and is waived
+as equivalent, and row 83 survived ``inst_errors`` (see the known issues in
+the README).
+
 Gate-level netlists
 -------------------
 

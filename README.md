@@ -112,14 +112,11 @@ A gate-level target takes a netlist given on the command line as it is, without 
 
 ## Measured results
 
-Every figure was measured on this tree, the candidate for release 1.0, unless
-its row says otherwise. The full-size synthesis and the rows of `make gate`
-and `make xstart` were measured before the truncating store gained its
-bundle register, and the `make gate` rows (but for its `inst_muon` runs) and
-`make xstart` also before the unused bank pop outputs of the region pipelines
-were removed and before the flops on the regionizer boundary. Those runs have
-not been repeated since. The layout table says which tree each unit was laid
-out on.
+This tree is the candidate for release 1.0, which is not yet declared (see the
+known issues). Every figure was measured on it unless its row says otherwise.
+`make xstart` and `make gate-units` were measured before the truncating store
+gained its bundle register. The layout table says which tree each unit was
+laid out on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -133,13 +130,13 @@ out on.
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded: crosspoint credits, the regionizer slice (delivery once and order), the concentrator, the truncating store, the configuration epochs, the spy memory port and the collector lanes. Each was shown to fail on a deliberate test bug. | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points) and branches 99.4 % (1,322 of 1,330) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
-| Mutants killed | 30 drawn | 68 rows in the table (ids 1 to 70 and 79 to 82, six retired because their lines are gone). 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent by `dv/mutants/equiv.sh`. None waived. | `make mutants` |
+| Mutants killed | 30 drawn | 72 rows in the table (ids 1 to 70 and 79 to 86, six retired because their lines are gone). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent by `dv/mutants/equiv.sh`. Of the 4 rows on `brm_instance` and `brm_top`, 85 and 86 killed (`chip_reset`), 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), and 83 survives `inst_errors` (known issues). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events. `brm_trunc_store` (896.1 ps) and the three `brm_region_out` rows were synthesized again on this tree | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | Instance and regionizer parts on the tree before the store's bundle register: 4,882,202 cells per instance. Slow-corner slack 902.7 ps for the regionizer alone and 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps, and no port bit of the regionizer with logic on both sides (boundary check passes). Largest flop-driven fanout 3,932 pins (a weight-table index, see `doc/timing.rst`). Parts 2,623 s (instance) and 2,664 s (regionizer), peak 1.9 GB. The top part was run only on the design before the register copies: 29,120,730 cells, slack 1,071.2 ps distributor, 1,606.4 ps collector, 1,553.5 ps CSR. | `make synth-full` (instance and regionizer parts) |
-| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (448,528 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports, built in 2,621 s with 7.2 GB resident, run in 156 s. It also passes with the whole regionizer netlist (1,976,545 cells) in place of its RTL, built as one library per ingress and region output variant in 2,584 s with 2.1 GB resident, run in 161 s. On the regionizer netlist of the tree before the store's bundle register (2,021,682 cells) `inst_muon` passes 400 events (built in 1,320 s, run in 83 s), and a copy of that netlist with the two lowest pT bits of the first muon swapped at the muon store input fails it at stream 1, beat 6. The `tm_distributor` and `tm_collector` unit tests pass on their netlists, from the same earlier RTL as the `make synth` row. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,766,673 cells for the chip, 4,938,537 per instance (586,967 flops). Slow-corner slack 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Parts 646 s (instance), 502 s (regionizer), 97 s (top), peak 2.9 GB. One of the timing runs of the instance ended with an OpenSTA crash (status 134 at 10.2 GB), so the target reported a failure, and the regionizer and chip-level slacks of this tree were not read out (the earlier tree's are in `doc/timing.rst`). | `make synth-full` |
+| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (450,308 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports (built in 830 s, 7.3 GB over all processes, run in 87 s). It also passes with the whole regionizer netlist (2,078,042 cells) in place of its RTL (built in 533 s, run in 51 s). `make gate-units` fails on this tree's merged top netlist (see known issues); the `tm_distributor` and `tm_collector` unit tests passed on their netlists of an earlier tree. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on the netlists of the earlier tree named above: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have not finished detailed routing (see known issues). `brm_trunc_store` and `brm_region_out.mu` were laid out on this tree. | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME, beside one layout run: 18.5 minutes and 83.7 CPU-minutes (4,630 s user and 390 s system), passing: 38 of 38 tests, coverage, 63 mutants killed and 5 proved equivalent, 23 proof tasks. On two cores an earlier tree, before the interrupt edge cases of `chip_soft_apb_reset` and the regionizer's single-type overrun cases, took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME: 16.2 minutes and 76.8 CPU-minutes (4,233 s user and 378 s system), passing: 38 of 38 tests, coverage, 63 mutants killed and 5 proved equivalent, 23 proof tasks. On two cores an earlier tree took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -208,7 +205,9 @@ hangs the block.
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,882,202 cells) has not run it. |
-| `brm_instance` and `brm_top` have no mutant rows | Their logic (the spy address decode, the flag OR, the registered instance resets) is reached only by the instance and chip testbenches, and a mutant of either would need one of those builds, about 20 CPU-minutes each. |
+| Mutant row 83 survives, and the top-level rows run outside CI | Row 83 gives the first muon link the object limit of the other links. `inst_errors` sends one object too many on a random link, which does not hit that link in its 400 events, and no test yet sends a full-size event on the first muon link. Rows 83 to 86 each need an instance or chip build, so `make mutants-top` runs them outside CI. |
+| `make gate-units` fails on the merged top netlist | Verilator stops at a line of more than 40,000 preprocessor tokens in the netlist of the `top` part. The unit tests passed on the netlists of an earlier tree. |
+| `make synth` did not complete its roll-up | The roll-up of this tree's run reported `brm_pu_weight` incomplete and the target failed; the per-unit rows in `doc/timing.rst` are from earlier runs unless marked. |
 | `.ci/run` takes more than half an hour on two cores | The whole run took 18.5 minutes and 83.7 CPU-minutes on six cores beside a layout run. On two cores an earlier tree took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated since the longer `chip_soft_apb_reset` runs. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (see `doc/verification.rst`, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (see `doc/testplan.rst`, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
