@@ -15,6 +15,12 @@ if [ ! -f "${FLOW_HOME:-}/Makefile" ]; then
   exit 1
 fi
 
+# PNR_STAGE=grt stops each unit after global routing. PNR_RESUME=1 keeps a
+# unit's build folder and goes on from the last stage that finished there,
+# for example after a stop at grt or after a detailed router was stopped.
+stage=${PNR_STAGE:-route}
+resume=${PNR_RESUME:-0}
+
 report_only=0
 if [ "${1:-}" = --report ]; then
   report_only=1
@@ -34,7 +40,7 @@ run_unit() {
   list=$(grep -l -x "rtl/$module.v" rtl/*.f | grep -v -x rtl/brm.f | head -1)
   params=$(awk -v u="$unit" '$1 == u && $2 != "-" { gsub(/[,=]/, " ", $2); print $2 }' syn/units.txt)
   read -r limit utilization pins density <<< "$(awk -v u="$unit" '$1 == u { print $2, $3, $4, $5 }' syn/pnr_units.txt)"
-  rm -rf "$dir"
+  [ "$resume" = 1 ] || rm -rf "$dir"
   mkdir -p "$dir"
   [ -n "$list" ] || return
   local vars=(UNIT="$module" WORK_HOME="$dir" VERILOG_TOP_PARAMS="$params"
@@ -47,11 +53,12 @@ run_unit() {
   [ "${density:--}" = - ] || vars+=(PLACE_DENSITY="$density")
 
   local status=0
-  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" route > "$dir/flow.log" 2>&1 || status=$?
+  [ "$resume" = 1 ] && [ -f "$dir/flow.log" ] && mv "$dir/flow.log" "$dir/flow.$(date +%s).log"
+  timeout "${PNR_TIMEOUT:-${limit:-3600}}" "${flow[@]}" "${vars[@]}" "$stage" > "$dir/flow.log" 2>&1 || status=$?
   if [ $status = 124 ]; then
     echo "ERROR time-out after ${PNR_TIMEOUT:-${limit:-3600}} s" >> "$dir/flow.log"
   fi
-  [ $status = 0 ] || return
+  [ $status = 0 ] && [ "$stage" = route ] || return
   timeout 1800 "${flow[@]}" "${vars[@]}" run RUN_SCRIPT="$root/syn/signoff.tcl" RUN_LOG_NAME_STEM=6_signoff > "$dir/signoff.log" 2>&1
 }
 
@@ -107,6 +114,10 @@ for unit in "${units[@]}"; do
   if [ $report_only = 0 ]; then
     echo "START $unit ($(date +%H:%M:%S))"
     run_unit "$unit"
+    if [ "$stage" != route ]; then
+      echo "STOP $unit after $stage ($(date +%H:%M:%S))"
+      continue
+    fi
   fi
   report_unit "$unit" || failed=1
 done
