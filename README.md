@@ -2,81 +2,84 @@
 
 Broome-PFC is a particle-flow and pile-up correlator for a Level-1 trigger
 ASIC. Six correlator instances sit behind a time-multiplex distributor and
-collector on one 400 MHz clock. Each instance takes one event every 60 cycles
-on 20 object links and a vertex link, sorts the objects into 18 overlapping
-eta-phi regions through a 20 x 18 credit-based crosspoint crossbar, links
-tracks, clusters and muons into particle-flow candidates, weights the neutrals
-for pile-up, and sends the 16 highest weighted-pT candidates per region on six
-output streams, exactly 300 cycles after the event's first input word. The
-links are never stalled.
+collector on one 400 MHz clock, and each instance takes one event every 60
+cycles on 20 object links and a vertex link. An instance sorts the objects
+into 18 overlapping eta-phi regions through a 20 x 18 crossbar of credited
+crosspoint buffers, links tracks, clusters and muons into particle-flow
+candidates and weights the neutrals for pile-up. It sends the 16 highest
+weighted-pT candidates per region on six output streams, 300 cycles after the
+event's first input word, and never stalls its links.
 
 ```
   6 input lanes x 21 links (s_axis)
-            |
-   +--------v---------+
-   | brm_tm_distributor|  grid lock per slot, lane steering, event starts
-   +--------+---------+
-            | one event every 60 cycles per instance
-   +--------v------------------------------------------------------+
-   | brm_instance (x6)                                             |
-   |  brm_link_rx x20, brm_vtx_rx --> brm_regionizer ------------+ |
-   |  brm_event_seq (T0, windows,     filters, ingress queues,   | |
-   |  contexts, stage strobes)        20x18 crosspoints + credits,| |
-   |  brm_inst_regs (shadow and       concentrators, truncating  | |
-   |  active configuration, counters) stores (3 banks)           | |
-   |  brm_spy (64-row capture and playback of the 21 links)      | |
-   |                                                              v |
-   |  brm_region_pipe x6: load and vertex association, linker     |
-   |  (32 lanes), PF builder, pile-up weights (24 lanes), sorter, |
-   |  packer --> 6 streams x 48 beats                              |
-   +--------+------------------------------------------------------+
-            |
-   +--------v---------+          +---------+
-   | brm_tm_collector |          | brm_csr | <-- APB4, irq
-   +--------+---------+          +---------+
-            |
+              |
+   +----------v---------+
+   | brm_tm_distributor |  grid lock per slot, lane steering, event starts
+   +----------+---------+
+              |  one event every 60 cycles per instance
+   +----------v------------------------------------------------------+
+   | brm_instance (x6)                                               |
+   |  brm_link_rx x20, brm_vtx_rx --> brm_regionizer --------------+ |
+   |  brm_event_seq (T0, windows,     filters, ingress queues,     | |
+   |  contexts, stage strobes)        20x18 crosspoints + credits, | |
+   |  brm_inst_regs (shadow and       concentrators, truncating    | |
+   |  active configuration, counters) stores (3 banks)             | |
+   |  brm_spy (64-row capture and playback of the 21 links)        | |
+   |                                                               v |
+   |  brm_region_pipe x6: load and vertex association, linker        |
+   |  (32 lanes), PF builder, pile-up weights (24 lanes), sorter,    |
+   |  packer --> 6 streams x 48 beats                                |
+   +----------+------------------------------------------------------+
+              |
+   +----------v---------+          +---------+
+   | brm_tm_collector   |          | brm_csr | <-- APB4, irq
+   +----------+---------+          +---------+
+              |
   6 output lanes x 6 streams (m_axis, no TREADY)
 ```
 
 ## Features
 
-- Full-size instances: 12 track, 6 calorimeter and 2 muon links, 18 regions,
-  caps of 24 tracks, 16 clusters and 4 muons per region, six region pipelines.
-- Link receivers with CRC-32, framing, event-id and window checks. Errors flag
-  the event, which still leaves at the fixed latency as null words.
+- Full-size instances with 12 track, 6 calorimeter and 2 muon links, 18
+  regions, caps of 24 tracks, 16 clusters and 4 muons per region, and six
+  region pipelines.
+- Link receivers with CRC-32, framing, event-id and window checks. An error
+  flags the event, which still leaves at the fixed latency as null words.
 - Regionizer after the knockout switch (filter, concentrator, shared buffer)
-  with 4-deep crosspoint buffers and credit backpressure, halo of 57 units and
-  phi wrap, truncation by pT with drop counts. Objects that arrive after a
-  force-close are counted with the truncated ones.
-- Vertex association by a dz cut per eta bin, linker with 32 distance lanes,
-  particle-flow builder with E/p window and a programmable residual threshold
-  table.
-- Pile-up weight engine in the PUPPI style: 24 distance lanes per pipeline, a
-  reciprocal and a log from interpolated constant tables, and a programmable
-  weight table per eta band. Pile-up charged candidates get weight 0.
-- Bitonic top-16 sorter on core candidates only, and a packer that matches each
-  region to its event by epoch, context and slot.
-- Distributor with a per-slot 60-cycle grid, event-id sequence and relock,
-  collector that substitutes flagged null events at fixed latency.
-- APB4 control with shadow configuration and configuration epochs, so every
-  event sees one configuration, and saturating counters.
-- Spy and playback memory per instance on six `fakeram7_64x256` macros: it
-  captures the 21 links of one event window, plays it back in place of the
-  next N live events with the live id and the playback flag in TUSER, counts
-  the live words it discards, and gives software a read-modify-write window
-  into the memory while idle.
+  with 4-deep crosspoint buffers and credit backpressure, a halo of 57 units
+  with phi wrap, and truncation by pT with drop counts. Objects that arrive
+  after a force-close are counted with the truncated ones.
+- Vertex association by a dz cut per eta bin, a linker with 32 distance
+  lanes, and a particle-flow builder with an E/p window and a programmable
+  residual threshold table.
+- Pile-up weight engine in the PUPPI style, with 24 distance lanes per
+  pipeline, a reciprocal and a log from interpolated constant tables, and a
+  programmable weight table per eta band. Pile-up charged candidates get
+  weight 0.
+- Bitonic top-16 sorter on core candidates only, and a packer that matches
+  each region to its event by epoch, context and slot.
+- Distributor with a 60-cycle grid per slot, event-id sequence and relock,
+  and a collector that puts flagged null events in place of missing ones at
+  the fixed latency.
+- APB4 control with shadow configuration and configuration epochs, so that
+  every event sees one configuration, and saturating counters.
+- Spy and playback memory per instance on six `fakeram7_64x256` macros. It
+  captures the 21 links of one event window and plays it back in place of the
+  next N live events, with the live id and the playback flag in TUSER. It
+  counts the live words it discards, and software can read and write the
+  memory while it is idle.
 
 ## Documents
 
-| Document | Contents |
-|---|---|
-| `doc/interface.rst` | Ports, word formats, timing, resets and registers |
-| `doc/spec.rst` | The design, unit by unit |
-| `doc/design_review.rst` | Faults found in review and how each is covered |
-| `doc/testplan.rst` | Features against tests and cover points, coverage, formal proofs |
-| `doc/verification.rst` | How CI, the builds, the accuracy runs, the mutants and the proofs run |
-| `doc/timing.rst` | Synthesis, full-size synthesis, gate-level runs and layout |
-| `sw/brm_regs.h` | Register header for software |
+| Document | File | Contents |
+|---|---|---|
+| Broome-PFC interface | `doc/interface.rst` | Ports, word formats, timing, resets and registers |
+| Broome-PFC specification | `doc/spec.rst` | The design, unit by unit |
+| Design review | `doc/design_review.rst` | Faults found in review and how each is covered |
+| Test plan | `doc/testplan.rst` | Features against tests and cover points, coverage targets, formal proofs |
+| Verification flow | `doc/verification.rst` | How CI, the builds, coverage, the accuracy runs, the mutants and the proofs run |
+| Timing and layout | `doc/timing.rst` | Synthesis, full-size synthesis, gate-level runs and layout |
+| Register header | `sw/brm_regs.h` | Register addresses and fields for software |
 
 The constant tables of the weight engine are in `rtl/brm_pu_tables.vh`,
 written by `rtl/brm_pu_tables.py`.
@@ -86,7 +89,7 @@ written by `rtl/brm_pu_tables.py`.
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 GNU make, ccache and Python 3 with NumPy. Layout and the gate-level runs also
 need OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`) and Icarus Verilog. CI
-runs `.ci/run`, which installs what is missing and then runs:
+runs `.ci/run` on a clean clone, which installs what is missing and then runs
 
 ```
 make -k JOBS=$(nproc) lint test coverage elab formal mutants
@@ -94,21 +97,22 @@ make -k JOBS=$(nproc) lint test coverage elab formal mutants
 
 A single test builds only what it needs, for example `make test-inst_corner`.
 
-| Target | What it runs |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang `-Weverything` on `brm_top` and `brm_instance`, and slang on both with every bound checker, where a bind to a missing signal is an error |
-| `make test` | Every unit testbench in `dv/unit` and every test in `dv/top_tests.txt`, with coverage built in |
-| `make coverage` | Merges the coverage of the `make test` runs and checks lines, branches and cover points |
-| `make elab` | Yosys reads the whole chip and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | The SymbiYosys proofs of `dv/formal` |
-| `make mutants` | Each fault of `dv/mutants/mutants.tsv` applied to a copy and run against its unit test |
-| `make soak` | Longer instance and chip random runs on other seeds (outside CI) |
-| `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns (outside CI) |
-| `make synth-full` | Full-size hierarchical synthesis of `brm_top` and its timing (outside CI) |
-| `make gate-units`, `make gate` (`gate-pipe` and `gate-regionizer`), `make xstart`, `make xstart-pipe` | Gate-level unit and instance tests in Verilator, and the start from X in Icarus (outside CI) |
-| `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners (outside CI) |
-
-A gate-level target takes a netlist given on the command line as it is, without rebuilding it (for example `make gate-regionizer REGIONIZER_NETLIST=regionizer.v`).
+| Target | Runs | In CI |
+|---|---|---|
+| `make lint` | Verilator and slang on `brm_top` and `brm_instance`, the bound checkers in slang, and the register header check | yes |
+| `make test` | Every unit testbench of `dv/unit` and every test of `dv/top_tests.txt` | yes |
+| `make coverage` | Line, branch and cover point coverage of the `make test` runs | yes |
+| `make elab` | Yosys on the whole chip, for latches, loops, undriven and multiply driven nets | yes |
+| `make formal` | The SymbiYosys proofs of `dv/formal` | yes |
+| `make mutants` | The unit-level faults of `dv/mutants/mutants.tsv`, each against its unit test | yes |
+| `make mutants-top` | The faults on `brm_instance` and `brm_top`, each against its instance or chip test | no |
+| `make soak` | Longer instance and chip random runs on other seeds | no |
+| `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns | no |
+| `make synth-full` | Full-size synthesis of `brm_top` with its hierarchy kept, and its timing | no |
+| `make gate` (`gate-pipe`, `gate-regionizer`) | The instance test with a netlist in place of part of the RTL | no |
+| `make gate-units` | The distributor and collector unit tests on their netlists | no |
+| `make xstart`, `make xstart-pipe` | Start from X of netlists in Icarus | no |
+| `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners | no |
 
 ## Measured results
 
@@ -120,23 +124,23 @@ laid out on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of every chip mode (214 to 1,712 events in each run of the 11 modes) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of the 11 chip modes (214 to 1,712 events per run) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
-| Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat of every stream matched | `make test` (`inst_random`) |
+| Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
 | Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
 | Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
-| Regionizer, last bundle of an event at its store for input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
+| Regionizer, last bundle of an event at its store, input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
-| Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded: crosspoint credits, the regionizer slice (delivery once and order), the concentrator, the truncating store, the configuration epochs, the spy memory port and the collector lanes. Each was shown to fail on a deliberate test bug. | `make formal` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points) and branches 99.4 % (1,322 of 1,330) over the RTL, with the unit, instance and chip tests merged and 68 points excluded with their reasons. `brm_instance.v` 2 of 2 branches, and `brm_top.v` is structural with no points. All 84 cover points of the test plan hit. | `make coverage` |
+| Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded, each shown to fail on a deliberate test bug (Test plan, Formal proofs) | `make formal` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
 | Mutants killed | 30 drawn | 72 rows in the table (ids 1 to 70 and 79 to 86, six retired because their lines are gone). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent by `dv/mutants/equiv.sh`. Of the 4 rows on `brm_instance` and `brm_top`, 85 and 86 killed (`chip_reset`), 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), and 83 survives `inst_errors` (known issues). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events. `brm_trunc_store` (896.1 ps) and the three `brm_region_out` rows were synthesized again on this tree | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,766,673 cells for the chip, 4,938,537 per instance (586,967 flops). Slow-corner slack 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. Parts 646 s (instance), 502 s (regionizer), 97 s (top), peak 2.9 GB. One of the timing runs of the instance ended with an OpenSTA crash (status 134 at 10.2 GB), so the target reported a failure, and the regionizer and chip-level slacks of this tree were not read out (the earlier tree's are in `doc/timing.rst`). | `make synth-full` |
-| Gate-level test of the netlist | one top-level test | `inst_random`, 300 events at full link occupancy on seed 1, passes with the netlist of region pipeline 0 (450,308 cells) in place of its RTL and the rest in RTL with assertions on: every word matched and latency 295 for every event at the instance ports (built in 830 s, 7.3 GB over all processes, run in 87 s). It also passes with the whole regionizer netlist (2,078,042 cells) in place of its RTL (built in 533 s, run in 51 s). `make gate-units` fails on this tree's merged top netlist (see known issues); the `tm_distributor` and `tm_collector` unit tests passed on their netlists of an earlier tree. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | every control output known after reset | pass on the netlists of the earlier tree named above: the event sequencer, spy, instance registers, an object receiver and the vertex receiver (133,839 cells, 3,981 control bits) and one region pipeline (448,528 cells, 21 control bits) from the full-size instance, the whole regionizer synthesized at 3 of its 18 regions (548,991 cells, 28 control bits and 3 reports), and the distributor, collector and CSR from their unit netlists (865 control bits) | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have not finished detailed routing (see known issues). `brm_trunc_store` and `brm_region_out.mu` were laid out on this tree. | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | On six cores (`taskset -c 0-5`), on a clean clone with an empty HOME: 16.2 minutes and 76.8 CPU-minutes (4,233 s user and 378 s system), passing: 38 of 38 tests, coverage, 63 mutants killed and 5 proved equivalent, 23 proof tasks. On two cores an earlier tree took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated. | `.ci/run` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,766,673 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. The target failed on an OpenSTA crash, so the regionizer and chip-level slacks of this tree are missing (Timing and layout, Full-size synthesis). | `make synth-full` |
+| Gate-level test of the netlist | one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event (Timing and layout, Gate-level results). `make gate-units` fails on this tree's merged top netlist (see known issues); the `tm_distributor` and `tm_collector` unit tests passed on their netlists of an earlier tree. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Start from X in Icarus | every control output known after reset | pass on all four benches, with 3,981 control bits of the instance units, 21 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have not finished detailed routing (see known issues). | `make pnr` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 16.2 minutes and 76.8 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -147,16 +151,14 @@ covered through their sub-units or at reduced size: `brm_region_out` by its
 `brm_counter`, `brm_tm_distributor` by `brm_tm_lane`, `brm_tm_slot` and
 `brm_tm_pulses`, `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
 4 clusters), and `brm_spy` by `brm_spy.small` (5 links on two macros).
-`brm_strobe_copy.pipe`, the widest strobe copy, stands for the
-others.
+`brm_strobe_copy.pipe`, the widest strobe copy, stands for the others.
 
-The units were laid out by `make pnr` (`syn/pnr.sh`, which prints one result
-line per unit). Setup and hold are the worst slack at the slow (WC) and fast
-(BC) corner on extracted parasitics. `brm_trunc_store` and
-`brm_region_out.mu` were laid out on this tree, and `brm_region_out.clu`
-before the store gained its bundle register. Since the runs of the others
-their RTL has changed only in comments, local names and the declaration of a
-function as automatic, and `doc/timing.rst` says how each unit was run.
+Setup and hold below are the worst slack at the slow (WC) and fast (BC)
+corner on extracted parasitics. `brm_trunc_store` and `brm_region_out.mu`
+were laid out on this tree, and `brm_region_out.clu` before the store gained
+its bundle register. The RTL of every other unit has changed since its layout
+only in comments, local names and the declaration of a function as automatic
+(Timing and layout, Results).
 
 | Unit | Cells | Core area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -201,21 +203,21 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` were each run twice, at their earlier settings and at those of the list, and every run reached global routing without overflow and with positive setup slack on global-routing parasitics (best +764.2 ps for `brm_pipe_load` at 25% with pins one track apart, +1344.5 ps for `brm_tm_collector` at 30% with spread pins). Their ports set their die, and the detailed router's memory grows with the core area: at 9% the collector's router passed 24 GB in its first pass. At the settings of the list the cores are 17,084 and 20,570 µm². Only one router of 11 to 18 GB fits the 24 GB of our build machine at a time, the load stage's router at its listed settings was stopped for time as its second pass started (18,332 violations after the first, at 15.2 GB), and the collector's router at 30% was stopped at 10% of its first pass at 9.4 GB, still growing by about 2.2 GB a minute (see `doc/timing.rst`, Results). `brm_region_out.clu` was laid out before the store gained its bundle register and has not been laid out since. |
-| The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (see `doc/timing.rst`, Whole instance and Boundary of the regionizer). |
-| The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (see `doc/timing.rst`, Gate-level runs). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
-| The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and the whole instance netlist (4,882,202 cells) has not run it. |
+| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` reach global routing without overflow and with positive setup slack. Their ports set a large die, and the memory of the detailed router grows with the core area, so their routers need more memory than our build machine gives one run, and their runs were stopped in detailed routing (Timing and layout, Results). `brm_region_out.clu` has not been laid out since the store gained its bundle register. |
+| The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (Timing and layout, Whole instance and Boundary of the regionizer). |
+| The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
+| The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
 | Mutant row 83 survives, and the top-level rows run outside CI | Row 83 gives the first muon link the object limit of the other links. `inst_errors` sends one object too many on a random link, which does not hit that link in its 400 events, and no test yet sends a full-size event on the first muon link. Rows 83 to 86 each need an instance or chip build, so `make mutants-top` runs them outside CI. |
 | `make gate-units` fails on the merged top netlist | Verilator stops at a line of more than 40,000 preprocessor tokens in the netlist of the `top` part. The unit tests passed on the netlists of an earlier tree. |
 | `make synth` did not complete its roll-up | The roll-up of this tree's run reported `brm_pu_weight` incomplete and the target failed; the per-unit rows in `doc/timing.rst` are from earlier runs unless marked. |
-| `.ci/run` takes more than half an hour on two cores | The whole run took 18.5 minutes and 83.7 CPU-minutes on six cores beside a layout run. On two cores an earlier tree took 67.8 minutes and 130.9 CPU-minutes, and the two-core run has not been repeated since the longer `chip_soft_apb_reset` runs. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (see `doc/verification.rst`, Run time). |
-| Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (see `doc/testplan.rst`, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
+| `.ci/run` takes more than half an hour on two cores | The last two-core run was made on an earlier tree, before the longer `chip_soft_apb_reset` runs, and took more than twice the half hour. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
+| Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
 | A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
 | `brm_spy` keeps rows 1 to 7 in 9,702 flops per instance | A playback into a late start must send row `n` in the start cycle, before the macro could be read. Predicting the start from the previous grid point would cost almost nothing but loses the row of the first event after a reset. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
-| Area | The chip is 29.1 million cells. `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers, and the ingress queues hold about 64,000 flops per instance because each entry carries its region mask and core region. |
-| The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` with 930.6 ps to spare after synthesis, but `brm_region_out` has not been laid out at full size. |
-| A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count, so a swap of the two lowest pT bits of the first muon at the muon store passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon`, but other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
+| Area | `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers. The ingress queues hold about 64,000 flops per instance, because each entry carries its region mask and core region. |
+| The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` after synthesis (Timing and layout, Worst paths), but `brm_region_out` has not been laid out at full size. |
+| A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count. A swap of the two lowest pT bits of the first muon at the muon store therefore passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon` on the regionizer netlist of the tree before the store's bundle register (Timing and layout, Gate-level results). Other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
 | The chip testbench checks the reset landing rule of IRQ_STATUS for soft resets only | Its model sets a bit for a count that `rst_n` removes in its landing cycle, as the interface states, but no chip test places `rst_n` next to a landing count. No chip test raises ORDER_ERRORS (bit 9), and TM_ERRORS (bit 8) is never set next to a read, a soft reset or an `s_apb_presetn` edge. |
