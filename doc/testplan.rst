@@ -7,14 +7,8 @@ specification, and the instance and chip testbenches run the tests of
 ``dv/top_tests.txt`` against the transaction-level model of ``brm_tb_pkg``.
 The bound checkers in ``dv/checkers`` carry the assertions, and they also
 carry the cover points that show each interesting case really happened. They
-are bound in the unit testbenches and in the instance and chip testbenches.
-The chip testbench reaches the checkers inside ``brm_instance`` because
-Verilator verilates each hierarchical block from the testbench's file list,
-bind statements included. Both testbenches read the same list, so the
-accuracy dump (``brm_pu_monitor``) is bound in the chip too. It writes only
-when ``+dump`` names a folder, which only the accuracy runs of the instance
-testbench do, because the six instances of the chip would write the same
-files.
+are bound in the unit testbenches and in the instance and chip testbenches,
+and the chip testbench binds them inside each of its six instances.
 
 Features are listed in the order an event meets them, each with its unit
 tests, top-level tests and cover points. A cover point is a ``cover
@@ -506,69 +500,31 @@ so the landing-cycle rule of ``rst_n`` is in the model but has not been hit.
 Coverage
 --------
 
-Every testbench that ``make test`` builds, unit, instance and chip, is
-verilated with ``--coverage-line`` and ``--coverage-user``, so each test run
-leaves its own coverage data in the build folder, ``build/NAME/coverage.dat``
-for a unit test and ``build/top_NAME.dat`` for a top-level test. ``make
-coverage`` merges the data of all of them with ``verilator_coverage`` and
-prints the lines and branches of every RTL file and in total, then every cover
-point of the checkers with its hit count. It depends on the test runs, so in
-one make run with ``test``, as in CI, the tests run once and the report reads
-their data. ``make coverage`` on its own runs the tests first. ``COVERAGE=0``
-builds the testbenches without coverage.
-
-Verilator's line coverage has one point per block of statements, and its
-branch coverage has one point per arm of every ``if``, ``case`` and ``?:`` in
-procedural code. Continuous assignments and instances carry no points, so a
-purely structural file such as ``brm_region_pipe.v`` shows none.
-``dv/coverage/scope.vlt`` turns line and branch points off in the testbench,
-checker and model sources, so only the RTL pays for counters. The cover
-properties of the checkers stay in as user points.
-
-We drop the instance path from every point before the merge, so a module
-counts once however many testbenches and instances reach it, and a point is
-covered when any test hits it. A cover point's hits are summed over the
-parameter sets of its checker. ``build/coverage/annotated`` holds a copy of
-each RTL file with the count of every point listed under its line, and a
-missed point is marked with ``%`` (the line numbers of the copy differ from
-the source).
-
-The instance and chip testbenches run from their own main loop,
-``dv/tb/brm_main.cpp``, instead of the one that ``--main`` generates. The
-generated loop writes the coverage data after ``final()``, but ``final()``
-deletes the models of the hierarchical blocks (``brm_instance``,
-``brm_linker`` and ``brm_pf_builder``) and their counters with them, so the
-write reads freed memory. With the generated loop the instance testbench
-ended in a segmentation fault in ``VerilatedCovImp::write``. Our loop writes
-the data first. A small design can survive the stale read and write
-plausible counts, but valgrind reports it there too.
-
-The target is 90 % of the lines and of the branches, both in total and for
-``brm_instance.v`` on its own. ``brm_top.v`` has no flop, because each
-instance registers its own reset copies, so it counts as structural.
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with the
-file, a source line or range, and the reason. ``make coverage`` fails when:
-
-- a test did not pass or left no data, or a line of its data cannot be parsed
-- a line of the exclusions cannot be parsed, or an exclusion matches no point
-- an RTL file is read by no testbench, or has procedural code but no point
-- a target is missed
-- a cover point of the checkers, or one named in this plan, is never hit or
-  is in no testbench
-- ``verilator_coverage`` gives other totals than the report
+The target is 90 % of the lines and of the branches of the RTL, both in total
+and for ``brm_instance.v`` on its own, and every cover point of this plan hit
+by at least one test. Verilator's line coverage has one point per block of
+statements, and its branch coverage has one point per arm of every ``if``,
+``case`` and ``?:`` in procedural code. Continuous assignments and instances
+carry no points, so a purely structural file such as ``brm_region_pipe.v``
+shows none. ``brm_top.v`` has no flop, because each instance registers its own
+reset copies, so it counts as structural. A point counts once however many
+testbenches and instances reach it, and it is covered when any test, unit or
+top-level, hits it. Exclusions are listed in ``dv/coverage/exclusions.txt``,
+one a line with the file, a source line or range, and the reason. The
+verification flow document (section Coverage) describes how the data is taken
+and merged.
 
 Formal proofs
 -------------
 
-``make formal`` runs every harness of ``dv/formal`` with SymbiYosys, one job
-per harness and every task of it. The harness instantiates the unit, keeps the
-registered history that the properties need, and states as ``assume`` only
-what the interface promises at the unit's ports. A property is one expression
-over that history, because Yosys reads no ``|->`` or ``##``. A proof by
-k-induction also carries lemmas that tie the harness counters to the unit's
-own registers, so the induction closes in a few steps although the properties
-span hundreds of cycles. Every property is written a second time as concurrent
-SVA in the unit's bound checker, which the unit, instance and chip tests run.
+Each harness of ``dv/formal`` instantiates its unit, keeps the registered
+history that the properties need, and states as ``assume`` only what the
+interface promises at the unit's ports. A property is one expression over that
+history, because Yosys reads no ``|->`` or ``##``. A proof by k-induction also
+carries lemmas that tie the harness counters to the unit's own registers, so
+the induction closes in a few steps although the properties span hundreds of
+cycles. Every property is written a second time as concurrent SVA in the
+unit's bound checker, which the unit, instance and chip tests run.
 
 Regionizer slice
 ~~~~~~~~~~~~~~~~

@@ -2,7 +2,10 @@ Verification flow
 =================
 
 Every check of Broome-PFC is a make target, and CI runs ``.ci/run`` on a clean
-clone. The script installs what is missing and then runs one make:
+clone. The script installs the tools that are missing (Verilator, Yosys,
+ccache and the compilers from the distribution, NumPy with pip), fails when
+slang, SymbiYosys or another tool is still not found, and then runs one make
+with a job per core:
 
 .. code-block:: sh
 
@@ -10,10 +13,18 @@ clone. The script installs what is missing and then runs one make:
 
 Every build and every test run is a job of that make, so ``JOBS`` (or ``-j``)
 bounds the whole load, and the C++ compiles of the testbenches take their
-slots from the same jobserver. The default is two jobs. With ``-k`` a failing
-job does not stop the others, and make still exits non-zero. A target of a
-single test, such as ``make test-inst_corner`` or ``make test-regionizer``,
-builds only what it needs.
+slots from the same jobserver. Outside CI the default is two jobs. With
+``-k`` a failing job does not stop the others, and make still exits non-zero.
+The script prints the core count, the wall and CPU time of the make and the
+hits and misses of the compiler cache. A target of a single test, such as
+``make test-inst_corner`` or ``make test-regionizer``, builds only what it
+needs.
+
+``make lint`` runs Verilator ``-Wall`` and slang ``-Weverything`` on the two
+shipped builds (``brm_top`` and ``brm_instance``), slang on both with every
+bound checker (see Bound checkers) and the register header check. ``make
+elab`` reads the whole design in Yosys and fails on a latch, a combinational
+loop, or an undriven or multiply driven net.
 
 A unit testbench is a folder ``dv/unit/NAME`` with a ``files.f`` and a top
 module ``tb_NAME``, and it is picked up without further changes. A folder can
@@ -47,11 +58,11 @@ it and run Verilator with the same options. The model class reaches
 ``dv/tb/brm_main.cpp`` through the build's own makefile rather than
 ``-CFLAGS``, which would go into every compile. The blocks of the two builds
 then differ only in a few setup files, which hold a hash of each nested
-block's library and coverage points that name the build folder. In the last
-two-core ``.ci/run`` with separate file lists, the chip build spent 524
-CPU-seconds on the compile of its ``brm_instance`` block and 61 on the other
-two blocks. Note that the chip testbench therefore binds the same checkers as
-the instance testbench, the region output checker and the accuracy monitor
+block's library and coverage points that name the build folder. With a file
+list of its own, the chip build compiles its ``brm_instance`` block again
+(524 CPU-seconds in a two-core ``.ci/run``) and its other two blocks (61
+CPU-seconds). Note that the chip testbench therefore binds the same checkers
+as the instance testbench, the region output checker and the accuracy monitor
 included.
 
 .. list-table::
@@ -179,12 +190,18 @@ regionizer unit testbench built. With them, both fail as below.
 Run time
 --------
 
-In a two-core ``.ci/run`` of an earlier tree (67.8 minutes), the largest costs
-are the top-level test runs (about 45 CPU-minutes, with the 3,200-event
-throughput run and the two accuracy runs), the instance and chip testbench
-builds (about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes
-with their builds). A whole run of this tree on six cores, beside one layout
-run, took 18.5 minutes and 83.7 CPU-minutes.
+The CI time of the README's results table was taken on a clean clone with an
+empty ``HOME``, on six cores (``taskset -c 0-5``). That run spent 4,233 s of
+user and 378 s of system time, and it passed 38 of 38 tests, the coverage
+check, 63 killed and 5 proved equivalent mutants and 23 proof tasks.
+
+The two-core figure comes from an earlier tree, before the interrupt edge
+cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
+cases, and it has not been measured again. Its largest costs were the
+top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput run
+and the two accuracy runs), the instance and chip testbench builds (about 30
+CPU-minutes together) and the mutants (about 33 CPU-minutes with their
+builds).
 
 Random draws
 ------------
@@ -224,18 +241,66 @@ The accuracy tests (``accuracy_low`` and ``accuracy_high``) run the instance
 testbench on 2,000 physics events with a dump of every input object and of
 the weight engine's and linker's results, taken by a bound monitor. The
 double-precision model ``dv/models/brm_pf_model.py`` then reads that dump and
-prints every miss. The dump is written into the build folder.
+prints every miss. The dump is written into the build folder. The monitor
+(``brm_pu_monitor``) is bound in the chip testbench too, but it writes only
+when ``+dump`` names a folder. Only the accuracy runs of the instance
+testbench do that, because the six instances of the chip would write the same
+files.
 
 The random and accuracy events of both testbenches clear the vertex valid bit
 in one event of sixteen, drawn from the seeded stream, and every track of such
 an event must be tagged primary. The summary of the instance testbench and the
 model's listing count these events.
 
-In the accuracy runs of the README's results table, every miss of the
+In the accuracy runs of this tree, every miss of the
 weighted-pT target is a neutral whose alpha lies less than 0.13 above its
 band's median. Its weight there is below 0.025 and its weighted pT only a few
 LSBs of 1/256 GeV, so the rounding of the output word alone exceeds 3 %. The
 model's listing prints each miss.
+
+Coverage
+--------
+
+Every testbench that ``make test`` builds, unit, instance and chip, is
+verilated with ``--coverage-line`` and ``--coverage-user``, so each test run
+leaves its own coverage data in the build folder, ``build/NAME/coverage.dat``
+for a unit test and ``build/top_NAME.dat`` for a top-level test.
+``dv/coverage/scope.vlt`` turns line and branch points off in the testbench,
+checker and model sources, so only the RTL pays for counters. The cover
+properties of the checkers stay in as user points. ``COVERAGE=0`` builds the
+testbenches without coverage.
+
+``make coverage`` merges the data of all test runs with
+``verilator_coverage`` and prints the lines and branches of every RTL file and
+in total, then every cover point of the checkers with its hit count. It
+depends on the test runs, so in one make run with ``test``, as in CI, the
+tests run once and the report reads their data. ``make coverage`` on its own
+runs the tests first. We drop the instance path from every point before the
+merge, so a module counts once however many testbenches and instances reach
+it. A cover point's hits are summed over the parameter sets of its checker.
+``build/coverage/annotated`` holds a copy of each RTL file with the count of
+every point listed under its line, and a missed point is marked with ``%``
+(the line numbers of the copy differ from the source).
+
+The instance and chip testbenches run from their own main loop,
+``dv/tb/brm_main.cpp``, instead of the one that ``--main`` generates. The
+generated loop writes the coverage data after ``final()``, but ``final()``
+deletes the models of the hierarchical blocks (``brm_instance``,
+``brm_linker`` and ``brm_pf_builder``) and their counters with them, so the
+write reads freed memory and the instance testbench ends in a segmentation
+fault in ``VerilatedCovImp::write``. Our loop writes the data first. A small
+design can survive the stale read and write plausible counts, but valgrind
+reports it there too.
+
+``make coverage`` fails when:
+
+- a test did not pass or left no data, or a line of its data cannot be parsed
+- a line of the exclusions cannot be parsed, or an exclusion matches no point
+- an RTL file is read by no testbench, or has procedural code but no point
+- a target of the test plan is missed
+- a cover point of the checkers, or one named in the test plan, is never hit
+  or is in no testbench
+- ``verilator_coverage`` gives other totals than the report
 
 Formal proofs
 -------------
@@ -268,8 +333,8 @@ operator applies to. ``brm_pf_front``, ``brm_region_out`` and
 ``brm_region_pipe`` contain only instances of other units and their
 connections, and ``brm_reset_copy`` is a single flop that copies its input.
 Faults in the logic they connect are drawn in the modules they instantiate.
-``brm_instance`` and ``brm_top`` have lines to draw, but only the instance
-and chip testbenches reach them (see the README's known issues).
+The rows of ``brm_instance`` and ``brm_top`` are reached only by the instance
+and chip testbenches and run apart from the others (see below).
 
 Each mutant is a make job that copies the tree, applies its row, rebuilds only
 its unit testbench and runs it. A mutant starts after its unit's own build, so
@@ -280,8 +345,8 @@ the compiled files that its change leaves alone.
 
 How many files a row leaves alone depends on the module. Verilator inlines
 small modules into their parents, so a fault in a module with many instances
-changes most of the generated code of the regionizer testbench. The regionizer mutants are therefore built with the
-modules that the table mutates kept out of line (``dv/mutants/regionizer.vlt``
+changes most of the generated code of the regionizer testbench. The
+regionizer mutants are therefore built with the modules that the table mutates kept out of line (``dv/mutants/regionizer.vlt``
 and ``MUTANT_VFLAGS_regionizer`` in the Makefile). Each such module is then a
 class of its own, and a row changes only the files of its module, unless
 Verilator can fold the fault through the module boundary, as in the region
@@ -299,10 +364,7 @@ most two waived rows, each with its reason.
 Rows whose test is an instance or chip test (``dv/top_tests.txt``) are on
 ``brm_instance`` and ``brm_top``. Each of them needs a whole instance or chip
 build, so ``make mutants`` leaves them out and ``make mutants-top`` runs them
-one after another outside CI, with the same judgement. Its last run on this
-tree killed rows 85 and 86 with ``chip_reset``, row 84 survived and is waived
-as equivalent, and row 83 survived ``inst_errors`` (see the known issues in
-the README).
+one after another outside CI, with the same judgement.
 
 Gate-level netlists
 -------------------
