@@ -3,7 +3,7 @@ Timing and layout
 
 Broome-PFC runs on one 400 MHz clock (2.5 ns), and every unit must close at
 that period with no negative setup or hold slack at the slow and fast corners
-of ASAP7. An instance has about 4.8 million cells, far more than we can time
+of ASAP7. An instance has about five million cells, far more than we can time
 or lay out in one piece. We therefore synthesize and time every unit on its
 own (``make synth``), synthesize the whole chip with its hierarchy kept and
 time it in large parts (``make synth-full``), simulate netlists of the largest
@@ -328,7 +328,7 @@ Full-size synthesis
 How it is run
 ~~~~~~~~~~~~~
 
-A flat netlist of the chip would hold about 28 million cells and does not
+A flat netlist of the chip would hold about 30 million cells and does not
 fit in the memory of our build machines, so ``make synth-full``
 (``syn/synth_full.sh``) synthesizes ``brm_top`` with its hierarchy kept. It
 uses the same ORFS synthesis, ``syn/config.mk`` and ``syn/constraint.sdc`` as
@@ -384,9 +384,12 @@ default), and each part has a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours).
 ``syn/synth_full_report.sh`` then counts the cells, lists the largest
 fanouts, checks the regionizer boundary and runs the timing.
 
-The instance and regionizer figures below come from this tree
-(``syn/synth_full.sh instance regionizer``). The ``top`` part was synthesized
-only from the design before the register copies.
+On this tree the three parts took 646 s (instance), 502 s (regionizer) and
+97 s (top), with a peak of 2.9 GB. One of the timing runs of the instance then
+ended in an OpenSTA crash (status 134 at 10.2 GB), so the target failed, and
+the slacks of the regionizer alone and of the chip-level units were not read
+out on this tree. The sections below say which tree each of their figures comes
+from.
 
 Cell count
 ~~~~~~~~~~
@@ -396,17 +399,15 @@ them by the copies of that module under the top, so the wiring flops of the
 containers are counted too. Each macro counts as one cell. The per-module
 counts are in ``build/synth_full/cells.txt``.
 
-One instance has 4,882,202 cells, 575,645 of them flops. With the ``top``
-part, before the register copies, the chip came to 29,120,730 cells
-(3,488,318 flops) and one instance to 4,831,021 (574,906 flops), about 2.5%
-above the roll-up of ``make synth``. Most of the difference is in the weight
-engines (83,616 more cells per instance) and the linkers (14,070 more).
-Their lanes and trees are modules of their own here, so logic is not shared
-or simplified across the lane boundary. ``brm_tm_distributor`` gains 13,282
-cells for the same reason, and the wiring of the containers adds 249 cells
-per instance and 21 at the top. The instance part took 2,623 s with a peak
-of 1.9 GB, and the regionizer part 2,664 s with a peak of 0.9 GB, side by
-side on eight cores shared with layout runs.
+On this tree the chip has 29,766,673 cells and one instance 4,938,537, of
+which 586,967 are flops. That is more than the roll-up of ``make synth``. On
+the design before the register copies, where the chip came to 29,120,730
+cells and one instance to 4,831,021, the difference was about 2.5%, most of it
+in the weight engines (83,616 more cells per instance) and the linkers (14,070
+more). Their lanes and trees are modules of their own here, so logic is not
+shared or simplified across the lane boundary. ``brm_tm_distributor`` gained
+13,282 cells for the same reason, and the wiring of the containers added 249
+cells per instance and 21 at the top.
 
 Timing
 ~~~~~~
@@ -422,7 +423,9 @@ names the modules to time (``SYNTH_FULL_STA=brm_regionizer``).
 The whole instance does not fit (see Whole instance), so the regionizer is
 timed alone, and the rest of the instance with ``brm_regionizer`` as a black
 box (``build/synth_full/instance_boxed.v``). Paths between the two are timed
-in neither run.
+in neither run (see Boundary of the regionizer). The instance row comes from
+this tree. The regionizer row comes from the tree before the store's bundle
+register, and the chip-level rows from the design before the register copies.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +434,7 @@ in neither run.
      - Slack (ps)
      - Worst path
      - Endpoints under 200 ps
-   * - ``brm_regionizer``
+   * - ``brm_regionizer`` (before the store's bundle register)
      - 902.7
      - ``u_store/list_reg[237]`` to ``u_store/list_reg[913]`` of the track
        output of region 0
@@ -514,11 +517,12 @@ that Yosys adds for the flop type (``$_SDFF_PN0_``, for example).
 Nets over 2,000 pins
 ~~~~~~~~~~~~~~~~~~~~
 
-The nets of the instance that still reach more than 2,000 pins are selects
-of wide multiplexers and load enables of wide registers, each inside one
-unit, so their paths are timed whole in ``make synth`` and in the runs above,
-and placement builds a buffer tree for each of them. The list comes from
-``syn/fanout.py`` with a count of 300.
+On the tree before the store's bundle register, the nets of the instance that
+still reach more than 2,000 pins are selects of wide multiplexers and load
+enables of wide registers, each inside one unit, so their paths are timed
+whole in ``make synth`` and in the runs above, and placement builds a buffer
+tree for each of them. The list comes from ``syn/fanout.py`` with a count of
+300.
 
 .. list-table::
    :header-rows: 1
@@ -564,16 +568,6 @@ and placement builds a buffer tree for each of them. The list comes from
      - The pipeline's copies of ``load_start`` and ``load_slot[1]``, which
        enable the bank capture of the load stage.
 
-Because the regionizer and the rest of the instance are timed apart, a path
-between them is safe only if one side of the port is a flop.
-``syn/boundary.py`` reads ``brm_instance.v`` and checks every port bit of
-``u_regionizer`` but the clock. On the regionizer side it asks whether an
-output is driven by a flop, or an input reaches flops only. On the instance
-side it asks the same of each unit that the bit connects to. Buffers,
-assigns and module ports are looked through, a tie cell drives no path, and
-every other cell counts as logic, inverters included. A bit with logic on
-both sides is listed in ``boundary_regionizer.txt`` and fails the report.
-
 Boundary of the regionizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -581,14 +575,19 @@ The regionizer and the rest of the instance are timed apart, so every path
 between them has to start or end at a flop on the boundary. Then one side of
 each path is timed whole in one run and the other side has only wires and
 buffers, and the two 500 ps port budgets add up to well under one period.
-``syn/boundary.py`` checks this on the merged netlist
-(``boundary_regionizer.txt``). For every port bit it looks through buffers
-on both sides and reports whether logic or a flop is met first, and the
-check fails on any bit with logic on both sides.
 
-On this tree no port bit has logic on both sides (``RESULT 0 port bits
-with logic on both sides`` and ``PASS boundary brm_regionizer`` from ``make
-synth-full``). The banks and counts to the region
+``syn/boundary.py`` reads the merged ``brm_instance.v`` and checks every port
+bit of ``u_regionizer`` but the clock. On the regionizer side it asks whether
+an output is driven by a flop, or an input reaches flops only. On the
+instance side it asks the same of each unit that the bit connects to.
+Buffers, assigns and module ports are looked through, a tie cell drives no
+path, and every other cell counts as logic, inverters included. A bit with
+logic on both sides is listed in ``boundary_regionizer.txt`` and fails the
+report.
+
+On the tree before the store's bundle register no port bit has logic on both
+sides (``RESULT 0 port bits with logic on both sides`` and ``PASS boundary
+brm_regionizer`` from ``make synth-full``). The banks and counts to the region
 pipelines (6,375 bits per pipeline), ``rpt_valid``, ``rpt_drops`` and
 ``rpt_late_drops`` leave the regionizer from flops, and the link receivers
 drive ``s_obj_*`` and ``s_eoe`` and the sequencer drives ``close`` from flops.
@@ -614,9 +613,8 @@ overrun have a flop on one side, so that no schedule cycle moves:
      - a flop per region that takes the OR of the next values of the three
        store overrun flags, so it equals the OR of the flags in every cycle
 
-With these flops the regionizer alone has a slow-corner slack of 902.7 ps
-and the instance with the regionizer as a black box 991.0 ps, with no
-endpoint under 200 ps in either (Timing above).
+With these flops neither the regionizer alone nor the instance with the
+regionizer as a black box has an endpoint under 200 ps (see Timing).
 
 Chip reset
 ~~~~~~~~~~
@@ -776,7 +774,8 @@ The ``inst_units`` and ``region_pipe`` netlists are cut out of the instance
 netlist by ``syn/extract_netlist.py``. ``make xstart-pipe`` runs the region
 pipeline alone.
 
-The whole regionizer (1,976,545 cells) would need about 18 GB in Icarus, so
+The whole regionizer (about two million cells) would need about 18 GB in
+Icarus, so
 the ``regionizer`` bench runs the same RTL with ``N_REGIONS`` set to 3, sector
 0 in its three eta bands. All 20 links, their ingress queues with a
 crosspoint for each region, and the three region outputs of each region are
@@ -797,16 +796,18 @@ each of its three reports.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The ``instance`` and ``regionizer`` parts of the full-size run were passed as
-``GATE_NETLIST`` and ``REGIONIZER_SOURCE``, and the regionizer netlist that
-``make synth-full`` wrote from them was passed to ``make gate`` as
-``REGIONIZER_NETLIST``. The unit tests of the chip-level units ran on the
-netlists of the ``top`` part, which was synthesized only from the design
-before the register copies. The ``chip_units`` bench ran on the flat
-netlists of ``make synth`` for its three units (``syn/synth.sh
-brm_tm_distributor brm_tm_collector brm_csr``), joined into one file and
-passed as ``CHIP_NETLIST``. The four Icarus rows come from one run of
-``make xstart``, which passed. Build and run figures are wall time and the
+The two ``inst_random`` rows ran on netlists from this tree's ``make
+synth-full``. The unit tests of the chip-level units ran on the netlists of
+the ``top`` part of the design before the register copies, because ``make
+gate-units`` stops in Verilator on this tree's merged top netlist. The four
+Icarus rows come from one run of ``make xstart`` on the netlists of an earlier
+tree, before the flops on the regionizer boundary and the store's bundle
+register. Its ``chip_units`` bench ran on the flat netlists of ``make synth``
+for its three units (``syn/synth.sh brm_tm_distributor brm_tm_collector
+brm_csr``), joined into one file and passed as ``CHIP_NETLIST``. The
+``inst_muon`` row ran on the regionizer netlist of the tree of commit 83265a1,
+before the store's bundle register, and has not been run on this tree's
+netlist. Build and run figures are wall time and, where the row gives it, the
 peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
 ``GATE_MEMORY_GB`` at 9.
 
@@ -844,27 +845,23 @@ peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
      - pass, 21 control bits known
      - 218 s and 4,313 MB, 64 s and 1,653 MB
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
-     - ``brm_region_pipe`` (sector 0), 448,528 cells, in Verilator
-     - pass, 300 events checked, latency 295 cycles for every event, 122
-       register checks
-     - 2,621 s and 2,986 MB (7,151 MB for the whole build), 156 s and 55 MB
+     - ``brm_region_pipe`` (sector 0), 450,308 cells, in Verilator
+     - pass, 300 events checked, every word matched, latency 295 cycles for
+       every event
+     - 830 s (7.3 GB over all processes of the build), 87 s
    * - ``inst_random`` with the regionizer netlist (``make gate-regionizer``)
-     - ``brm_regionizer``, 1,976,545 cells, in Verilator as 23 libraries and
-       the top of the netlist
-     - pass, 300 events checked, latency 295 cycles for every event, 122
-       register checks
-     - 2,584 s and 1,791 MB (2,095 MB for the whole build), 161 s and 42 MB
-   * - ``inst_muon`` with the regionizer netlist of this tree (``make
+     - ``brm_regionizer``, 2,078,042 cells, in Verilator as libraries and the
+       top of the netlist
+     - pass, 300 events checked, every word matched, latency 295 cycles for
+       every event
+     - 533 s, 51 s
+   * - ``inst_muon`` with the regionizer netlist of commit 83265a1 (``make
        gate-regionizer GATE_TEST=inst_muon GATE_EVENTS=400``)
      - ``brm_regionizer``, 2,021,682 cells, in Verilator as libraries and the
        top of the netlist
      - pass, 400 events checked, latency 295 cycles for every event, 122
        register checks
      - 1,320 s and 1,940 MB (1,999 MB for the whole build), 83 s and 41 MB
-
-The regionizer build started with an empty compiler cache. Its 23 libraries
-took 34 minutes, two at a time, and the largest of them, the track region
-output (363,468 lines), took 1,022 MB in Verilator.
 
 To check that the libraries are what runs, we rebuilt the library of the muon
 region output from a copy of its netlist with one line changed, so that the
@@ -880,9 +877,9 @@ pT count. ``inst_muon`` crowds five to eight muons that share every pT bit
 above the lowest two into one region, so those bits decide the cap.
 ``dv/gate/plant_store_fault.py`` writes either faulty copy of a regionizer
 netlist (``valid_tie`` or ``pt_swap``). With the ``pt_swap`` copy of the
-netlist of this tree, ``make gate-regionizer GATE_TEST=inst_muon
-GATE_EVENTS=400`` stopped at its first mismatch (stream 1, beat 6, region
-3), and the unchanged netlist passed (row above).
+regionizer netlist of commit 83265a1, ``make gate-regionizer
+GATE_TEST=inst_muon GATE_EVENTS=400`` stopped at its first mismatch (stream
+1, beat 6, region 3), and the unchanged netlist passed (row above).
 
 Place and route
 ---------------
