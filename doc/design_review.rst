@@ -102,7 +102,7 @@ column names the test or run that exercises the case.
        output register, and the weight engine has 24 lanes. The schedule is a
        fixed sum in ``brm_defs.vh``.
      - ``linker``, ``pu_weight``, ``inst_random``, and ``make synth`` (slack
-       of ``brm_linker`` and ``brm_pu_weight`` in the timing document,
+       of ``brm_linker`` and ``brm_pu_weight`` in Timing and layout,
        section Synthesis).
    * - 9
      - The region's event completed at the last marker pop, so an object

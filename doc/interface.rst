@@ -1076,10 +1076,11 @@ earliest header been on the grid point, so T0 equals the start cycle minus
      - 1
      - Pulse per event sent with the error flag
 
-Instance timing, in cycles from T0 at the instance ports: headers 0 to 7,
-words 0 to 31, and the 48 output beats at 248 to 295. The instance latency,
-``300 - 3 - 2``, leaves three cycles for the distributor and two for the
-collector.
+At the instance ports the header window runs from cycle 0 to 7 after T0 and
+the event window from 0 to 31, and the 48 output beats leave in cycles 248 to
+295.
+The instance latency of ``300 - 3 - 2`` cycles leaves three cycles for the
+distributor and two for the collector.
 
 The CSR keeps one register-bus access open at a time. A configuration write
 goes to every instance and does not wait for an answer. Any other access goes

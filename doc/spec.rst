@@ -15,8 +15,8 @@ regions each. The regionizer is the only elastic part. Everything after it runs
 on a fixed schedule counted from the event's grid point, so we never stall a
 link and never wait for data.
 
-Word formats, port timing and registers are specified in
-``doc/interface.rst`` and are not repeated here.
+Word formats, port timing and registers are specified in the Broome-PFC
+interface document and are not repeated here.
 
 Event schedule
 --------------

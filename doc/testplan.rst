@@ -623,12 +623,13 @@ its pT. The harness assumes the following of its environment:
 
 The store registers each bundle and merges it in the next cycle, while its
 counts, hand-over and late drops stay in the arrival cycle (Broome-PFC
-specification, Regionizer). That form was proved equal at the ports to the
-earlier one-cycle merge on a copy outside the repository: a miter of the two
-stores at a cap of three with two inputs and 2-bit fields, fed the same inputs
-from a reset with quiet inputs, asserted equal counts, drop counts, overrun
-flags, full flags, late drops and bank entries below the count, and abc pdr
-proved it unbounded. The miter is not kept, because the earlier form is not.
+specification, Regionizer). We proved this form equal at the ports to the
+one-cycle merge that it replaced. A miter of the two stores at a cap of three,
+with two inputs and 2-bit fields and the same inputs from a reset with quiet
+inputs, asserted equal counts, drop counts, overrun flags, full flags, late
+drops and bank entries below the count, and abc pdr proved it unbounded. The
+miter was built on a copy outside the repository and is not kept, because the
+one-cycle form is no longer in the tree.
 
 The checker applies the same rules at full size to every object instead of a
 watched one. It keeps each event's entered objects, checks every one of them
@@ -723,11 +724,11 @@ that ``brm_event_seq`` registers are checked against the decode of
 Each test bug was applied to a copy of the unit outside the repository and run
 against a copy of the ``.sby`` file. The store proof does not cover bundles of
 four objects, caps above two or events of more than four objects, which the
-checker sees only in simulation. The ``regionizer`` unit test was run with
-these checker properties. The pointer and tie-break bugs were also simulated
+checker sees only in simulation. The ``regionizer`` unit test runs with these
+checker properties, and the pointer and tie-break bugs were also simulated
 against the checkers alone with random stimulus, where ``progress_bound`` and
-``keep_ranked`` fired. The instance testbench binds the same checkers but was
-not rerun for them.
+``keep_ranked`` fired. The instance testbench binds the same checkers, but the
+test bugs have not been run in it.
 
 Configuration, spy and collector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

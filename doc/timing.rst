@@ -1571,10 +1571,10 @@ since its run.
 141 minutes within its 10,800 s (see Worst path of the truncating store).
 
 ``brm_pipe_load`` and ``brm_tm_collector`` have not finished detailed
-routing. Each was run twice, once at the settings it had before
-(7% with spread pins, and 9% with pins from the placer) and once at the
-settings of the list, and every run reached global routing without overflow.
-The figures are on global-routing parasitics at the slow corner.
+routing. The table gives their runs at the settings of the list and at a lower
+utilization (7% with spread pins for the load stage, 9% with pins from the
+placer for the collector). Every run reached global routing without overflow,
+and the figures are on global-routing parasitics at the slow corner.
 
 .. list-table::
    :header-rows: 1

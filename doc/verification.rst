@@ -190,8 +190,8 @@ regionizer unit testbench built. With them, both fail as below.
 Run time
 --------
 
-The CI time of the README's results table was taken on a clean clone with an
-empty ``HOME``, on six cores (``taskset -c 0-5``). That run spent 4,233 s of
+The CI time under the measured results of the README was taken on a clean
+clone with an empty ``HOME``, on six cores (``taskset -c 0-5``). That run spent 4,233 s of
 user and 378 s of system time, and it passed 38 of 38 tests, the coverage
 check, 63 killed and 5 proved equivalent mutants and 23 proof tasks.
 
