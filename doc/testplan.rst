@@ -547,7 +547,7 @@ in the top z0 bit. The watched link and region are task parameters, and the
 four tasks of a property cover every crosspoint of the slice, because abc pdr
 did not converge within the time budget with both left free. For the same
 reason the crosspoints are two deep rather than four, where one order task
-alone ran for minutes.
+alone runs for minutes.
 
 .. list-table::
    :header-rows: 1
@@ -585,10 +585,10 @@ alone ran for minutes.
 The proof stops at the store input. The ranked merge and the count of objects
 truncated at the cap are left to the ``regionizer`` unit test and its model. A
 watched object that is lost before its crosspoint shows up in the order proof
-as soon as a later object of the same link leaves for that region. The rule
-that an object leaves its crosspoint ahead of its own close marker was tried
-with a marker counter, but one task took about four CPU-minutes, so that rule
-is checked only in simulation, by ``a_watch_delivered``.
+as soon as a later object of the same link leaves for that region. A proof
+that an object leaves its crosspoint ahead of its own close marker needs a
+marker counter, and with it one task takes about four CPU-minutes, so that
+rule is checked only in simulation, by ``a_watch_delivered``.
 
 In simulation the checker watches one object per crosspoint at a time, the
 first one pushed after the previous watch ends, and counts the entries and
