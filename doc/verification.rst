@@ -15,8 +15,8 @@ Every build and every test run is a job of that make, so ``JOBS`` (or ``-j``)
 bounds the whole load, and the C++ compiles of the testbenches take their
 slots from the same jobserver. Outside CI the default is two jobs. With
 ``-k`` a failing job does not stop the others, and make still exits non-zero.
-The script prints the core count, the wall and CPU time of the make and the
-hits and misses of the compiler cache. A target of a single test, such as
+The script prints the core count and the wall and CPU time of the make. A
+target of a single test, such as
 ``make test-inst_corner`` or ``make test-regionizer``, builds only what it
 needs.
 
@@ -191,9 +191,10 @@ Run time
 --------
 
 The CI time under the measured results of the README was taken on a clean
-clone with an empty ``HOME``, on six cores (``taskset -c 0-5``). That run spent 4,233 s of
-user and 378 s of system time, and it passed 38 of 38 tests, the coverage
-check, 63 killed and 5 proved equivalent mutants and 23 proof tasks.
+clone with an empty ``HOME``, on six cores (``taskset -c 0-5``). That run
+spent 4,233 s of user and 378 s of system time, and it passed 38 of 38 tests,
+the coverage check, 63 killed and 5 proved equivalent mutants and 23 proof
+tasks.
 
 The two-core figure comes from an earlier tree, before the interrupt edge
 cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
