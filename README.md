@@ -203,7 +203,7 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` reach global routing without overflow and with positive setup slack. Their ports set a large die, and the memory of the detailed router grows with the core area, so their routers need more memory than our build machine gives one run, and their runs were stopped in detailed routing (Timing and layout, Results). `brm_region_out.clu` has not been laid out since the store gained its bundle register. |
+| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` reach global routing without overflow and with positive setup slack. Their ports set a large die, and the memory of the detailed router grows with the core area, so only one such router fits our build machine at a time. The load stage's router was stopped for time after its first pass, and the collector's early in its first pass while its memory still grew (Timing and layout, Results). `brm_region_out.clu` has not been laid out since the store gained its bundle register. |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (Timing and layout, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
