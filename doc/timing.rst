@@ -89,17 +89,17 @@ until placement. Timed without the false path, the reset paths of
 ``brm_tm_collector``, ``brm_inst_regs`` and ``brm_linker`` have more than
 1.6 ns of slack.
 
-Each unit has a time-out, which applies to synthesis and again to timing,
-and a memory figure in ``syn/units.txt``. The time-out is three times the
-run time measured on a loaded machine, rounded up to ten minutes and never
-under 1800 s, because ABC runs single-threaded and slows down with the load.
-ABC spends longer on the merge of the truncating store than its cell count
-suggests (963 s for the whole synthesis and timing of ``brm_trunc_store`` and
-955 s for ``brm_region_out`` on a loaded machine), so the store gets 3000 s,
-``brm_region_out`` 3600 s and ``brm_pu_weight`` 4200 s. The memory figure is twice the measured peak,
-rounded up to a whole GB. At most ``SYNTH_JOBS`` units run at a time (two by
-default), within ``SYNTH_MEMORY_GB`` (8 by default) of memory figures.
-``SYNTH_TIMEOUT`` overrides every time-out.
+Each unit has a time-out, which applies to synthesis and again to timing, and
+a memory figure in ``syn/units.txt``. The time-out is three times the run time
+measured on a loaded machine, rounded up to ten minutes and never under 1800
+s, because ABC runs single-threaded and slows down with the load. ABC spends
+longer on the merge of the truncating store than its cell count suggests (963
+s for the whole synthesis and timing of ``brm_trunc_store`` and 955 s for
+``brm_region_out`` on a loaded machine), so the store gets 3000 s,
+``brm_region_out`` 3600 s and ``brm_pu_weight`` 4200 s. The memory figure is
+twice the measured peak, rounded up to a whole GB. At most ``SYNTH_JOBS``
+units run at a time (two by default), within ``SYNTH_MEMORY_GB`` (8 by
+default) of memory figures. ``SYNTH_TIMEOUT`` overrides every time-out.
 
 Results
 ~~~~~~~
@@ -1614,14 +1614,14 @@ and the figures are on global-routing parasitics at the slow corner.
      - stopped at 10% of its first pass at 9.4 GB, growing by about 2.2 GB
        a minute with two threads
 
-Only one detailed router of 11 to 18 GB fits the 24 GB of our build machine
-at a time, and the router of ``brm_trunc_store`` held it for most of the time
+Only one detailed router of 11 to 18 GB fits the 24 GB of our build machine at
+a time, and the router of ``brm_trunc_store`` held it for most of the time
 that these runs had. The first pass of the load stage at 25% left about as
 many violations as that of ``brm_trunc_store``, which then converged in five
-more passes, but its later passes were not run. The collector's router grows faster than any other of
-the list in its first pass, on either die, so a smaller die alone does not
-bring it within the machine. The flow up to global routing took 98 and 73
-minutes for the two load-stage runs.
+more passes, but its later passes were not run. The collector's router grows
+faster than any other of the list in its first pass, on either die, so a
+smaller die alone does not bring it within the machine. The flow up to global
+routing took 98 and 73 minutes for the two load-stage runs.
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow

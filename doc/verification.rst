@@ -346,15 +346,15 @@ the compiled files that its change leaves alone.
 
 How many files a row leaves alone depends on the module. Verilator inlines
 small modules into their parents, so a fault in a module with many instances
-changes most of the generated code of the regionizer testbench. The
-regionizer mutants are therefore built with the modules that the table mutates kept out of line (``dv/mutants/regionizer.vlt``
-and ``MUTANT_VFLAGS_regionizer`` in the Makefile). Each such module is then a
-class of its own, and a row changes only the files of its module, unless
-Verilator can fold the fault through the module boundary, as in the region
-filter rows. Between an ingress row and a concentrator row, for example, 26 of
-175 files (17 of 100 MB) differ. These builds also skip Verilator's DFG
-optimization, which takes the regionizer from 60 to 44 CPU-seconds of
-Verilator time.
+changes most of the generated code of the regionizer testbench. The regionizer
+mutants are therefore built with the modules that the table mutates kept out
+of line (``dv/mutants/regionizer.vlt`` and ``MUTANT_VFLAGS_regionizer`` in the
+Makefile). Each such module is then a class of its own, and a row changes only
+the files of its module, unless Verilator can fold the fault through the
+module boundary, as in the region filter rows. Between an ingress row and a
+concentrator row, for example, 26 of 175 files (17 of 100 MB) differ. These
+builds also skip Verilator's DFG optimization, which takes the regionizer from
+60 to 44 CPU-seconds of Verilator time.
 
 A mutant that its test does not fail survives. A survivor needs a new test,
 or a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple``
