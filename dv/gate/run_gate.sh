@@ -24,11 +24,14 @@ if [ "$bench" = instance ]; then
 elif [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   top=tb_instance
 elif [ -f "dv/unit/$bench/files.f" ]; then
-  # Testbench files only, with no RTL and no bound checker, because the
-  # checkers read registers that synthesis renames. The load testbench reads
-  # internal nets of the regionizer.
+  # Testbench files with no bound checker, because the checkers read
+  # registers that synthesis renames. The load testbench reads internal nets
+  # of the regionizer. The RTL of the modules below the unit stays in, for a
+  # testbench that drives one of them on its own (the distributor bench has
+  # its own brm_tm_pulses).
   top=tb_$bench
   sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v 'tb_regionizer_load\.sv$' | tr '\n' ' ')
+  rtl_sources=$(grep '^rtl/.*\.v$' "dv/unit/$bench/files.f" | grep -v -x "rtl/brm_$bench.v" | tr '\n' ' ')
 else
   echo "FAIL gate: unknown bench $bench"; exit 1
 fi
@@ -116,10 +119,21 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
     -f $build/files.f $libraries dv/tb/brm_main.cpp -CFLAGS -DBRM_MODEL=V$top"
   compile="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 else
+  # Only the unit and the modules below it are read. The merged chip netlist
+  # holds connection lines of more than 40,000 preprocessor tokens, which
+  # Verilator refuses, and the rest of it would only slow the build.
+  python3 syn/extract_netlist.py "$netlist" "brm_$bench" "$build/netlist.v" > "$build/extract.log" 2>&1 \
+    || { echo "FAIL gate $bench: $(tail -1 "$build/extract.log")"; exit 1; }
+  sed -n 's/^extract_netlist: [^,]*, /netlist: /p' "$build/extract.log" > "$build/figures.txt"
+
+  # Netlist modules below the unit take a gate_ prefix, so that they cannot
+  # meet the RTL modules of the same name
+  sed -i -E "s/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/; \
+    s/^module gate_brm_$bench\b/module brm_$bench/" "$build/netlist.v"
   verilate="verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN \
     --output-split 20000 --output-split-cfuncs 2000 \
-    $build/cells.v $netlist dv/models/fakeram7_64x256.v $sources"
+    $build/cells.v $build/netlist.v dv/models/fakeram7_64x256.v $rtl_sources $sources"
   compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 fi
 
@@ -175,7 +189,7 @@ if [ $stopped -eq 1 ]; then
   exit 1
 fi
 build_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build_time.txt")
-echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB in one process, $tree_peak MB in all" > "$build/figures.txt"
+echo "build: $build_seconds s, peak $((${build_peak:-0} / 1024)) MB in one process, $tree_peak MB in all" >> "$build/figures.txt"
 if [ $status -ne 0 ] || [ ! -x "$build/V$top" ]; then
   echo "FAIL gate $bench: build failed after $build_seconds s, peak $((${build_peak:-0} / 1024)) MB"
   tail -20 "$build/build.log"
