@@ -717,10 +717,17 @@ sees. The cut of the regionizer netlist into libraries has not been run on
 RTL.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
-``brm_tm_distributor`` on their netlists from ``brm_top.v``, with the
-testbench files only, because the bound checkers read RTL registers that
-synthesis renames. Any unit testbench of ``dv/unit`` can be run this way
-(``dv/gate/run_gate.sh regionizer build/synth_full/brm_instance.v``).
+``brm_tm_distributor`` on their netlists from ``brm_top.v``, without the
+bound checkers, because they read RTL registers that synthesis renames. The
+runner cuts the unit and the modules below it out of the netlist and reads
+nothing else, because the merged netlist has connection lines of more than
+40,000 tokens, which Verilator refuses. The netlist of the ``top`` part
+holds every chip-level unit, so it can be named as ``CHIP_NETLIST`` when the
+other parts have not been run. The modules below the unit take a ``gate_``
+prefix, and their RTL is read as well, because the distributor testbench
+drives a ``brm_tm_pulses`` of its own. Any unit testbench of ``dv/unit`` can
+be run this way (``dv/gate/run_gate.sh regionizer
+build/synth_full/brm_instance.v``).
 
 Start from X
 ~~~~~~~~~~~~
