@@ -459,6 +459,8 @@ package brm_tb_pkg;
     int unique_pts[$];
     int halo_region;
     longint start_cycle;
+    // TUSER bits 32 to 38 that a directed event must show, or -1
+    int expected_errors;
 
     function new(int seq, bit [31:0] id, bit [2:0] slot, longint t0, int start_off);
       this.seq = seq;
@@ -470,6 +472,7 @@ package brm_tb_pkg;
       start_slot = slot;
       kind = "clean";
       halo_region = -1;
+      expected_errors = -1;
     endfunction
 
     function void sort_link(int k);
@@ -1428,6 +1431,15 @@ package brm_tb_pkg;
       return ev;
     endfunction
 
+    // Physics event with exactly count objects on link k, sent back to back
+    function brm_event link_count(longint t0, int k, int count);
+      brm_event ev;
+      ev = physics(t0);
+      ev.kind = $sformatf("link_%0d_count_%0d", k, count);
+      repack_words(ev, k, count - (ev.beats[k].size() - 2), ev.beats[k][0].t);
+      return ev;
+    endfunction
+
     // Link errors, applied to a packed event
     function int pick_link(int first, int count);
       return first + $urandom_range(count - 1, 0);
@@ -2098,6 +2110,17 @@ package brm_tb_pkg;
 
       for (int s = 0; s < NStreams; s++) begin
         observed[s][beat] = tdata[64*s+:64];
+
+        // Directed events are also held to their own expectation, not only the model's
+        if (current.expected_errors >= 0) begin
+          if (int'(tuser[48*s+32+:7]) != current.expected_errors)
+            fail($sformatf("TUSER bits 38:32 on stream %0d beat %0d, directed event expects %07b",
+                           s, beat, 7'(current.expected_errors)), -1, 0, 0, 0, tuser[48*s+:48]);
+          if (current.expected_errors != 0 && tdata[64*s+:64] != 64'h0)
+            fail($sformatf("flagged directed event, stream %0d beat %0d not null", s, beat), s,
+                 beat, 64'h0, tdata[64*s+:64], tuser[48*s+:48]);
+        end
+
         if (tuser[48*s+:48] != expected_tuser)
           fail($sformatf("TUSER on stream %0d beat %0d", s, beat), -1, 0, 0, 0, tuser[48*s+:48]);
         if (tlast[s] != (beat == OutBeats - 1))

@@ -599,6 +599,42 @@ module tb_instance;
     start_traffic(n_events, "errors", cycle + 10);
     drain();
     check_counters();
+    run_link_limits();
+  endtask
+
+  // Exactly at the object limit and one past it on the links at each type boundary
+  task automatic run_link_limits();
+    int links[$] = '{NTrk - 1, NTrk, NTrk + NClu - 1, NTrk + NClu, NObjLinks - 1};
+    bit over_link[NLinks];
+    brm_event ev;
+    longint t0;
+
+    t0 = cycle + 10;
+    foreach (links[i]) begin
+      over_link[links[i]] = 1;
+      for (int over = 0; over < 2; over++) begin
+        ev = gen.link_count(t0, links[i], link_limit(links[i]) + over);
+        ev.expected_errors = over ? (1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_FRAMING) : 0;
+        queue_event(ev);
+        t0 += EventPeriod;
+      end
+    end
+    drain();
+
+    // One framing count on each boundary link and nothing else
+    check_reg(12'h800, 32'(2 * links.size()), 32'hFFFF_FFFF, "EVENTS after the limit events");
+    check_reg(12'h804, 32'(links.size()), 32'hFFFF_FFFF, "FLAGGED after the limit events");
+    check_reg(12'h808, 0, 32'hFFFF_FFFF, "OVERRUNS after the limit events");
+    for (int k = 0; k < NLinks; k++) begin
+      for (int e = 0; e < 3; e++) begin
+        check_reg(12'(12'h900 + 4 * (3 * k + e)), 32'(over_link[k] && e == 1), 32'hFFFF_FFFF,
+                  $sformatf("LINK_ERR link %0d kind %0d after the limit events", k, e));
+      end
+    end
+    if (flagged_pulses != links.size())
+      $fatal(1, "m_flagged_event pulsed %0d times for the limit events, expected %0d",
+             flagged_pulses, links.size());
+    check_counters();
   endtask
 
   task automatic run_config();
