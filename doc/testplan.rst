@@ -46,6 +46,15 @@ Link reception
      - ``inst_errors``. Every other test but ``inst_corner``, ``inst_config``
        and ``inst_reset`` hits ``c_link_full_packet`` only.
      - ``c_link_full_packet``, ``c_link_deadline_close``
+   * - The object limit changes exactly at the type boundaries. One object
+       past the limit on links 11, 12, 17, 18 or 19 flags framing on that link
+       alone, and exactly the limit flags nothing.
+     - ``link_rx`` checks both receiver variants but not which link gets
+       which
+     - ``inst_errors``, in ten directed events after its random ones. They
+       check TUSER bits 32 to 38 of every event, the null words of the flagged
+       ones, and EVENTS, FLAGGED, OVERRUNS and every LINK_ERR counter by value.
+     - ``c_link_full_packet``, ``c_link_framing_error``
    * - CRC-32, framing and id errors set sticky flags for the event
      - ``link_rx``
      - ``inst_errors``. ``chip_errors`` hits ``c_link_crc_error`` and

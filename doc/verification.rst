@@ -299,10 +299,19 @@ most two waived rows, each with its reason.
 Rows whose test is an instance or chip test (``dv/top_tests.txt``) are on
 ``brm_instance`` and ``brm_top``. Each of them needs a whole instance or chip
 build, so ``make mutants`` leaves them out and ``make mutants-top`` runs them
-one after another outside CI, with the same judgement. Its last run on this
-tree killed rows 85 and 86 with ``chip_reset``, row 84 survived and is waived
-as equivalent, and row 83 survived ``inst_errors`` (see the known issues in
-the README).
+one after another outside CI, with the same judgement, and
+``MUTANT_TOP_IDS`` on the make command line picks the rows to run (for
+example ``make mutants-top MUTANT_TOP_IDS=83``). Its last whole run killed
+rows 85 and 86 with ``chip_reset``, and row 84 survived and is waived as
+equivalent.
+
+Row 83 gives the first muon link (link 18) the object limit of the track and
+calorimeter links. It survived that whole run, because the random
+``too_many`` events of ``inst_errors`` pick their link at random and never
+picked link 18 in 400 events. ``inst_errors`` therefore ends with ten directed
+events that send exactly the limit and one object more on links 11, 12, 17, 18
+and 19. A run of row 83 alone is killed on the event with nine objects on link
+18, whose TUSER lacks the error and framing bits.
 
 Gate-level netlists
 -------------------
