@@ -366,6 +366,15 @@ Rows whose test is an instance or chip test (``dv/top_tests.txt``) are on
 ``brm_instance`` and ``brm_top``. Each of them needs a whole instance or chip
 build, so ``make mutants`` leaves them out and ``make mutants-top`` runs them
 one after another outside CI, with the same judgement.
+``MUTANT_TOP_IDS`` on the make command line picks the rows to run (for
+example ``make mutants-top MUTANT_TOP_IDS=83``).
+
+Row 83 gives the first muon link (link 18) the object limit of the track and
+calorimeter links. The random ``too_many`` events of ``inst_errors`` pick
+their link at random, so the test ends with ten directed events that send
+exactly the limit and one object more on links 11, 12, 17, 18 and 19. The
+row is killed on the event with nine objects on link 18, whose TUSER lacks
+the error and framing bits.
 
 Gate-level netlists
 -------------------
