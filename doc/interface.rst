@@ -118,6 +118,10 @@ Every object link carries exactly one packet per event: a header, then zero or
 more objects, then a trailer. TLAST is set on the trailer and on no other beat
 of the packet. TVALID may drop between beats.
 
+A packet holds at most 20 objects on a track or calorimeter link (links 0 to
+17) and at most 8 on a muon link (links 18 and 19). A packet with more objects
+is a framing error (TUSER bit 34) and its event leaves as null words.
+
 Header word:
 
 .. list-table::
