@@ -7,13 +7,8 @@
 `pragma diagnostic ignore="-Wunused-port"
 // verilog_format: on
 
-// Chip-level time-multiplex collector. Every started event is queued per
-// output lane with the cycle its first beat is due from the instance. At that
-// cycle we forward the instance's 48 beats if all six streams show the
-// scheduled id, and send 48 flagged null beats otherwise. Every later beat is
-// checked again per stream, and a stream that stops or changes its id sends
-// flagged null beats to the end of the event, so the chip output keeps its
-// fixed latency and its ids whatever the instance does.
+// Chip-level time-multiplex collector, built from a shared time base, six
+// output lanes and the counted pulses of their events
 module brm_tm_collector (
     input  wire                                               clk,
     input  wire                                               rst_n,
@@ -37,18 +32,11 @@ module brm_tm_collector (
 
   localparam N_LANES = `BRM_N_INST;
   localparam N_STREAMS = `BRM_N_STREAMS;
-  localparam DATA_W = `BRM_DATA_W;
-  localparam USER_W = `BRM_TUSER_W;
   localparam ID_W = `BRM_ID_W;
-  localparam FLAGS_W = `BRM_FLAGS_W;
   localparam OFFSET_W = `BRM_OFFSET_W;
+  localparam LANE_DATA_W = N_STREAMS * `BRM_DATA_W;
+  localparam LANE_USER_W = N_STREAMS * `BRM_TUSER_W;
   localparam TIME_W = 9;
-  localparam PTR_W = 3;
-  localparam DEPTH = 8;
-  localparam BEAT_W = 6;
-  localparam [TIME_W-1:0] DUE_DELAY = `BRM_T_OUT_FIRST;
-  localparam [BEAT_W-1:0] LAST_BEAT = `BRM_OUT_BEATS - 1;
-  localparam [FLAGS_W-1:0] SUBST_FLAGS = (1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST);
 
   // Free-running time base for due cycles
   reg [TIME_W-1:0] now_reg;
@@ -61,178 +49,32 @@ module brm_tm_collector (
     end
   end
 
+  // Output lanes
   wire [N_LANES-1:0] lane_subst;
   wire [N_LANES-1:0] lane_order_error;
 
   genvar s;
-  genvar p;
   generate
     for (s = 0; s < N_LANES; s = s + 1) begin : g_lane
-
-      // Schedule FIFO of (id, due cycle)
-      reg [ID_W-1:0] fifo_id_reg[0:DEPTH-1];
-      reg [TIME_W-1:0] fifo_due_reg[0:DEPTH-1];
-      reg [PTR_W-1:0] wr_ptr_reg;
-      reg [PTR_W-1:0] rd_ptr_reg;
-      reg [PTR_W:0] count_reg;
-
-      wire push = s_sched_valid[s];
-      wire [OFFSET_W-1:0] push_offset = s_sched_offset[s*OFFSET_W+:OFFSET_W];
-      wire [      TIME_W-1:0] push_due = now_reg + DUE_DELAY - {{(TIME_W - OFFSET_W) {1'b0}}, push_offset};
-      wire [ID_W-1:0] head_id = fifo_id_reg[rd_ptr_reg];
-      wire due_now = (count_reg != {(PTR_W + 1) {1'b0}}) && (fifo_due_reg[rd_ptr_reg] == now_reg);
-
-      always @(posedge clk) begin
-        if (push) begin
-          fifo_id_reg[wr_ptr_reg]  <= s_sched_id[s*ID_W+:ID_W];
-          fifo_due_reg[wr_ptr_reg] <= push_due;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          wr_ptr_reg <= {PTR_W{1'b0}};
-          rd_ptr_reg <= {PTR_W{1'b0}};
-          count_reg  <= {(PTR_W + 1) {1'b0}};
-        end else begin
-          if (push) begin
-            wr_ptr_reg <= wr_ptr_reg + 1'b1;
-          end
-          if (due_now) begin
-            rd_ptr_reg <= rd_ptr_reg + 1'b1;
-          end
-          count_reg <= count_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, due_now};
-        end
-      end
-
-      // Input register. Every beat is compared with two ids, that of the due
-      // event for a beat 0 and that of the event in progress for any later
-      // beat, and the start picks one of the two results a cycle later.
-      reg  [N_STREAMS*DATA_W-1:0] cand_data_reg;
-      reg  [N_STREAMS*USER_W-1:0] cand_user_reg;
-      reg  [       N_STREAMS-1:0] cand_valid_reg;
-      reg  [       N_STREAMS-1:0] match_reg;
-      reg  [       N_STREAMS-1:0] same_reg;
-      reg                         due_reg;
-      reg  [            ID_W-1:0] due_id_reg;
-      reg                         any_valid_reg;
-      reg  [            ID_W-1:0] id_reg;
-
-      wire                        start = due_reg;
-      wire [            ID_W-1:0] event_id = start ? due_id_reg : id_reg;
-      wire [       N_STREAMS-1:0] in_valid = s_cand_tvalid[s*N_STREAMS+:N_STREAMS];
-      wire [       N_STREAMS-1:0] in_match;
-      wire [       N_STREAMS-1:0] in_same;
-
-      for (p = 0; p < N_STREAMS; p = p + 1) begin : g_match
-        wire [ID_W-1:0] in_id = s_cand_tuser[(s*N_STREAMS+p)*USER_W+:ID_W];
-        assign in_match[p] = in_valid[p] & (in_id == head_id);
-        assign in_same[p]  = in_valid[p] & (in_id == event_id);
-      end
-
-      always @(posedge clk) begin
-        cand_data_reg <= s_cand_tdata[s*N_STREAMS*DATA_W+:N_STREAMS*DATA_W];
-        cand_user_reg <= s_cand_tuser[s*N_STREAMS*USER_W+:N_STREAMS*USER_W];
-        due_id_reg    <= head_id;
-        id_reg        <= event_id;
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          cand_valid_reg <= {N_STREAMS{1'b0}};
-          match_reg      <= {N_STREAMS{1'b0}};
-          same_reg       <= {N_STREAMS{1'b0}};
-          due_reg        <= 1'b0;
-          any_valid_reg  <= 1'b0;
-        end else begin
-          cand_valid_reg <= in_valid;
-          match_reg      <= in_match;
-          same_reg       <= in_same;
-          due_reg        <= due_now;
-          any_valid_reg  <= |cand_valid_reg;
-        end
-      end
-
-      // Event in progress
-      reg                          busy_reg;
-      reg  [           BEAT_W-1:0] beat_reg;
-      reg  [        N_STREAMS-1:0] stream_ok_reg;
-      reg                          order_seen_reg;
-      reg  [N_STREAMS*FLAGS_W-1:0] flags_reg;
-
-      wire                         all_match = &match_reg;
-      wire                         active = start | busy_reg;
-      wire [           BEAT_W-1:0] beat = start ? {BEAT_W{1'b0}} : beat_reg;
-      wire [        N_STREAMS-1:0] kept = stream_ok_reg & same_reg;
-      wire [        N_STREAMS-1:0] forward = start ? {N_STREAMS{all_match}} : kept;
-      wire [        N_STREAMS-1:0] stream_ok = forward & cand_valid_reg & {N_STREAMS{active}};
-      wire                         drop = active & ~&stream_ok;
-      wire                         rise = (|cand_valid_reg) & ~any_valid_reg;
-      wire [        N_STREAMS-1:0] changed = stream_ok_reg & cand_valid_reg & ~same_reg;
-      wire                         id_change = busy_reg & (|changed);
-
-      // An event is counted once, at its first null beat, whether it is null
-      // from beat 0 or cut short later. A stream that stops is not an order
-      // error, because a reset of the instance stops it too. A stream that goes
-      // on with another id is one order error per event.
-      assign lane_subst[s] = drop & (start | &stream_ok_reg);
-      assign lane_order_error[s] = start ? ((|cand_valid_reg) & ~all_match) :
-          (rise | (id_change & ~order_seen_reg));
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          busy_reg       <= 1'b0;
-          beat_reg       <= {BEAT_W{1'b0}};
-          stream_ok_reg  <= {N_STREAMS{1'b0}};
-          order_seen_reg <= 1'b0;
-        end else begin
-          busy_reg       <= active & (beat != LAST_BEAT);
-          beat_reg       <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
-          stream_ok_reg  <= stream_ok;
-          order_seen_reg <= ~start & (order_seen_reg | id_change);
-        end
-      end
-
-      // Output register per stream
-      reg [N_STREAMS*DATA_W-1:0] out_data_reg;
-      reg [N_STREAMS*USER_W-1:0] out_user_reg;
-      reg [       N_STREAMS-1:0] out_valid_reg;
-      reg [       N_STREAMS-1:0] out_last_reg;
-
-      for (p = 0; p < N_STREAMS; p = p + 1) begin : g_stream
-        wire [USER_W-1:0] user = cand_user_reg[p*USER_W+:USER_W];
-        wire [FLAGS_W-1:0] null_flags = (start ? {FLAGS_W{1'b0}} : flags_reg[p*FLAGS_W+:FLAGS_W]) |
-                                        SUBST_FLAGS;
-
-        always @(posedge clk) begin
-          if (stream_ok[p]) begin
-            flags_reg[p*FLAGS_W+:FLAGS_W]  <= user[`BRM_TUSER_FLAGS];
-            out_data_reg[p*DATA_W+:DATA_W] <= cand_data_reg[p*DATA_W+:DATA_W];
-            out_user_reg[p*USER_W+:USER_W] <= user;
-          end else begin
-            if (start) begin
-              flags_reg[p*FLAGS_W+:FLAGS_W] <= {FLAGS_W{1'b0}};
-            end
-            out_data_reg[p*DATA_W+:DATA_W] <= {DATA_W{1'b0}};
-            out_user_reg[p*USER_W+:USER_W] <= active ? {null_flags, event_id} : {USER_W{1'b0}};
-          end
-        end
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            out_valid_reg[p] <= 1'b0;
-            out_last_reg[p]  <= 1'b0;
-          end else begin
-            out_valid_reg[p] <= active;
-            out_last_reg[p]  <= active & (beat == LAST_BEAT);
-          end
-        end
-      end
-
-      assign m_axis_cand_tdata[s*N_STREAMS*DATA_W+:N_STREAMS*DATA_W] = out_data_reg;
-      assign m_axis_cand_tuser[s*N_STREAMS*USER_W+:N_STREAMS*USER_W] = out_user_reg;
-      assign m_axis_cand_tvalid[s*N_STREAMS+:N_STREAMS] = out_valid_reg;
-      assign m_axis_cand_tlast[s*N_STREAMS+:N_STREAMS] = out_last_reg;
+      brm_tm_collect_lane #(
+          .TIME_W(TIME_W)
+      ) u_lane (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_now         (now_reg),
+          .s_sched_valid (s_sched_valid[s]),
+          .s_sched_id    (s_sched_id[s*ID_W+:ID_W]),
+          .s_sched_offset(s_sched_offset[s*OFFSET_W+:OFFSET_W]),
+          .s_cand_tdata  (s_cand_tdata[s*LANE_DATA_W+:LANE_DATA_W]),
+          .s_cand_tvalid (s_cand_tvalid[s*N_STREAMS+:N_STREAMS]),
+          .s_cand_tuser  (s_cand_tuser[s*LANE_USER_W+:LANE_USER_W]),
+          .m_cand_tdata  (m_axis_cand_tdata[s*LANE_DATA_W+:LANE_DATA_W]),
+          .m_cand_tvalid (m_axis_cand_tvalid[s*N_STREAMS+:N_STREAMS]),
+          .m_cand_tlast  (m_axis_cand_tlast[s*N_STREAMS+:N_STREAMS]),
+          .m_cand_tuser  (m_axis_cand_tuser[s*LANE_USER_W+:LANE_USER_W]),
+          .m_subst       (lane_subst[s]),
+          .m_order_error (lane_order_error[s])
+      );
     end
   endgenerate
 

@@ -218,8 +218,8 @@ module brm_tm_collector_formal #(
       // and an order error at a wrong beat 0, at the first id change of an
       // event, and where the instance starts a burst outside beat 0
       if (rst_n) begin
-        assert (dut.lane_subst[Lane] == exp_subst);
-        assert (dut.lane_order_error[Lane] == exp_order);
+        assert (dut.g_lane[Lane].u_lane.m_subst == exp_subst);
+        assert (dut.g_lane[Lane].u_lane.m_order_error == exp_order);
       end
     end
   end
@@ -232,8 +232,8 @@ module brm_tm_collector_formal #(
   assign ahead = ((count_reg != '0) && (age_reg[0] > TimeW'(DueAge))) ? 3'd1 : 3'd0;
 
   for (genvar i = 0; i < 8; i++) begin : g_entry
-    assign entry[i] = dut.g_lane[Lane].rd_ptr_reg + 3'(i);
-    assign queue_age[i] = dut.now_reg + TimeW'(DueAge) - dut.g_lane[Lane].fifo_due_reg[entry[i]];
+    assign entry[i] = dut.g_lane[Lane].u_lane.rd_ptr_reg + 3'(i);
+    assign queue_age[i] = dut.now_reg + TimeW'(DueAge) - dut.g_lane[Lane].u_lane.fifo_due_reg[entry[i]];
   end
 
   always_comb begin
@@ -249,38 +249,38 @@ module brm_tm_collector_formal #(
       assert (gap_reg >= 7'(1) && gap_reg <= 7'(Period));
       if (count_reg == '0) assert (gap_reg >= 7'(Period - HeaderWindow));
 
-      assert (dut.g_lane[Lane].count_reg == 4'(count_reg - ahead));
-      assert (dut.g_lane[Lane].wr_ptr_reg == dut.g_lane[Lane].rd_ptr_reg + dut.g_lane[Lane].count_reg[2:0]);
+      assert (dut.g_lane[Lane].u_lane.count_reg == 4'(count_reg - ahead));
+      assert (dut.g_lane[Lane].u_lane.wr_ptr_reg == dut.g_lane[Lane].u_lane.rd_ptr_reg + dut.g_lane[Lane].u_lane.count_reg[2:0]);
       for (int i = 0; i < Slots - 1; i++)
-      if (4'(i) < dut.g_lane[Lane].count_reg) begin
+      if (4'(i) < dut.g_lane[Lane].u_lane.count_reg) begin
         assert (queue_age[i] == age_reg[i+ahead]);
-        assert (dut.g_lane[Lane].fifo_id_reg[entry[i]] == id_reg[i+ahead]);
+        assert (dut.g_lane[Lane].u_lane.fifo_id_reg[entry[i]] == id_reg[i+ahead]);
       end
 
-      assert (dut.g_lane[Lane].due_reg == ((count_reg != '0) && age_reg[0] == TimeW'(DueAge + 1)));
-      if (dut.g_lane[Lane].due_reg) assert (dut.g_lane[Lane].due_id_reg == id_reg[0]);
-      assert (dut.g_lane[Lane].busy_reg == (head_beat && age_reg[0] != TimeW'(LastBeat)));
-      if (dut.g_lane[Lane].busy_reg) begin
-        assert (dut.g_lane[Lane].beat_reg == 6'(age_reg[0] - TimeW'(FirstBeat - 1)));
-        assert (dut.g_lane[Lane].id_reg == id_reg[0]);
+      assert (dut.g_lane[Lane].u_lane.due_reg == ((count_reg != '0) && age_reg[0] == TimeW'(DueAge + 1)));
+      if (dut.g_lane[Lane].u_lane.due_reg) assert (dut.g_lane[Lane].u_lane.due_id_reg == id_reg[0]);
+      assert (dut.g_lane[Lane].u_lane.busy_reg == (head_beat && age_reg[0] != TimeW'(LastBeat)));
+      if (dut.g_lane[Lane].u_lane.busy_reg) begin
+        assert (dut.g_lane[Lane].u_lane.beat_reg == 6'(age_reg[0] - TimeW'(FirstBeat - 1)));
+        assert (dut.g_lane[Lane].u_lane.id_reg == id_reg[0]);
       end
 
-      assert (dut.g_lane[Lane].cand_valid_reg == prev_valid_reg);
-      assert (dut.g_lane[Lane].any_valid_reg == |prev2_valid_reg);
-      assert (dut.g_lane[Lane].stream_ok_reg == ok_reg);
-      assert (dut.g_lane[Lane].order_seen_reg == order_seen_reg);
+      assert (dut.g_lane[Lane].u_lane.cand_valid_reg == prev_valid_reg);
+      assert (dut.g_lane[Lane].u_lane.any_valid_reg == |prev2_valid_reg);
+      assert (dut.g_lane[Lane].u_lane.stream_ok_reg == ok_reg);
+      assert (dut.g_lane[Lane].u_lane.order_seen_reg == order_seen_reg);
       for (int p = 0; p < Streams; p++) begin
-        assert (dut.g_lane[Lane].cand_user_reg[p*UserW+:UserW] == prev_user_reg[p]);
-        assert (dut.g_lane[Lane].cand_user_reg[p*UserW+:32] == prev_id_reg[p]);
-        assert (dut.g_lane[Lane].cand_data_reg[p*DataW+:DataW] == prev_data_reg[p]);
-        assert (dut.g_lane[Lane].match_reg[p] ==
-                (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].due_id_reg));
-        assert (dut.g_lane[Lane].same_reg[p] ==
-                (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].id_reg));
-        if (dut.g_lane[Lane].busy_reg)
-          assert (dut.g_lane[Lane].flags_reg[p*FlagsW+:FlagsW] == flags_reg[p]);
-        if (dut.g_lane[Lane].busy_reg && dut.g_lane[Lane].stream_ok_reg[p])
-          assert (dut.g_lane[Lane].out_user_reg[p*UserW+:32] == dut.g_lane[Lane].id_reg);
+        assert (dut.g_lane[Lane].u_lane.cand_user_reg[p*UserW+:UserW] == prev_user_reg[p]);
+        assert (dut.g_lane[Lane].u_lane.cand_user_reg[p*UserW+:32] == prev_id_reg[p]);
+        assert (dut.g_lane[Lane].u_lane.cand_data_reg[p*DataW+:DataW] == prev_data_reg[p]);
+        assert (dut.g_lane[Lane].u_lane.match_reg[p] ==
+                (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].u_lane.due_id_reg));
+        assert (dut.g_lane[Lane].u_lane.same_reg[p] ==
+                (prev_valid_reg[p] && prev_id_reg[p] == dut.g_lane[Lane].u_lane.id_reg));
+        if (dut.g_lane[Lane].u_lane.busy_reg)
+          assert (dut.g_lane[Lane].u_lane.flags_reg[p*FlagsW+:FlagsW] == flags_reg[p]);
+        if (dut.g_lane[Lane].u_lane.busy_reg && dut.g_lane[Lane].u_lane.stream_ok_reg[p])
+          assert (dut.g_lane[Lane].u_lane.out_user_reg[p*UserW+:32] == dut.g_lane[Lane].u_lane.id_reg);
       end
     end
   end

@@ -1,6 +1,7 @@
 -f rtl/brm.f
 dv/models/fakeram7_64x256.v
 dv/checkers/brm_tm_distributor_chk.sv
+dv/checkers/brm_tm_collect_lane_chk.sv
 dv/checkers/brm_tm_collector_chk.sv
 dv/checkers/brm_csr_chk.sv
 dv/checkers/brm_link_rx_chk.sv

@@ -1,0 +1,265 @@
+`default_nettype none
+`include "brm_defs.vh"
+
+// Bound checker for brm_tm_collect_lane
+module brm_tm_collect_lane_chk (
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire                                   s_sched_valid,
+    input wire [                  `BRM_ID_W-1:0] s_sched_id,
+    input wire [              `BRM_OFFSET_W-1:0] s_sched_offset,
+    input wire [ `BRM_N_STREAMS*`BRM_DATA_W-1:0] s_cand_tdata,
+    input wire [             `BRM_N_STREAMS-1:0] s_cand_tvalid,
+    input wire [`BRM_N_STREAMS*`BRM_TUSER_W-1:0] s_cand_tuser,
+    input wire [ `BRM_N_STREAMS*`BRM_DATA_W-1:0] m_cand_tdata,
+    input wire [             `BRM_N_STREAMS-1:0] m_cand_tvalid,
+    input wire [             `BRM_N_STREAMS-1:0] m_cand_tlast,
+    input wire [`BRM_N_STREAMS*`BRM_TUSER_W-1:0] m_cand_tuser,
+    input wire [                            3:0] fifo_count,
+    input wire                                   due,
+    input wire                                   busy,
+    input wire                                   m_subst,
+    input wire                                   m_order_error
+);
+
+  localparam int N_STREAMS = `BRM_N_STREAMS;
+  localparam int USER_W = `BRM_TUSER_W;
+  localparam int DATA_W = `BRM_DATA_W;
+  localparam int FLAGS_W = `BRM_FLAGS_W;
+  localparam int DEPTH = 8;
+  localparam logic [FLAGS_W-1:0] SUBST_FLAGS = FLAGS_W'((1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST));
+
+  // Beat 0 leaves 250 cycles after the grid point (start cycle less offset).
+  // That is cycle 253 of the chip, less the three distributor stages.
+  localparam int FIRST_BEAT = `BRM_LATENCY - `BRM_D_IN - `BRM_OUT_BEATS + 1;
+  localparam int LAST_BEAT = FIRST_BEAT + `BRM_OUT_BEATS - 1;
+  localparam int SLOTS = 6;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  wire [N_STREAMS-1:0] valid = m_cand_tvalid;
+  wire [N_STREAMS-1:0] last = m_cand_tlast;
+  wire [USER_W-1:0] user0 = m_cand_tuser[USER_W-1:0];
+  int beat;
+  bit open;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= 0;
+      open <= 1'b0;
+    end else begin
+      if (valid[0]) beat <= last[0] ? 0 : beat + 1;
+      open <= valid[0] & ~last[0];
+    end
+  end
+
+  // Events of the lane in grid order with their age and id. At most five
+  // are in flight because grid points are 60 cycles apart.
+  wire push = s_sched_valid;
+  wire [2:0] push_offset = s_sched_offset;
+  logic [2:0] events;
+  logic [SLOTS-1:0][8:0] age;
+  logic [SLOTS-1:0][31:0] event_id;
+  wire pop = (events != '0) && (age[0] == 9'(LAST_BEAT));
+  wire head_beat = (events != '0) && (age[0] >= 9'(FIRST_BEAT));
+  wire head_last = (events != '0) && (age[0] == 9'(LAST_BEAT));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (pop) begin
+          age[i] <= (i + 1 < SLOTS) ? age[i+1] + 1'b1 : '0;
+          event_id[i] <= (i + 1 < SLOTS) ? event_id[i+1] : '0;
+        end else begin
+          age[i] <= age[i] + 1'b1;
+        end
+        if (push && 3'(i) == events - 3'(pop)) begin
+          age[i] <= 9'(push_offset) + 1'b1;
+          event_id[i] <= s_sched_id;
+        end
+      end
+      events <= events + 3'(push) - 3'(pop);
+    end
+  end
+
+  // Exactly 48 beats per event at the fixed latency, TLAST on beat 47
+  a_event_beats :
+  assert property (disable iff (!rst_n) valid == {N_STREAMS{head_beat}});
+
+  a_event_last :
+  assert property (disable iff (!rst_n) last == {N_STREAMS{head_last}});
+
+  // Streams of a lane are beat-aligned
+  a_aligned :
+  assert property (disable iff (!rst_n) valid == '0 || valid == '1);
+
+  a_last_aligned :
+  assert property (disable iff (!rst_n) last == '0 || last == '1);
+
+  a_last_valid :
+  assert property (disable iff (!rst_n) (last & ~valid) == '0);
+
+  // Every event is 48 consecutive beats with TLAST on the last
+  a_last_beat :
+  assert property (disable iff (!rst_n) valid[0] |-> (last[0] == (beat == `BRM_OUT_BEATS - 1)));
+
+  a_no_gap :
+  assert property (disable iff (!rst_n) open |-> valid[0]);
+
+  // Schedule queue and event overlap
+  a_fifo_depth :
+  assert property (disable iff (!rst_n) fifo_count <= DEPTH);
+
+  a_fifo_push :
+  assert property (disable iff (!rst_n) fifo_count == DEPTH |=> fifo_count <= DEPTH);
+
+  a_due_idle :
+  assert property (disable iff (!rst_n) due |-> !busy);
+
+  c_collector_substituted :
+  cover property (disable iff (!rst_n) valid[0] && beat == 0 && user0[32+`BRM_FLAG_SUBST]);
+
+  c_collector_cut_in_output :
+  cover property (disable iff (!rst_n)
+      valid[0] && !user0[32+`BRM_FLAG_SUBST] ##1 valid[0] && user0[32+`BRM_FLAG_SUBST]);
+
+  c_collector_queue_deep :
+  cover property (disable iff (!rst_n) fifo_count >= 4'd5);
+
+  // The reset is the case, so no disable
+  c_collector_reset_in_output :
+  cover property (!rst_n && open);
+
+  // Instance beats of two and three cycles ago, behind the output beat of
+  // this cycle and of the cycle before
+  logic [N_STREAMS-1:0] in_valid_q1, in_valid_q2, in_valid_q3;
+  logic [N_STREAMS-1:0][USER_W-1:0] in_user_q1, in_user_q2;
+  logic [N_STREAMS-1:0][DATA_W-1:0] in_data_q1, in_data_q2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q1 <= '0;
+      in_valid_q2 <= '0;
+      in_valid_q3 <= '0;
+    end else begin
+      in_valid_q1 <= s_cand_tvalid;
+      in_valid_q2 <= in_valid_q1;
+      in_valid_q3 <= in_valid_q2;
+    end
+    for (int i = 0; i < N_STREAMS; i++) begin
+      in_user_q1[i] <= s_cand_tuser[i*USER_W+:USER_W];
+      in_data_q1[i] <= s_cand_tdata[i*DATA_W+:DATA_W];
+    end
+    in_user_q2 <= in_user_q1;
+    in_data_q2 <= in_data_q1;
+  end
+
+  // Reference of the per-beat rule. Beat 0 is forwarded on all streams
+  // only if all six show the scheduled id, and from then on a stream is
+  // forwarded until its first beat that is missing or has another id.
+  wire first_beat = head_beat && (age[0] == 9'(FIRST_BEAT));
+  logic [N_STREAMS-1:0] beat_ok;
+  logic [N_STREAMS-1:0] null_beat;
+  logic [N_STREAMS-1:0] failed;
+  logic [N_STREAMS-1:0][FLAGS_W-1:0] last_flags;
+  logic order_seen;
+  wire id_change = head_beat && !first_beat && |(~failed & in_valid_q2 & ~beat_ok);
+  wire rise = (|in_valid_q2) && !(|in_valid_q3);
+  wire exp_subst = head_beat && (|null_beat) && (first_beat || failed == '0);
+  wire exp_order = first_beat ? ((|in_valid_q2) && !(&beat_ok)) :
+      (rise || (id_change && !order_seen));
+
+  always_comb begin
+    for (int i = 0; i < N_STREAMS; i++)
+    beat_ok[i] = in_valid_q2[i] && (in_user_q2[i][`BRM_TUSER_ID] == event_id[0]);
+    for (int i = 0; i < N_STREAMS; i++)
+    null_beat[i] = head_beat && (first_beat ? !(&beat_ok) : (failed[i] || !beat_ok[i]));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      failed <= '0;
+      order_seen <= 1'b0;
+    end else begin
+      failed <= (head_beat && !head_last) ? null_beat : '0;
+      order_seen <= !first_beat && (order_seen || id_change);
+    end
+    for (int i = 0; i < N_STREAMS; i++) begin
+      if (head_beat && !null_beat[i]) last_flags[i] <= in_user_q2[i][`BRM_TUSER_FLAGS];
+      else if (first_beat) last_flags[i] <= '0;
+    end
+  end
+
+  // The lane counts a substituted event at its first null beat and an
+  // order error at a wrong beat 0, at the first id change of an event and
+  // where the instance starts a burst outside beat 0. Both are seen one
+  // cycle ahead of the output beat.
+  logic subst_q;
+  logic order_q;
+
+  always @(posedge clk) begin
+    subst_q <= rst_n && m_subst;
+    order_q <= rst_n && m_order_error;
+  end
+
+  a_subst_counted :
+  assert property (disable iff (!rst_n) subst_q == exp_subst);
+
+  a_order_counted :
+  assert property (disable iff (!rst_n) order_q == exp_order);
+
+  c_collector_id_change :
+  cover property (disable iff (!rst_n) id_change && !order_seen);
+
+  genvar p;
+
+  // A substituted beat is a flagged null with the same id on all streams
+  for (p = 0; p < N_STREAMS; p = p + 1) begin : g_stream
+    wire [ USER_W-1:0] user = m_cand_tuser[p*USER_W+:USER_W];
+    wire [ DATA_W-1:0] data = m_cand_tdata[p*DATA_W+:DATA_W];
+    wire [FLAGS_W-1:0] kept_flags = first_beat ? '0 : last_flags[p];
+
+    a_subst_error :
+    assert property (disable iff (!rst_n) valid[p] && user[32+`BRM_FLAG_SUBST] |-> user[32+`BRM_FLAG_ERROR]);
+
+    a_event_id :
+    assert property (disable iff (!rst_n) head_beat |-> user[`BRM_TUSER_ID] == event_id[0]);
+
+    a_same_id :
+    assert property (disable iff (!rst_n) valid[p] |-> user[`BRM_TUSER_ID] == user0[`BRM_TUSER_ID]);
+
+    // Every beat is the instance's own or a null word that keeps the flags
+    // of the stream's last forwarded beat
+    a_forwarded :
+    assert property (disable iff (!rst_n)
+        head_beat && !null_beat[p] |-> data == in_data_q2[p] && user == in_user_q2[p]);
+
+    a_null :
+    assert property (disable iff (!rst_n)
+        null_beat[p] |-> data == '0 && user == {kept_flags | SUBST_FLAGS, event_id[0]});
+  end
+
+endmodule
+
+bind brm_tm_collect_lane brm_tm_collect_lane_chk u_collect_lane_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_sched_valid(s_sched_valid),
+    .s_sched_id(s_sched_id),
+    .s_sched_offset(s_sched_offset),
+    .s_cand_tdata(s_cand_tdata),
+    .s_cand_tvalid(s_cand_tvalid),
+    .s_cand_tuser(s_cand_tuser),
+    .m_cand_tdata(m_cand_tdata),
+    .m_cand_tvalid(m_cand_tvalid),
+    .m_cand_tlast(m_cand_tlast),
+    .m_cand_tuser(m_cand_tuser),
+    .fifo_count(count_reg),
+    .due(due_reg),
+    .busy(busy_reg),
+    .m_subst(m_subst),
+    .m_order_error(m_order_error)
+);
+`default_nettype wire
