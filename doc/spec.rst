@@ -755,6 +755,14 @@ and the stage after it picks the result, so the check costs no extra stage and
 no compare sits behind a select of the schedule queue. A stream that stops or
 changes its id sends null beats to the end of the event.
 
+The collector is built from six output lanes (``brm_tm_collect_lane``), one
+per instance, the way the distributor is built from its input lanes and
+slots. A lane holds the schedule queue of its slot, the id checks, the output
+registers and its substitution and order-error events. The lanes share only
+a free-running 9-bit time base, against which the queued due cycles are
+compared, and two ``brm_tm_pulses`` merge the events of the six lanes into
+one pulse per event for the chip counters.
+
 ``brm_csr`` is the APB4 slave. It forwards configuration writes to all six
 instances, reads configuration back from instance 0, and reaches each
 instance's registers through its register bus. It waits for the instance's

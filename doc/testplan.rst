@@ -789,7 +789,8 @@ Event starts and links are free. The owner of the memory is the SPY_STATUS
 state.
 
 The collector proof runs once per lane at the full size, since the unit has
-no parameters. Grid points of a slot are at least 60 cycles apart, the first
+no parameters. It drives the whole collector and reads the registers of the
+chosen ``brm_tm_collect_lane`` instance for its lemmas. Grid points of a slot are at least 60 cycles apart, the first
 at least 8 cycles after a reset, and an instance stream keeps its TUSER id
 while its beats are back to back. Instance beats are otherwise free, so an
 instance may stop at any beat, start late or show a wrong id. The harness
@@ -856,23 +857,23 @@ keeps the events in flight with their age and id and no counter of the unit.
        47, and TVALID on no other cycle, also for an instance that stops
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
      - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
-     - ``brm_tm_collector_chk``: ``a_event_beats``, ``a_event_last``
-     - ``brm_tm_collector.v``: output TVALID also needs the instance beat.
-       Induction fails at the lane TVALID assertion (``lane2``).
+     - ``brm_tm_collect_lane_chk``: ``a_event_beats``, ``a_event_last``
+     - ``brm_tm_collect_lane.v``: output TVALID also needs the instance beat.
+       Induction fails at the lane TVALID assertion in every task.
    * - Every beat carries the id of its event, in grid order
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
      - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
-     - ``brm_tm_collector_chk``: ``a_event_id``
-     - ``brm_tm_collector.v``: the event id at the start is taken from the
-       queue head after the pop. Induction fails at the id assertion
-       (``lane4``).
+     - ``brm_tm_collect_lane_chk``: ``a_event_id``
+     - ``brm_tm_collect_lane.v``: the event id at the start is taken from the
+       queue head after the pop. Induction fails at the id and TUSER assertions
+       in every task.
    * - Every beat is the instance's own beat or, from the first beat whose id
        differs from the schedule, a null word with the stream's last flags
        and the substitution flags, and an event counts at most one
        substitution and one order error
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
      - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
-     - ``brm_tm_collector_chk``: ``a_forwarded``, ``a_null``,
+     - ``brm_tm_collect_lane_chk``: ``a_forwarded``, ``a_null``,
        ``a_subst_counted``, ``a_order_counted``
      - Not run
 
