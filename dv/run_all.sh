@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Run one unit or top-level test and record its result, or judge the results
-#   run_all.sh unit NAME | top NAME | summary NAME...
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}

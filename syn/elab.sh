@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
-# Yosys elaboration: no latch, combinational loop, undriven or multiply driven net.
-# The six instances are identical, so one run checks brm_instance whole and a
-# second checks the chip top around it with the instance as a black box.
-# elab.sh [instance|top], both when no part is given.
+# Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 mkdir -p "$build/elab"
 export TMPDIR=/tmp
 status=0
+
+# The six instances are identical, so the instance is read whole once and the
+# chip top is read around it with the instance as a black box
 for part in ${1:-instance top}; do
   log=$build/elab/yosys_$part.log
   if [[ ! -f syn/elab_$part.ys ]]; then echo "FAIL elab $part (no script)"; status=1; continue; fi

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
-# Verilator -Wall or slang on one shipped build, slang on it with the bound
-# checkers, or the register header against the chip top:
-#   lint.sh [verilator|slang|checkers|header] [brm_top|brm_instance]
-# Without a top every tool runs on both tops, and the header on brm_top alone.
+# Lint of the shipped builds: lint.sh [verilator|slang|checkers|header] [TOP]
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 mkdir -p "$build/lint"
+
+# Without a top every tool runs on both tops, and the header on brm_top alone
 tools=${1:-verilator slang checkers header}
 tops=${2:-brm_top brm_instance}
 status=0
+
 # The platform macro is read from its simulation model
 macros=dv/models/fakeram7_64x256.v
+
 # The chip top's files with brm_instance as a module of ports only, taken
 # from the RTL by Yosys
 top_sources() {
