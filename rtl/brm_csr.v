@@ -1,7 +1,7 @@
 `include "brm_defs.vh"
 
-// Verible cannot parse a pragma inside the port list, so the slang unused-port
-// check is off for this whole module, for s_apb_pprot.
+// The slang unused-port check is off for the whole module because of
+// s_apb_pprot, since Verible cannot parse a pragma inside the port list.
 // verilog_format: off
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-port"

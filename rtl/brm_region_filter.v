@@ -1,6 +1,10 @@
 `include "brm_defs.vh"
 
-// Region mask and core region of one object
+// Region mask and core region of one object. We fold phi into 0 to 1439, and
+// each sector holds the objects inside its span widened by the halo, so the
+// first and last sectors reach across the phi wrap. The eta bands are widened
+// the same way, and the core region is the one whose unwidened span holds the
+// object.
 module brm_region_filter (
     input  wire signed [    `BRM_ETA_W-1:0] s_eta,
     input  wire signed [    `BRM_PHI_W-1:0] s_phi,
