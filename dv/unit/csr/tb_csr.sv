@@ -197,17 +197,17 @@ module tb_csr;
   // Model
   logic   [ CFG_W-1:0] shadow_bank;
   logic   [ CFG_W-1:0] default_bank;
-  logic                commit_m;
-  logic   [N_INST-1:0] waiting_m;
-  logic   [N_INST-1:0] soft_m;
-  logic   [      11:0] status_m;
-  logic   [      11:0] mask_m;
-  longint              chip_cnt_m   [     4];
-  longint              events_m     [N_INST];
-  longint              flagged_m    [N_INST];
-  longint              overruns_m   [N_INST];
-  logic   [N_INST-1:0] epoch_m;
-  logic   [ CFG_W-1:0] active_m     [N_INST];
+  logic                model_commit;
+  logic   [N_INST-1:0] model_waiting;
+  logic   [N_INST-1:0] model_soft;
+  logic   [      11:0] model_status;
+  logic   [      11:0] model_mask;
+  longint              model_chip_counts[     4];
+  longint              model_events     [N_INST];
+  longint              model_flagged    [N_INST];
+  longint              model_overruns   [N_INST];
+  logic   [N_INST-1:0] model_epoch;
+  logic   [ CFG_W-1:0] model_active     [N_INST];
   int                  transfers;
   int                  errors_seen;
   int                  commits;
@@ -345,20 +345,20 @@ module tb_csr;
   endfunction
 
   task automatic model_apb_reset();
-    shadow_bank = default_bank;
-    commit_m = 1'b0;
-    soft_m = '0;
-    status_m = '0;
-    mask_m = '0;
+    shadow_bank  = default_bank;
+    model_commit = 1'b0;
+    model_soft   = '0;
+    model_status = '0;
+    model_mask   = '0;
   endtask
 
   task automatic model_datapath_reset();
-    soft_m = '0;
-    foreach (chip_cnt_m[i]) chip_cnt_m[i] = 0;
+    model_soft = '0;
+    foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
     for (int i = 0; i < N_INST; i++) begin
-      events_m[i]   = 0;
-      flagged_m[i]  = 0;
-      overruns_m[i] = 0;
+      model_events[i]   = 0;
+      model_flagged[i]  = 0;
+      model_overruns[i] = 0;
     end
   endtask
 
@@ -388,11 +388,11 @@ module tb_csr;
       else
         case (word)
           0: data = CHIP_ID;
-          1: data = {31'd0, commit_m};
-          2: data = {26'd0, soft_m};
-          4: data = {20'd0, status_m};
-          5: data = {20'd0, mask_m};
-          6, 7, 8, 9: data = 32'(chip_cnt_m[word-6]);
+          1: data = {31'd0, model_commit};
+          2: data = {26'd0, model_soft};
+          4: data = {20'd0, model_status};
+          5: data = {20'd0, model_mask};
+          6, 7, 8, 9: data = 32'(model_chip_counts[word-6]);
           default: data = 32'd0;
         endcase
     end else if (cfg_field(a, lsb) != 0) begin
@@ -402,10 +402,10 @@ module tb_csr;
                   (group == 10 && word < N_DROP_CNT) || (group == 12 && word < 7))) begin
       // No spy sits behind this testbench, so its group reads zero from brm_inst_regs
       int i = page - 1;
-      if (!rst_n || soft_m[i]) err = 1'b1;
+      if (!rst_n || model_soft[i]) err = 1'b1;
       else if (group == 8)
-        data = (word == 0) ? 32'(events_m[i]) : (word == 1) ? 32'(flagged_m[i]) :
-            (word == 2) ? 32'(overruns_m[i]) : {30'd0, commit_m && waiting_m[i], epoch_m[i]};
+        data = (word == 0) ? 32'(model_events[i]) : (word == 1) ? 32'(model_flagged[i]) :
+            (word == 2) ? 32'(model_overruns[i]) : {30'd0, model_commit && model_waiting[i], model_epoch[i]};
     end else begin
       err = 1'b1;
     end
@@ -417,23 +417,23 @@ module tb_csr;
     int word = a[7:2];
     if (a[15:8] == 8'h00) begin
       case (word)
-        1: if (s[0] && d[0]) commit_m = 1'b1;
+        1: if (s[0] && d[0]) model_commit = 1'b1;
         2:
         if (s[0]) begin
-          soft_m = d[5:0];
-          for (int i = 0; i < N_INST; i++) if (soft_m[i]) model_datapath_reset_inst(i);
+          model_soft = d[5:0];
+          for (int i = 0; i < N_INST; i++) if (model_soft[i]) model_datapath_reset_inst(i);
         end
         3: begin
           for (int i = 0; i < N_INST; i++)
           if (s[0] && d[i]) begin
-            events_m[i]   = 0;
-            flagged_m[i]  = 0;
-            overruns_m[i] = 0;
+            model_events[i]   = 0;
+            model_flagged[i]  = 0;
+            model_overruns[i] = 0;
           end
-          if (s[1] && d[8]) foreach (chip_cnt_m[i]) chip_cnt_m[i] = 0;
+          if (s[1] && d[8]) foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
         end
-        4: status_m = status_m & ~merge(32'd0, d, s, 32'hF3F);
-        5: mask_m = merge({20'd0, mask_m}, d, s, 32'hF3F);
+        4: model_status = model_status & ~merge(32'd0, d, s, 32'hF3F);
+        5: model_mask = merge({20'd0, model_mask}, d, s, 32'hF3F);
         default: ;
       endcase
     end else begin
@@ -487,15 +487,15 @@ module tb_csr;
           d,
           s,
           rst_n,
-          soft_m,
+          model_soft,
           err_expect,
           data_expect,
           err,
           rdata
       );
     if (write && !err) model_write(a, d, s);
-    if (irq !== |(status_m & mask_m))
-      $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
+    if (irq !== |(model_status & model_mask))
+      $fatal(1, "irq %0d with status %h mask %h", irq, model_status, model_mask);
   endtask
 
   // Transfer whose register-bus answer the testbench delays by delay cycles and
@@ -561,8 +561,8 @@ module tb_csr;
       );
     if (write && !err) model_write(a, d, 4'hF);
     if (cut > 0) model_datapath_reset();
-    if (irq !== |(status_m & mask_m))
-      $fatal(1, "irq %0d with status %h mask %h", irq, status_m, mask_m);
+    if (irq !== |(model_status & model_mask))
+      $fatal(1, "irq %0d with status %h mask %h", irq, model_status, model_mask);
   endtask
 
   task automatic rd(logic [15:0] a);
@@ -594,21 +594,21 @@ module tb_csr;
     {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
     ev_discard_cnt = '0;
     if (presetn) begin
-      status_m[N_INST-1:0] |= flagged;
-      if (tm) status_m[8] = 1'b1;
-      if (order) status_m[9] = 1'b1;
-      if (subst) status_m[10] = 1'b1;
+      model_status[N_INST-1:0] |= flagged;
+      if (tm) model_status[8] = 1'b1;
+      if (order) model_status[9] = 1'b1;
+      if (subst) model_status[10] = 1'b1;
     end
     if (rst_n) begin
-      chip_cnt_m[0] = sat_add(chip_cnt_m[0], tm);
-      chip_cnt_m[1] = sat_add(chip_cnt_m[1], subst);
-      chip_cnt_m[2] = sat_add(chip_cnt_m[2], order);
-      chip_cnt_m[3] = sat_add(chip_cnt_m[3], discard);
+      model_chip_counts[0] = sat_add(model_chip_counts[0], tm);
+      model_chip_counts[1] = sat_add(model_chip_counts[1], subst);
+      model_chip_counts[2] = sat_add(model_chip_counts[2], order);
+      model_chip_counts[3] = sat_add(model_chip_counts[3], discard);
       for (int i = 0; i < N_INST; i++)
-      if (!soft_m[i]) begin
-        events_m[i]   = sat_add(events_m[i], events[i]);
-        flagged_m[i]  = sat_add(flagged_m[i], flagged[i]);
-        overruns_m[i] = sat_add(overruns_m[i], overrun[i]);
+      if (!model_soft[i]) begin
+        model_events[i]   = sat_add(model_events[i], events[i]);
+        model_flagged[i]  = sat_add(model_flagged[i], flagged[i]);
+        model_overruns[i] = sat_add(model_overruns[i], overrun[i]);
       end
     end
   endtask
@@ -635,12 +635,12 @@ module tb_csr;
       polls++;
       if (polls > 1000) $fatal(1, "COMMIT never cleared");
     end while (rdata[0]);
-    commit_m = 1'b0;
-    status_m[IRQ_COMMIT] = 1'b1;
+    model_commit = 1'b0;
+    model_status[IRQ_COMMIT] = 1'b1;
     commits++;
     for (int i = 0; i < N_INST; i++) begin
-      epoch_m[i]  = !epoch_m[i];
-      active_m[i] = committed;
+      model_epoch[i]  = !model_epoch[i];
+      model_active[i] = committed;
     end
     check_active();
   endtask
@@ -648,19 +648,19 @@ module tb_csr;
   task automatic commit_all();
     logic [CFG_W-1:0] committed = shadow_vec();
     wr(A_COMMIT, 32'd1);
-    commit_m = 1'b1;
+    model_commit = 1'b1;
     finish_commit(committed);
   endtask
 
   task automatic check_active();
     for (int i = 0; i < N_INST; i++) begin
-      if (epoch[i] !== epoch_m[i] || (epoch[i] ? bank1[i] : bank0[i]) !== active_m[i])
+      if (epoch[i] !== model_epoch[i] || (epoch[i] ? bank1[i] : bank0[i]) !== model_active[i])
         $fatal(
             1,
             "instance %0d active config: expected epoch %0d %h, observed %0d %h",
             i,
-            epoch_m[i],
-            active_m[i],
+            model_epoch[i],
+            model_active[i],
             epoch[i],
             epoch[i] ? bank1[i] : bank0[i]
         );
@@ -705,9 +705,9 @@ module tb_csr;
     default_bank = make_default_bank();
     model_apb_reset();
     model_datapath_reset();
-    waiting_m = '0;
-    epoch_m   = '0;
-    for (int i = 0; i < N_INST; i++) active_m[i] = shadow_vec();
+    model_waiting = '0;
+    model_epoch   = '0;
+    for (int i = 0; i < N_INST; i++) model_active[i] = shadow_vec();
 
     // Both resets, then a transfer whose setup is the first cycle after
     rst_n   = 1'b0;
@@ -787,7 +787,7 @@ module tb_csr;
     committed = shadow_vec();
     t_start   = cycle;
     wr(A_COMMIT, 32'd1);
-    commit_m = 1'b1;
+    model_commit = 1'b1;
     @(posedge epoch[0] or negedge epoch[0]);
     t_copy[0] = cycle;
     @(negedge clk);
@@ -795,7 +795,7 @@ module tb_csr;
     wr(A_MUON_CONE, 32'h5_4321);
     committed = shadow_vec();
     wr(A_COMMIT, 32'd1);
-    commit_m = 1'b1;
+    model_commit = 1'b1;
     @(posedge epoch[0] or negedge epoch[0]);
     t_copy[1] = cycle;
     @(negedge clk);
@@ -812,22 +812,22 @@ module tb_csr;
     wr(A_EP_WINDOW, 32'h0000_3010);
     committed = shadow_vec();
     wr(A_COMMIT, 32'd1);
-    commit_m  = 1'b1;
-    waiting_m = '1;
+    model_commit  = 1'b1;
+    model_waiting = '1;
     rd(inst_addr(4, L_STATUS));
     t_start = cycle;
     wr(A_RES_THR + 16'd8, 32'h0000_0155);
     if (cycle - t_start < DRAIN / 2)
       $fatal(1, "config write not held by COMMIT (%0d cycles)", cycle - t_start);
-    commit_m = 1'b0;
-    waiting_m = '0;
-    status_m[IRQ_COMMIT] = 1'b1;
+    model_commit = 1'b0;
+    model_waiting = '0;
+    model_status[IRQ_COMMIT] = 1'b1;
     rd(A_COMMIT);
     rd(A_IRQ_STATUS);
     commits++;
     for (int i = 0; i < N_INST; i++) begin
-      epoch_m[i]  = !epoch_m[i];
-      active_m[i] = committed;
+      model_epoch[i]  = !model_epoch[i];
+      model_active[i] = committed;
     end
     check_active();
     rd(A_RES_THR + 16'd8);
@@ -837,7 +837,7 @@ module tb_csr;
     wr(A_LINK_CONE, 32'h0_0777);
     committed = shadow_vec();
     wr(A_COMMIT, 32'd1);
-    commit_m = 1'b1;
+    model_commit = 1'b1;
     idle(3);
     if (commit_ack !== 6'b001000) $fatal(1, "acks with instance 3 in reset: %b", commit_ack);
     finish_commit(committed);
@@ -849,7 +849,7 @@ module tb_csr;
     commit_all();
     wr(A_LINK_CONE, 32'h0_0999);
     wr(A_COMMIT, 32'd1);
-    commit_m = 1'b1;
+    model_commit = 1'b1;
     idle(20);
     if (commit_ack !== 6'b000000) $fatal(1, "commit acknowledged during the drain");
     presetn = 1'b0;
@@ -952,16 +952,17 @@ module tb_csr;
 
     // Counter saturation and clear
     u_csr.u_discarded.count_reg = 32'hFFFF_FF00;
-    chip_cnt_m[3] = 64'hFFFF_FF00;
+    model_chip_counts[3] = 64'hFFFF_FF00;
     u_csr.u_tm_errors.count_reg = 32'hFFFF_FFFE;
-    chip_cnt_m[0] = 64'hFFFF_FFFE;
+    model_chip_counts[0] = 64'hFFFF_FFFE;
     g_inst[1].u_regs.u_flagged.count_reg = 32'hFFFF_FFFF;
-    flagged_m[1] = COUNT_MAX;
+    model_flagged[1] = COUNT_MAX;
     repeat (4) pulse(6'h3F, 6'h02, 6'h00, 1'b1, 1'b0, 1'b0, 7'd127);
     rd(A_DISCARDED);
     rd(A_TM_ERRORS);
     rd(inst_addr(1, L_FLAGGED));
-    if (chip_cnt_m[3] != COUNT_MAX || chip_cnt_m[0] != COUNT_MAX) $fatal(1, "no saturation");
+    if (model_chip_counts[3] != COUNT_MAX || model_chip_counts[0] != COUNT_MAX)
+      $fatal(1, "no saturation");
     wr(A_CNT_CLEAR, 32'h0000_0100, 4'h1);
     rd(A_DISCARDED);
     wr(A_CNT_CLEAR, 32'h0000_0102, 4'h3);
@@ -1007,9 +1008,9 @@ module tb_csr;
         logic [CFG_W-1:0] shadow_before;
         logic             was_pending;
         shadow_before = shadow_vec();
-        was_pending   = commit_m;
+        was_pending   = model_commit;
         wr(random_addr(), $urandom, 4'($urandom));
-        if (commit_m && !was_pending) finish_commit(shadow_before);
+        if (model_commit && !was_pending) finish_commit(shadow_before);
       end
     end
     wr(A_SOFT_RESET, 32'h0);
@@ -1022,9 +1023,9 @@ module tb_csr;
   end
 
   task automatic model_datapath_reset_inst(int i);
-    events_m[i]   = 0;
-    flagged_m[i]  = 0;
-    overruns_m[i] = 0;
+    model_events[i]   = 0;
+    model_flagged[i]  = 0;
+    model_overruns[i] = 0;
   endtask
 
   function automatic logic [15:0] random_addr();

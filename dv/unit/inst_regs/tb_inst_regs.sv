@@ -97,16 +97,16 @@ module tb_inst_regs;
   // Model state. The shadow model is a bank image, so a copy is a plain assignment.
   logic   [CFG_W-1:0] shadow_bank;
   logic   [CFG_W-1:0] default_bank;
-  logic   [CFG_W-1:0] bank_m       [         2];
-  logic               epoch_m;
-  logic               ack_m;
+  logic   [CFG_W-1:0] model_bank     [         2];
+  logic               model_epoch;
+  logic               model_ack;
   longint             drain_free;
   longint             cycle;
-  longint             events_m;
-  longint             flagged_m;
-  longint             overruns_m;
-  longint             link_m       [N_LINK_CNT];
-  longint             drop_m       [N_DROP_CNT];
+  longint             model_events;
+  longint             model_flagged;
+  longint             model_overruns;
+  longint             model_link     [N_LINK_CNT];
+  longint             model_drop     [N_DROP_CNT];
   int                 reads;
   int                 writes;
   int                 link_resets;
@@ -261,14 +261,14 @@ module tb_inst_regs;
     case (a[11:8])
       4'h1, 4'h2, 4'h3: return config_read(a);
       4'h8: begin
-        if (word == 0) return 32'(events_m);
-        if (word == 1) return 32'(flagged_m);
-        if (word == 2) return 32'(overruns_m);
-        if (word == 3) return {30'd0, commit_req && !ack_m, epoch_m};
+        if (word == 0) return 32'(model_events);
+        if (word == 1) return 32'(model_flagged);
+        if (word == 2) return 32'(model_overruns);
+        if (word == 3) return {30'd0, commit_req && !model_ack, model_epoch};
         return 0;
       end
-      4'h9: return (word < N_LINK_CNT) ? 32'(link_m[word]) : 0;
-      4'hA: return (word < N_DROP_CNT) ? 32'(drop_m[word]) : 0;
+      4'h9: return (word < N_LINK_CNT) ? 32'(model_link[word]) : 0;
+      4'hA: return (word < N_DROP_CNT) ? 32'(model_drop[word]) : 0;
       default: return 0;
     endcase
   endfunction
@@ -287,17 +287,17 @@ module tb_inst_regs;
     read_now = reg_rd;
     read_expect = model_read(reg_addr);
     shadow_before = shadow_vec();
-    copy = presetn && commit_req && !ack_m && (cycle >= drain_free);
+    copy = presetn && commit_req && !model_ack && (cycle >= drain_free);
 
     // Both resets come from their own inputs, because cfg_rst_n is a wire and
     // still holds the previous cycle's value if a reset changed just now.
     if (!rst_n && !presetn) begin
-      bank_m[0] = default_vec();
-      bank_m[1] = default_vec();
-      epoch_m   = 1'b0;
+      model_bank[0] = default_vec();
+      model_bank[1] = default_vec();
+      model_epoch   = 1'b0;
     end else if (copy) begin
-      bank_m[!epoch_m] = shadow_before;
-      epoch_m = !epoch_m;
+      model_bank[!model_epoch] = shadow_before;
+      model_epoch = !model_epoch;
     end
     if (copy) begin
       copies++;
@@ -305,35 +305,35 @@ module tb_inst_regs;
       last_copy = cycle;
     end
 
-    if (!presetn || !commit_req) ack_m = 1'b0;
-    else if (copy) ack_m = 1'b1;
+    if (!presetn || !commit_req) model_ack = 1'b0;
+    else if (copy) model_ack = 1'b1;
 
     if (!rst_n) drain_free = cycle + 1;
     else if (copy) drain_free = cycle + DRAIN;
 
     // Read from its inputs, because the wire may not have settled yet
     if (!rst_n || link_reset_alone || cnt_clear) begin
-      foreach (link_m[i]) link_m[i] = 0;
+      foreach (model_link[i]) model_link[i] = 0;
     end else if (ev_link_valid) begin
       for (int k = 0; k < N_LINKS; k++) begin
-        link_m[3*k]   = sat_add(link_m[3*k], ev_link_crc[k]);
-        link_m[3*k+1] = sat_add(link_m[3*k+1], ev_link_framing[k]);
-        link_m[3*k+2] = sat_add(link_m[3*k+2], ev_link_id[k]);
+        model_link[3*k]   = sat_add(model_link[3*k], ev_link_crc[k]);
+        model_link[3*k+1] = sat_add(model_link[3*k+1], ev_link_framing[k]);
+        model_link[3*k+2] = sat_add(model_link[3*k+2], ev_link_id[k]);
       end
     end
     if (!rst_n || cnt_clear) begin
-      events_m   = 0;
-      flagged_m  = 0;
-      overruns_m = 0;
-      foreach (drop_m[i]) drop_m[i] = 0;
+      model_events   = 0;
+      model_flagged  = 0;
+      model_overruns = 0;
+      foreach (model_drop[i]) model_drop[i] = 0;
     end else begin
-      events_m   = sat_add(events_m, ev_event);
-      flagged_m  = sat_add(flagged_m, ev_flagged);
-      overruns_m = sat_add(overruns_m, ev_overrun);
+      model_events   = sat_add(model_events, ev_event);
+      model_flagged  = sat_add(model_flagged, ev_flagged);
+      model_overruns = sat_add(model_overruns, ev_overrun);
       for (int i = 0; i < N_DROP_CNT; i++) begin
         longint add = ev_late_drops[LATE_W*i+:LATE_W];
         if (ev_drops_valid) add += ev_drops[DROP_W*i+:DROP_W];
-        drop_m[i] = sat_add(drop_m[i], add);
+        model_drop[i] = sat_add(model_drop[i], add);
       end
     end
 
@@ -360,26 +360,26 @@ module tb_inst_regs;
         );
     end
     if (cfg_rst_n || !$isunknown(epoch)) begin
-      if (epoch !== epoch_m || bank0 !== bank_m[0] || bank1 !== bank_m[1])
+      if (epoch !== model_epoch || bank0 !== model_bank[0] || bank1 !== model_bank[1])
         $fatal(
             1,
             "cycle %0d active config: expected epoch %0d bank0 %h bank1 %h, observed %0d %h %h",
             cycle,
-            epoch_m,
-            bank_m[0],
-            bank_m[1],
+            model_epoch,
+            model_bank[0],
+            model_bank[1],
             epoch,
             bank0,
             bank1
         );
     end
-    if (commit_ack !== (ack_m && commit_req))
+    if (commit_ack !== (model_ack && commit_req))
       $fatal(
           1,
           "cycle %0d commit ack: req %0d expected %0d observed %0d",
           cycle,
           commit_req,
-          ack_m && commit_req,
+          model_ack && commit_req,
           commit_ack
       );
 
@@ -483,17 +483,17 @@ module tb_inst_regs;
     last_copy = 0;
     copy_gap = 0;
     drain_free = 0;
-    ack_m = 0;
-    epoch_m = 0;
-    events_m = 0;
-    flagged_m = 0;
-    overruns_m = 0;
-    foreach (link_m[i]) link_m[i] = 0;
-    foreach (drop_m[i]) drop_m[i] = 0;
+    model_ack = 0;
+    model_epoch = 0;
+    model_events = 0;
+    model_flagged = 0;
+    model_overruns = 0;
+    foreach (model_link[i]) model_link[i] = 0;
+    foreach (model_drop[i]) model_drop[i] = 0;
     default_bank = make_default_bank();
     shadow_defaults();
-    bank_m[0] = 'x;
-    bank_m[1] = 'x;
+    model_bank[0] = 'x;
+    model_bank[1] = 'x;
 
     // Both resets together load the defaults
     rst_n = 1'b0;
@@ -606,11 +606,11 @@ module tb_inst_regs;
 
     // Counter saturation, then clear
     dut.u_events.count_reg = 32'hFFFF_FFFD;
-    events_m = 64'hFFFF_FFFD;
+    model_events = 64'hFFFF_FFFD;
     dut.g_drop[7].u_count.count_reg = 32'hFFFF_FF00;
-    drop_m[7] = 64'hFFFF_FF00;
+    model_drop[7] = 64'hFFFF_FF00;
     dut.g_link[20].g_kind[2].u_count.count_reg = 32'hFFFF_FFFF;
-    link_m[62] = COUNT_MAX;
+    model_link[62] = COUNT_MAX;
     for (int i = 0; i < 6; i++) begin
       ev_event = 1'b1;
       ev_drops_valid = 1'b1;
@@ -622,7 +622,8 @@ module tb_inst_regs;
     end
     read_word(12'hA1C);
     read_word(12'h9F8);
-    if (events_m != COUNT_MAX || drop_m[7] != COUNT_MAX) $fatal(1, "saturation not reached");
+    if (model_events != COUNT_MAX || model_drop[7] != COUNT_MAX)
+      $fatal(1, "saturation not reached");
     cnt_clear = 1'b1;
     ev_event  = 1'b1;
     step();

@@ -302,7 +302,7 @@ module tb_link_rx_frontend (
     time_queue_t        times;
     word_queue_t        words;
     int                 max_obj = MaxObj[link];
-    int                 hdr_time = offset + int'($urandom % (HdrLast - offset + 1));
+    int                 header_time = offset + int'($urandom % (HdrLast - offset + 1));
     int                 n_obj = int'($urandom % (max_obj + 1));
     logic        [31:0] crc = `BRM_CRC32_INIT;
     logic        [63:0] trailer = '0;
@@ -320,7 +320,7 @@ module tb_link_rx_frontend (
       3: n_obj = max_obj + 1 + int'($urandom % 2);
       5: begin
         n_obj    = int'($urandom % (max_obj + 1));
-        hdr_time = HdrLast + 1 + int'($urandom % (LastBeat - HdrLast - n_obj - 1));
+        header_time = HdrLast + 1 + int'($urandom % (LastBeat - HdrLast - n_obj - 1));
       end
       default: ;
     endcase
@@ -336,7 +336,7 @@ module tb_link_rx_frontend (
       0, 1, 2, 3, 5, 7: begin
         if (kind == 1) trailer[`BRM_TRL_CRC] = crc ^ (32'd1 << ($urandom % 32));
         words.push_back(trailer);
-        place(hdr_time, words.size(), LastBeat - ((kind == 7) ? 1 : 0), times);
+        place(header_time, words.size(), LastBeat - ((kind == 7) ? 1 : 0), times);
         close_time = times[times.size()-1] + 2;
         if (kind == 1) flags[0] = 1'b1;
         if (kind == 3 || kind == 5 || kind == 7) flags[1] = 1'b1;
@@ -348,7 +348,7 @@ module tb_link_rx_frontend (
       end
       // No trailer
       4: begin
-        place(hdr_time, words.size(), LastBeat, times);
+        place(header_time, words.size(), LastBeat, times);
         flags[1] = 1'b1;
         forward  = n_obj;
       end
@@ -362,7 +362,7 @@ module tb_link_rx_frontend (
       // Trailer after the event window
       8: begin
         int tail = LastBeat + 1 + int'($urandom % 3);
-        place(hdr_time, words.size(), tail - 1, times);
+        place(header_time, words.size(), tail - 1, times);
         words.push_back(trailer);
         times.push_back(tail);
         flags[1] = 1'b1;
@@ -377,8 +377,8 @@ module tb_link_rx_frontend (
       default: begin
         words.delete();
         words.push_back(hdr);
-        times.push_back(hdr_time);
-        close_time = hdr_time + 2;
+        times.push_back(header_time);
+        close_time = header_time + 2;
         flags[1]   = 1'b1;
       end
     endcase

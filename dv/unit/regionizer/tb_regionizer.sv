@@ -44,7 +44,7 @@ module tb_regionizer;
   localparam int ItemClose = 2;
 
   // Receiver-side items of one event, by link and cycle
-  class rgn_event;
+  class region_event;
     string label;
     int item[NumLinks][Period];
     logic [PayloadW-1:0] data[NumLinks][Period];
@@ -198,9 +198,9 @@ module tb_regionizer;
   endfunction
 
   // One event: every link sends its objects and then its close marker
-  function automatic rgn_event make_event(string name, timing_e timing, geometry_e geo,
+  function automatic region_event make_event(string name, timing_e timing, geometry_e geo,
                                           int region, bit full, bit ties);
-    rgn_event ev = new(name);
+    region_event ev = new(name);
     for (int k = 0; k < NumLinks; k++) begin
       int count = full ? link_limit(k) : $urandom_range(link_limit(k));
       int t_close;
@@ -262,9 +262,9 @@ module tb_regionizer;
   // That type is force-closed in every region while the other two complete.
   // With late_kind at -1 every link closes on time. In one region every link
   // sends its light limit, so each store of the region truncates.
-  function automatic rgn_event make_late_type_event(string name, int late_kind, geometry_e geo,
+  function automatic region_event make_late_type_event(string name, int late_kind, geometry_e geo,
                                                     int region, int close_t, bit ties);
-    rgn_event ev = new(name);
+    region_event ev = new(name);
     bit first_late = 1'b1;
     int room = Period - 2 - close_t;
     for (int k = 0; k < NumLinks; k++) begin
@@ -311,7 +311,7 @@ module tb_regionizer;
     endcase
   endfunction
 
-  function automatic void put_object(rgn_event ev, int link, int t, int pos, geometry_e geo,
+  function automatic void put_object(region_event ev, int link, int t, int pos, geometry_e geo,
                                      int region, bit ties);
     ev.item[link][t] = ItemObject;
     ev.data[link][t] = make_payload(link, geo, region, ties);
@@ -320,7 +320,7 @@ module tb_regionizer;
   endfunction
 
   // Light random load on the links of the other types, closed on time
-  function automatic void add_light_links(rgn_event ev, int kind);
+  function automatic void add_light_links(region_event ev, int kind);
     for (int k = 0; k < NumLinks; k++)
       if (link_type(k) != kind) begin
         int count = $urandom_range(2);
@@ -334,9 +334,9 @@ module tb_regionizer;
   // concentrator takes a cycle), which send one more object at t_last and
   // close gap cycles later. Those close after the event window, so that the
   // next event's first objects are already waiting when the event completes.
-  function automatic rgn_event make_edge_event(string name, int kind, int region, int t_last,
+  function automatic region_event make_edge_event(string name, int kind, int region, int t_last,
                                                int gap, bit ties);
-    rgn_event ev = new(name);
+    region_event ev = new(name);
     int early_most = (kind == TypeCluster) ? 4 : 3;
     int links = 0;
     int index = 0;
@@ -360,9 +360,9 @@ module tb_regionizer;
 
   // total objects of one type into one region, shared by the first links of
   // the type, each sending one a cycle from t = 0
-  function automatic rgn_event make_burst_event(string name, int kind, int region, int links,
+  function automatic region_event make_burst_event(string name, int kind, int region, int links,
                                                 int total, bit ties);
-    rgn_event ev = new(name);
+    region_event ev = new(name);
     int index = 0;
     for (int k = 0; k < NumLinks; k++)
       if (link_type(k) == kind) begin
@@ -477,7 +477,7 @@ module tb_regionizer;
   bit watching = 1'b0;
   int watched_region;
   int watched_kind;
-  rgn_event watched_events[$];
+  region_event watched_events[$];
   int edge_hits[NumTypes][EdgeHitKinds];
 
   function automatic void note_hit(store_watch w, int region, int kind, edge_hit_e hit);
@@ -485,7 +485,7 @@ module tb_regionizer;
       edge_hits[kind][hit]++;
   endfunction
 
-  function automatic rgn_event watched_event(int region, int kind, int index);
+  function automatic region_event watched_event(int region, int kind, int index);
     if (index >= watched_events.size())
       $fatal(1, "region %0d type %0d: the store saw event %0d of a list of %0d", region, kind,
              index, watched_events.size());
@@ -517,7 +517,7 @@ module tb_regionizer;
       while (w.objects_in.size() <= current) w.objects_in.push_back(0);
       w.objects_in[current] += $countones(valid);
       if (w.recording) begin
-        rgn_event ev = watched_event(region, kind, current);
+        region_event ev = watched_event(region, kind, current);
         for (int j = 0; j < 4; j++)
           if (valid[j]) ev.arrived[region][kind].push_back(data[j*RobjW+:RobjW]);
       end
@@ -535,7 +535,7 @@ module tb_regionizer;
       bit forced = current <= w.closes;
       bit filled = w.objects_in.size() > w.closes && w.objects_in[w.closes] > 0;
       if (w.recording) begin
-        rgn_event ev = watched_event(region, kind, w.closes);
+        region_event ev = watched_event(region, kind, w.closes);
         ev.store_closed[region][kind] = 1'b1;
         ev.store_forced[region][kind] = forced;
       end
@@ -611,7 +611,7 @@ module tb_regionizer;
   endfunction
 
   // Compare one region's bank with the model, return an empty string on a match
-  function automatic string check_bank(rgn_event ev, int region);
+  function automatic string check_bank(region_event ev, int region);
     for (int kind = 0; kind < NumTypes; kind++) begin
       int count = bank_count(region, kind);
       int cap = type_cap(kind);
@@ -638,7 +638,7 @@ module tb_regionizer;
     return "";
   endfunction
 
-  function automatic string check_report(rgn_event ev);
+  function automatic string check_report(region_event ev);
     string s = "";
     for (int r = 0; r < NumRegions; r++) begin
       if (rpt_overrun[r] !== ev.model.overrun[r])
@@ -655,7 +655,7 @@ module tb_regionizer;
   endfunction
 
   // Late drops of one event, summed over its window, against the model
-  function automatic string check_late(rgn_event ev);
+  function automatic string check_late(region_event ev);
     string s = "";
     for (int r = 0; r < NumRegions; r++)
       for (int kind = 0; kind < NumTypes; kind++)
@@ -666,7 +666,7 @@ module tb_regionizer;
   endfunction
 
   // Tally of an event whose report and late drops matched
-  function automatic void count_late_type(rgn_event ev);
+  function automatic void count_late_type(region_event ev);
     int kind;
     if ($countones(ev.model.forced) != 1) return;
     kind = $clog2(ev.model.forced);
@@ -679,7 +679,7 @@ module tb_regionizer;
 
   // Run a list of events back to back from reset. With strict set a mismatch is fatal,
   // otherwise the run stops and reports the first one.
-  task automatic run_events(input rgn_event events[$], input int close_t, input bit strict,
+  task automatic run_events(input region_event events[$], input int close_t, input bit strict,
                             input int reset_event, output bit ok, output string why);
     int first_t0 = ResetCycles + 4;
     int reset_at = -1;
@@ -825,6 +825,7 @@ module tb_regionizer;
               end
               if (events[e].item[k][t] == ItemClose) s_eoe[k] = 1'b1;
             end
+
           // Close and bank pops come a cycle ahead of the cycle they act in
           if (t == close_t - 1 && live) close = 1'b1;
           for (int j = 0; j < `BRM_N_BANDS; j++)
@@ -835,7 +836,7 @@ module tb_regionizer;
   endtask
 
   // Model of an event from the copies that reached each store before its close
-  function automatic string apply_cut(rgn_event ev);
+  function automatic string apply_cut(region_event ev);
     for (int r = 0; r < NumRegions; r++)
       for (int kind = 0; kind < NumTypes; kind++) begin
         string s;
@@ -852,7 +853,7 @@ module tb_regionizer;
   // Strict run that counts the cases seen at one store. With cut set, the
   // model keeps the copies that reached each store before its close and
   // counts the others as late.
-  task automatic run_watched(input rgn_event events[$], input int close_t, input int region,
+  task automatic run_watched(input region_event events[$], input int close_t, input int region,
                              input int kind, input bit cut);
     bit ok;
     string why;
@@ -866,8 +867,8 @@ module tb_regionizer;
   endtask
 
   // An event whose links send only their close markers
-  function automatic rgn_event empty_event(string name);
-    rgn_event ev = new(name);
+  function automatic region_event empty_event(string name);
+    region_event ev = new(name);
     for (int k = 0; k < NumLinks; k++) ev.item[k][1] = ItemClose;
     ev.model.finish();
     return ev;
@@ -878,7 +879,7 @@ module tb_regionizer;
   // stored, reported as dropped at a close, or counted as a late drop. Banks and
   // drops need not match the model event by event here, so only the totals per
   // region and type are compared.
-  task automatic run_counted(input rgn_event events[$], input int close_t, output int overruns,
+  task automatic run_counted(input region_event events[$], input int close_t, output int overruns,
                              output int late);
     int first_t0 = ResetCycles + 4;
     int last_cycle = first_t0 + (events.size() - 1) * Period + close_t + 1 + 2 * SlotPeriod + 4;
@@ -970,7 +971,7 @@ module tb_regionizer;
   endtask
 
   // Earliest close that still completes every event of the list
-  task automatic earliest_close(input string name, input rgn_event events[$], output int best);
+  task automatic earliest_close(input string name, input region_event events[$], output int best);
     int low = Deadline + 1;
     int high = CloseTime;
     bit ok;
@@ -988,8 +989,8 @@ module tb_regionizer;
   endtask
 
   initial begin
-    rgn_event stream[$];
-    rgn_event part[$];
+    region_event stream[$];
+    region_event part[$];
     bit ok;
     string why;
     int worst;
