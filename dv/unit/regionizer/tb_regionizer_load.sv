@@ -139,6 +139,7 @@ module tb_regionizer_load (
           all.push_back({core, 5'(l), 5'(k), w});
       end
     end
+
     // Insertion sort, pT descending, key ascending
     for (int i = 1; i < all.size(); i++) begin
       logic [ROBJ_W-1:0] x = all[i];
@@ -290,6 +291,7 @@ module tb_regionizer_load (
         if (eoe_time[e][l] == t) s_eoe[l] <= 1'b1;
       end
     end
+
     // Close and bank pops come a cycle ahead of the cycle they act in
     for (int ev = 0; ev < N_EVENTS; ev++) begin
       if (cycle == t0(ev) + close_time[ev] - 1) close <= 1'b1;
@@ -326,6 +328,23 @@ module tb_regionizer_load (
       end
     end
   end
+
+  // Bank outputs of region r by object type, tracks, clusters then muons
+  function automatic int bank_count(int r, int t);
+    case (t)
+      0: return int'(m_bank_trk_cnt[r*5+:5]);
+      1: return int'(m_bank_clu_cnt[r*5+:5]);
+      default: return int'(m_bank_mu_cnt[r*3+:3]);
+    endcase
+  endfunction
+
+  function automatic logic [ROBJ_W-1:0] bank_entry(int r, int t, int i);
+    case (t)
+      0: return m_bank_trk[(24*r+i)*ROBJ_W+:ROBJ_W];
+      1: return m_bank_clu[(16*r+i)*ROBJ_W+:ROBJ_W];
+      default: return m_bank_mu[(4*r+i)*ROBJ_W+:ROBJ_W];
+    endcase
+  endfunction
 
   // Checks at the report and at every load
   int checked_banks = 0;
@@ -381,7 +400,7 @@ module tb_regionizer_load (
                 continue;
               end
               expect_bank(ev, r, t, list, drops);
-              count = (t == 0) ? m_bank_trk_cnt[r*5+:5] : (t == 1) ? m_bank_clu_cnt[r*5+:5] : m_bank_mu_cnt[r*3+:3];
+              count = bank_count(r, t);
               if (count != list.size())
                 fail($sformatf(
                      "event %0d region %0d type %0d: count %0d, expected %0d",
@@ -394,7 +413,7 @@ module tb_regionizer_load (
               for (int i = 0; i < CAP[t]; i++) begin
                 logic [ROBJ_W-1:0] want;
                 want = (i < list.size()) ? list[i] : '0;
-                got = (t == 0) ? m_bank_trk[(24*r+i)*ROBJ_W+:ROBJ_W] : (t == 1) ? m_bank_clu[(16*r+i)*ROBJ_W+:ROBJ_W] : m_bank_mu[(4*r+i)*ROBJ_W+:ROBJ_W];
+                got  = bank_entry(r, t, i);
                 if (got !== want)
                   fail($sformatf(
                        "event %0d region %0d type %0d entry %0d: got %h, expected %h",

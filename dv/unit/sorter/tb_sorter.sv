@@ -373,24 +373,22 @@ module tb_sorter;
     int style, wpt_max, core_pct, valid_pct, zero_pct;
     rc = new($sformatf("random %0d", index));
     style = rand_range(0, 3);
-    wpt_max = (style == 0) ? 3 : (style == 1) ? 40 : (style == 2) ? 5000 : (1 << WptW) - 1;
+    case (style)
+      0: wpt_max = 3;
+      1: wpt_max = 40;
+      2: wpt_max = 5000;
+      default: wpt_max = (1 << WptW) - 1;
+    endcase
+
     core_pct = rand_range(0, 100);
     valid_pct = rand_range(50, 100);
     zero_pct = rand_range(0, 30);
-    for (int i = 0; i < NumCand; i++)
-    rc.cand[i] = make_cand(
-        i,
-        rand_range(
-            1, 100
-        ) <= valid_pct,
-        rand_range(
-            1, 100
-        ) <= core_pct,
-        (rand_range(
-            1, 100
-        ) <= zero_pct) ? 0 : rand_range(
-            1, wpt_max)
-    );
+    for (int i = 0; i < NumCand; i++) begin
+      bit valid = rand_range(1, 100) <= valid_pct;
+      bit core = rand_range(1, 100) <= core_pct;
+      int wpt = (rand_range(1, 100) <= zero_pct) ? 0 : rand_range(1, wpt_max);
+      rc.cand[i] = make_cand(i, valid, core, wpt);
+    end
     return rc;
   endfunction
 
