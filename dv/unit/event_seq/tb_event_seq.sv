@@ -424,6 +424,7 @@ module tb_event_seq;
         e.zpv          = zpv;
         e.zpv_valid    = zpv_valid;
       end
+
       // The report strobe leads its overrun and truncation fields by a cycle
       if (e.t0 + TReportValid == n) rpt_valid <= 1'b1;
       if (e.t0 + TReport == n) begin

@@ -451,6 +451,7 @@ module tb_pf_front_sectors (
         r.clu[c].eta  = r.clu[source].eta;
         r.clu[c].lphi = r.clu[source].lphi;
       end
+
       // Some clusters near the electron window of a track
       if ($urandom_range(0, 3) == 0) r.clu[c].pt = (r.trk[c].pt * int'($urandom_range(8, 32))) / 16;
     end

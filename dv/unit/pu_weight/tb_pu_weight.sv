@@ -535,6 +535,7 @@ module tb_pu_weight;
         gap = (rand_range(1, 100) <= gap_pct) ? rand_range(1, 25) : 0;
         @(negedge clk);
         drive(rc);
+
         // Commit for the next event while this event's last region starts
         if (slot == NBands - 1 && e + 1 < events && rand_range(1, 100) <= commit_pct) begin
           next_parity = 1 - parity;

@@ -272,13 +272,16 @@ module tb_tm_collector;
         add_event(s, grid(s, n) + 2, 50 + s + 6 * n, 2, MODE_DELIVER);
       end
     end
+
     // Lane 0 event 8 never comes, lane 1 event 8 has another id
     add_event(0, grid(0, 8), 98, 0, MODE_NONE);
     add_event(1, grid(1, 8) + 3, 99, 3, MODE_WRONG_ID, 12345);
+
     // Lane 2 stream 4 stops at beat 20, lane 3 stops on every stream at beat 40.
     // Both are cut short and count once each.
     add_event(2, grid(2, 8) + 1, 100, 1, MODE_DROP, 20 * 8 + 4);
     add_event(3, grid(3, 8) + 7, 101, 7, MODE_DROP, 40 * 8 + N_STREAMS);
+
     // Lane 4 starts one cycle late
     add_event(4, grid(4, 8), 102, 0, MODE_LATE, 1);
     add_event(5, grid(5, 8), 103, 0, MODE_DELIVER);
@@ -287,6 +290,7 @@ module tb_tm_collector;
         add_event(s, grid(s, n) + 5, 50 + s + 6 * n, 5, MODE_DELIVER);
       end
     end
+
     // Lane 5 sends an event nobody scheduled
     instance_event(5, grid(5, 12) + DUE, 777, 16'd0);
     run_case(grid(5, 12) + DUE + 60, 5, 3);

@@ -472,6 +472,7 @@ module tb_tm_distributor;
         expect_event(s, s, grid_of(s, n), 0, id);
       end
     end
+
     // Lane 3 repeats slot 1 in the same cycles as lane 1, with short packets
     void'(add_event(3, 1, grid_of(1, 2), 500 + 1 + 12, -1, 0, -1, 0, 4));
     run_case(grid_of(5, 6) + 40, 1);
@@ -491,13 +492,16 @@ module tb_tm_distributor;
         expect_event(s, s, grid_of(s, n), 0, id);
       end
     end
+
     // Packet without header on idle lane 2
     put(grid_of(1, 2) + 0, 2 * N_LINKS + 5, object_word(), 1'b0);
     put(grid_of(1, 2) + 1, 2 * N_LINKS + 5, object_word(), 1'b0);
     put(grid_of(1, 2) + 2, 2 * N_LINKS + 5, object_word(), 1'b1);
+
     // Late beats after the window of lane 3
     put(grid_of(3, 2) + 34, 3 * N_LINKS + 7, object_word(), 1'b0);
     put(grid_of(3, 2) + 35, 3 * N_LINKS + 7, object_word(), 1'b1);
+
     // Vertex word on idle lane 4
     word = 64'd0;
     put(grid_of(1, 3) + 3, 4 * N_LINKS + `BRM_VTX_LINK, word, 1'b1);
@@ -515,6 +519,7 @@ module tb_tm_distributor;
       void'(add_event(5, 5, grid_of(5, n), 2005 + 6 * n));
       expect_event(5, 5, grid_of(5, n), 0, 2005 + 6 * n);
     end
+
     // Three events off the grid are lost, then the slot relocks
     for (int n = 3; n < 10; n++) begin
       void'(add_event(5, 5, grid_of(5, n) + 20, 2005 + 6 * n));
