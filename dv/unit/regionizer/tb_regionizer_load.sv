@@ -388,6 +388,8 @@ module tb_regionizer_load (
             end
           end
         end
+
+        // Bank of every region at the load of its slot
         for (int r = 0; r < N_REGIONS; r++) begin
           if (cycle == t0(ev) + 89 + 20 * (r % 3)) begin
             for (int t = 0; t < 3; t++) begin
@@ -395,7 +397,7 @@ module tb_regionizer_load (
               int drops, count;
               logic [ROBJ_W-1:0] got;
               if (forced[ev] && r == FORCED_REGION && t == 0) begin
-                if (m_bank_trk_cnt[r*5+:5] > 24) fail("forced bank above its cap");
+                if (bank_count(r, 0) > 24) fail("forced bank above its cap");
                 forced_checked++;
                 continue;
               end

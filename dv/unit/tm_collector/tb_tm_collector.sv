@@ -187,10 +187,13 @@ module tb_tm_collector;
     int events = 0;
     int exp_events = 0;
     int mismatches = 0;
+
     for (int c = 0; c < MAX_CYCLES; c++) begin
       for (int s = 0; s < lanes; s++) exp_events += exp_last[c][s*N_STREAMS];
     end
+
     for (int c = 0; c < n_cycles; c++) begin
+      // Inputs
       @(negedge clk);
       rst_n = !reset_low[c];
       for (int s = 0; s < lanes; s++) begin
@@ -204,12 +207,13 @@ module tb_tm_collector;
         s_cand_tuser[o*48+:48] = inst_user[c][o];
         s_cand_tlast[o] = 1'b0;
       end
+
+      // Outputs
       #1;
       for (int o = 0; o < outputs; o++) begin
-        if (m_tvalid[o] !== exp_valid[c][o] ||
-            (exp_valid[c][o] && (m_tdata[o*64+:64] !== exp_data[c][o] ||
-                                 m_tuser[o*48+:48] !== exp_user[c][o] ||
-                                 m_tlast[o] !== exp_last[c][o]))) begin
+        logic beat_differs = m_tdata[o*64+:64] !== exp_data[c][o] ||
+            m_tuser[o*48+:48] !== exp_user[c][o] || m_tlast[o] !== exp_last[c][o];
+        if (m_tvalid[o] !== exp_valid[c][o] || (exp_valid[c][o] && beat_differs)) begin
           // Every mismatch of the case is counted and the first few are listed
           mismatches++;
           if (mismatches <= 12)
@@ -234,6 +238,7 @@ module tb_tm_collector;
       subst += ev_subst;
       order += ev_order_error;
     end
+
     if (mismatches != 0) $fatal(1, "%s: %0d output beats differ", case_name, mismatches);
     if (subst != exp_subst || order != exp_order || events != exp_events) begin
       $fatal(1, "%s: expected %0d events, %0d substituted, %0d order errors, got %0d, %0d, %0d",

@@ -264,22 +264,26 @@ module tb_tm_distributor;
           bit exp_start = 1'b0;
           int exp_id = 0;
           int exp_offset = 0;
+          bit start_differs;
+          bit schedule_differs;
           for (int k = 0; k < N_LINKS; k++) begin
-            bit exp_valid = (lane >= 0) && stim_valid[t][lane*N_LINKS+k];
+            int input_link = lane * N_LINKS + k;
             int o = s * N_LINKS + k;
-            if (m_tvalid[o] !== exp_valid ||
-                (exp_valid && (m_tdata[o*64+:64] !== stim_data[t][lane*N_LINKS+k] ||
-                               m_tlast[o] !== stim_last[t][lane*N_LINKS+k]))) begin
+            bit exp_valid = (lane >= 0) && stim_valid[t][input_link];
+            bit word_differs = exp_valid && (m_tdata[o*64+:64] !== stim_data[t][input_link] ||
+                                             m_tlast[o] !== stim_last[t][input_link]);
+            if (m_tvalid[o] !== exp_valid || word_differs) begin
               $fatal(
                   1,
                   "%s: cycle %0d instance %0d link %0d: input cycle %0d lane %0d, expected valid %0b data %h last %0b, got valid %0b data %h last %0b",
                   case_name, c, s, k, t, lane, exp_valid,
-                  exp_valid ? stim_data[t][lane*N_LINKS+k] : 64'd0,
-                  exp_valid ? stim_last[t][lane*N_LINKS+k] : 1'b0, m_tvalid[o], m_tdata[o*64+:64],
+                  exp_valid ? stim_data[t][input_link] : 64'd0,
+                  exp_valid ? stim_last[t][input_link] : 1'b0, m_tvalid[o], m_tdata[o*64+:64],
                   m_tlast[o]);
             end
             if (exp_valid) n_words++;
           end
+
           if (ok) begin
             foreach (expected[i]) begin
               if (expected[i].slot == s && expected[i].claim == t) begin
@@ -289,18 +293,19 @@ module tb_tm_distributor;
               end
             end
           end
-          if (m_evt_valid[s] !== exp_start ||
-              (exp_start && (m_evt_id[s*32+:32] !== exp_id[31:0] ||
-                             m_evt_offset[s*3+:3] !== exp_offset[2:0]))) begin
+
+          start_differs = exp_start && (m_evt_id[s*32+:32] !== exp_id[31:0] ||
+                                        m_evt_offset[s*3+:3] !== exp_offset[2:0]);
+          if (m_evt_valid[s] !== exp_start || start_differs) begin
             $fatal(
                 1,
                 "%s: cycle %0d slot %0d: expected start %0b id %0d offset %0d, got start %0b id %0d offset %0d",
                 case_name, c, s, exp_start, exp_id, exp_offset, m_evt_valid[s], m_evt_id[s*32+:32],
                 m_evt_offset[s*3+:3]);
           end
-          if (m_sched_valid[s] !== m_evt_valid[s] ||
-              (m_evt_valid[s] && (m_sched_id[s*32+:32] !== m_evt_id[s*32+:32] ||
-                                  m_sched_offset[s*3+:3] !== m_evt_offset[s*3+:3]))) begin
+          schedule_differs = m_evt_valid[s] && (m_sched_id[s*32+:32] !== m_evt_id[s*32+:32] ||
+                                                m_sched_offset[s*3+:3] !== m_evt_offset[s*3+:3]);
+          if (m_sched_valid[s] !== m_evt_valid[s] || schedule_differs) begin
             $fatal(1, "%s: cycle %0d slot %0d: schedule differs from event start", case_name, c, s);
           end
           starts += exp_start;
