@@ -111,6 +111,8 @@ module tb_spy #(
     @(negedge clk);
     cycle++;
     if (cycle > 20000) $fatal(1, "watchdog at cycle %0d", cycle);
+
+    // Model cleared by a datapath reset
     if (cycle == reset_clear_at) begin
       recording = 0;
       playing = 0;
@@ -120,6 +122,8 @@ module tb_spy #(
       starts.delete();
       played.delete();
     end
+
+    // Register bus
     s_reg_wr = stage_wr;
     s_reg_rd = stage_rd;
     s_reg_addr = stage_addr;
@@ -127,6 +131,8 @@ module tb_spy #(
     s_reg_strb = stage_strb;
     stage_wr = 0;
     stage_rd = 0;
+
+    // Event start and output start
     out_start = 0;
     s_evt_valid = (cycle - t0 == Period + late_next);
     s_evt_offset = 0;
@@ -152,6 +158,8 @@ module tb_spy #(
     end
     s_evt_id  = 32'(t0);
     out_start = (starts.size() != 0 && starts[0] + `BRM_T_OUT_FIRST - 2 == cycle);
+
+    // Live links
     for (int k = 0; k < NLinks; k++) begin
       logic [31:0] high;
       logic [31:0] low;
@@ -165,6 +173,8 @@ module tb_spy #(
       low = $urandom;
       live_tdata[64*k+:64] = {high, low};
     end
+
+    // Checks
     #1;
     if (out_start) begin
       void'(starts.pop_front());
@@ -174,11 +184,13 @@ module tb_spy #(
     end
     if (playing && rx_id_out !== 32'(recorded_t0) && cycle > t0 + start_offset)
       $fatal(1, "played event checked against id %08h", rx_id_out);
+
     if (recording && cycle - t0 < Period) begin
       rec_tdata[cycle-t0]  = live_tdata;
       rec_tvalid[cycle-t0] = live_tvalid;
       rec_tlast[cycle-t0]  = live_tlast;
     end
+
     if (playing && cycle - t0 < Period) begin
       int r;
       logic [NLinks-1:0] want_valid;
@@ -186,18 +198,19 @@ module tb_spy #(
       want_valid = rec_tvalid[r];
       discarded += $countones(live_tvalid);
       for (int k = 0; k < NLinks; k++) begin
-        logic v;
-        logic [63:0] d;
-        v = (k < NObj) ? obj_tvalid[k] : vtx_tvalid;
-        d = (k < NObj) ? obj_tdata[64*k+:64] : vtx_tdata;
-        if (v !== want_valid[k] || (v && d !== rec_tdata[r][64*k+:64]))
+        logic played_valid;
+        logic [63:0] played_data;
+        played_valid = (k < NObj) ? obj_tvalid[k] : vtx_tvalid;
+        played_data  = (k < NObj) ? obj_tdata[64*k+:64] : vtx_tdata;
+        if (played_valid !== want_valid[k] ||
+            (played_valid && played_data !== rec_tdata[r][64*k+:64]))
           $fatal(
               1,
               "row %0d link %0d played %0d %016h, recorded %0d %016h",
               r,
               k,
-              v,
-              d,
+              played_valid,
+              played_data,
               want_valid[k],
               rec_tdata[r][64*k+:64]
           );
