@@ -314,42 +314,40 @@ module tb_instance;
   task automatic random_cfg_write();
     bit [11:0] addr;
     bit [31:0] data;
-    case ($urandom_range(
-        8, 0
-    ))
-      0: begin
+    case ($urandom_range(8, 0))
+      0: begin  // LINK_CONE
         addr = 12'h100;
         data = $urandom_range(4000, 0);
       end
-      1: begin
+      1: begin  // MUON_CONE
         addr = 12'h104;
         data = $urandom_range(8000, 0);
       end
-      2: begin
+      2: begin  // EP_WINDOW
         addr = 12'h108;
         data = {16'($urandom), 8'($urandom_range(64, 16)), 8'($urandom_range(31, 0))};
       end
-      3: begin
+      3: begin  // DZ_CUT
         addr = 12'(12'h110 + 4 * $urandom_range(`BRM_N_DZ - 1, 0));
         data = $urandom_range(40, 0) | ($urandom & 32'hFFFF_FC00);
       end
-      4: begin
+      4: begin  // PU_R0
         addr = 12'h120;
         data = $urandom_range(9000, 1000);
       end
-      5: begin
+      5: begin  // PU_RMIN
         addr = 12'h124;
         data = $urandom_range(40, 0);
       end
-      6: begin
+      6: begin  // PU_ALPHA0
         addr = 12'(12'h130 + 4 * $urandom_range(NBands - 1, 0));
         data = 32'($urandom_range(120000, 0)) - 32'd100000;
       end
-      7: begin
+      7: begin  // PU_WEIGHT
         addr = 12'(12'h200 + 4 * $urandom_range(3 * `BRM_PU_WT_N - 1, 0));
         data = $urandom_range(40000, 0);
       end
-      default: begin
+      default: begin  // RES_THR
         addr = 12'(12'h140 + 4 * $urandom_range(NRes - 1, 0));
         data = $urandom_range(300, 0) | ($urandom & 32'hFFFF_C000);
       end
