@@ -762,6 +762,8 @@ module tb_regionizer;
               why = $sformatf("event %0d (%s) report at t=%0d:%s", e, events[e].label, t, s);
             end else if (strict) checked_events++;
           end
+
+          // Banks at the pop of each region slot
           for (int j = 0; j < `BRM_N_BANDS && ok; j++)
             if (t == close_t + 1 + SlotPeriod * j && !killed[e])
               for (int r = j; r < NumRegions && ok; r += `BRM_N_BANDS) begin
@@ -781,6 +783,8 @@ module tb_regionizer;
                   end
                 end
               end
+
+          // Late drops over the window of the event
           if (t == late_end && !killed[e] && ok) begin
             string s = check_late(events[e]);
             if (s != "") begin
@@ -794,6 +798,7 @@ module tb_regionizer;
             end
           end
         end
+
         if (ok && !rpt_unknown && !rpt_expected && rpt_valid !== 1'b0) begin
           ok = 0;
           why = $sformatf("rpt_valid high at cycle %0d, outside every report cycle", c);
