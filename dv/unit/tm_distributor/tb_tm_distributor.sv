@@ -264,22 +264,26 @@ module tb_tm_distributor;
           bit exp_start = 1'b0;
           int exp_id = 0;
           int exp_offset = 0;
+          bit start_differs;
+          bit schedule_differs;
           for (int k = 0; k < N_LINKS; k++) begin
-            bit exp_valid = (lane >= 0) && stim_valid[t][lane*N_LINKS+k];
+            int input_link = lane * N_LINKS + k;
             int o = s * N_LINKS + k;
-            if (m_tvalid[o] !== exp_valid ||
-                (exp_valid && (m_tdata[o*64+:64] !== stim_data[t][lane*N_LINKS+k] ||
-                               m_tlast[o] !== stim_last[t][lane*N_LINKS+k]))) begin
+            bit exp_valid = (lane >= 0) && stim_valid[t][input_link];
+            bit word_differs = exp_valid && (m_tdata[o*64+:64] !== stim_data[t][input_link] ||
+                                             m_tlast[o] !== stim_last[t][input_link]);
+            if (m_tvalid[o] !== exp_valid || word_differs) begin
               $fatal(
                   1,
                   "%s: cycle %0d instance %0d link %0d: input cycle %0d lane %0d, expected valid %0b data %h last %0b, got valid %0b data %h last %0b",
                   case_name, c, s, k, t, lane, exp_valid,
-                  exp_valid ? stim_data[t][lane*N_LINKS+k] : 64'd0,
-                  exp_valid ? stim_last[t][lane*N_LINKS+k] : 1'b0, m_tvalid[o], m_tdata[o*64+:64],
+                  exp_valid ? stim_data[t][input_link] : 64'd0,
+                  exp_valid ? stim_last[t][input_link] : 1'b0, m_tvalid[o], m_tdata[o*64+:64],
                   m_tlast[o]);
             end
             if (exp_valid) n_words++;
           end
+
           if (ok) begin
             foreach (expected[i]) begin
               if (expected[i].slot == s && expected[i].claim == t) begin
@@ -289,18 +293,19 @@ module tb_tm_distributor;
               end
             end
           end
-          if (m_evt_valid[s] !== exp_start ||
-              (exp_start && (m_evt_id[s*32+:32] !== exp_id[31:0] ||
-                             m_evt_offset[s*3+:3] !== exp_offset[2:0]))) begin
+
+          start_differs = exp_start && (m_evt_id[s*32+:32] !== exp_id[31:0] ||
+                                        m_evt_offset[s*3+:3] !== exp_offset[2:0]);
+          if (m_evt_valid[s] !== exp_start || start_differs) begin
             $fatal(
                 1,
                 "%s: cycle %0d slot %0d: expected start %0b id %0d offset %0d, got start %0b id %0d offset %0d",
                 case_name, c, s, exp_start, exp_id, exp_offset, m_evt_valid[s], m_evt_id[s*32+:32],
                 m_evt_offset[s*3+:3]);
           end
-          if (m_sched_valid[s] !== m_evt_valid[s] ||
-              (m_evt_valid[s] && (m_sched_id[s*32+:32] !== m_evt_id[s*32+:32] ||
-                                  m_sched_offset[s*3+:3] !== m_evt_offset[s*3+:3]))) begin
+          schedule_differs = m_evt_valid[s] && (m_sched_id[s*32+:32] !== m_evt_id[s*32+:32] ||
+                                                m_sched_offset[s*3+:3] !== m_evt_offset[s*3+:3]);
+          if (m_sched_valid[s] !== m_evt_valid[s] || schedule_differs) begin
             $fatal(1, "%s: cycle %0d slot %0d: schedule differs from event start", case_name, c, s);
           end
           starts += exp_start;
@@ -472,6 +477,7 @@ module tb_tm_distributor;
         expect_event(s, s, grid_of(s, n), 0, id);
       end
     end
+
     // Lane 3 repeats slot 1 in the same cycles as lane 1, with short packets
     void'(add_event(3, 1, grid_of(1, 2), 500 + 1 + 12, -1, 0, -1, 0, 4));
     run_case(grid_of(5, 6) + 40, 1);
@@ -491,13 +497,16 @@ module tb_tm_distributor;
         expect_event(s, s, grid_of(s, n), 0, id);
       end
     end
+
     // Packet without header on idle lane 2
     put(grid_of(1, 2) + 0, 2 * N_LINKS + 5, object_word(), 1'b0);
     put(grid_of(1, 2) + 1, 2 * N_LINKS + 5, object_word(), 1'b0);
     put(grid_of(1, 2) + 2, 2 * N_LINKS + 5, object_word(), 1'b1);
+
     // Late beats after the window of lane 3
     put(grid_of(3, 2) + 34, 3 * N_LINKS + 7, object_word(), 1'b0);
     put(grid_of(3, 2) + 35, 3 * N_LINKS + 7, object_word(), 1'b1);
+
     // Vertex word on idle lane 4
     word = 64'd0;
     put(grid_of(1, 3) + 3, 4 * N_LINKS + `BRM_VTX_LINK, word, 1'b1);
@@ -515,6 +524,7 @@ module tb_tm_distributor;
       void'(add_event(5, 5, grid_of(5, n), 2005 + 6 * n));
       expect_event(5, 5, grid_of(5, n), 0, 2005 + 6 * n);
     end
+
     // Three events off the grid are lost, then the slot relocks
     for (int n = 3; n < 10; n++) begin
       void'(add_event(5, 5, grid_of(5, n) + 20, 2005 + 6 * n));
