@@ -99,6 +99,7 @@ package brm_chip_pkg;
   localparam int CountFlaggedAt = 251;
   localparam int CountSpyDiscardedAt = 5;
   localparam int CountSubstAt = 1;
+  localparam int CountOrderAt = 1;
   localparam int CountTmErrorsAt = 4;
   localparam int CountDiscardedAt = 6;
 
@@ -148,7 +149,7 @@ package brm_chip_pkg;
   // Counter increments of one instance or of the chip. Each carries the first
   // cycle in which its register holds it and the cycle that a reset judges it
   // by: the start of its event at the instance, or for a chip counter the
-  // landing cycle itself.
+  // cycle of what it counts (a header, a discarded word or an output beat).
   class brm_count_log;
     longint at[int][$];
     longint since[int][$];
@@ -570,6 +571,9 @@ package brm_chip_pkg;
     bit counts_late;
     longint cut_cycle;
     int cut_beat;
+    longint stream_cut_cycle;
+    bit [NStreams-1:0] stream_cut_mask;
+    int stream_cut_beat;
     bit delivered;
     brm_event played;
 
@@ -579,6 +583,8 @@ package brm_chip_pkg;
       this.grid = grid;
       cut_cycle = -1;
       cut_beat = -1;
+      stream_cut_cycle = -1;
+      stream_cut_beat = -1;
     endfunction
 
     function longint due();
@@ -644,6 +650,7 @@ package brm_chip_pkg;
     brm_count_log counts[NLanes];
     brm_count_log chip_counts;
     longint subst_landing;
+    longint order_landing;
 
     // SOFT_RESET writes that set a bit, those with their access phase in the
     // four cycles before beat 47 of an event that still leaves whole, and
@@ -835,19 +842,22 @@ package brm_chip_pkg;
         current[s] = null;
       end
       subst_landing = 0;
+      order_landing = 0;
     endfunction
 
     // Datapath reset levels seen by the commit rule and the counters. Every
     // unit of an instance registers its own copy of the reset, so the
-    // instances are in reset one cycle after the chip counters.
+    // instances are in reset one cycle after the chip counters. A chip count
+    // whose source came before the reset is lost even when it would land
+    // after a short reset has ended.
     function void reset_level(bit rst_low, longint cycle);
       now = cycle;
       if (rst_low && !rst_active) begin
-        chip_counts.reset_begin(SourceRst, cycle + 1, cycle + 1);
+        chip_counts.reset_begin(SourceRst, cycle, cycle + 1);
         for (int s = 0; s < NLanes; s++) counts[s].reset_begin(SourceRst, cycle + 1, cycle + 2);
       end
       if (!rst_low && rst_active) begin
-        chip_counts.reset_end(SourceRst, cycle + 1);
+        chip_counts.reset_end(SourceRst, cycle);
         for (int s = 0; s < NLanes; s++) counts[s].reset_end(SourceRst, cycle + 1);
       end
       rst_active = rst_low;
@@ -1036,7 +1046,7 @@ package brm_chip_pkg;
       events_out++;
       lane_out[lane]++;
       if (x.must_clean && res != null && x.cut_beat < 0) clean_seen[lane]++;
-      if (x.cut_beat >= 0) begin
+      if (x.cut_beat >= 0 || x.stream_cut_beat >= 0) begin
         events_cut++;
       end else if (res == null) begin
         events_subst++;
@@ -1091,10 +1101,20 @@ package brm_chip_pkg;
         check_cut_beat(lane, cycle, tdata, tlast, tuser);
         return;
       end
+      if (cycle == current[lane].stream_cut_cycle && expected[lane] != null) begin
+        current[lane].stream_cut_beat = beat[lane];
+        count_substituted(cycle);
+        $display("lane %0d event %08h streams %b cut short at beat %0d, cycle %0d", lane,
+                 current[lane].ev.start_id, current[lane].stream_cut_mask, beat[lane], cycle);
+      end
 
       for (int p = 0; p < NStreams; p++) begin
         tu = tuser[48*p+:48];
         observed[lane][p][beat[lane]] = tdata[64*p+:64];
+        if (current[lane].stream_cut_beat >= 0 && current[lane].stream_cut_mask[p]) begin
+          check_cut_stream(lane, p, tdata[64*p+:64], tlast[p], tu);
+          continue;
+        end
         if ((tu & tuser_mask[lane]) != (expected_tuser[lane] & tuser_mask[lane]))
           fail(lane, $sformatf("TUSER on stream %0d beat %0d: expected %012h observed %012h",
                                p, beat[lane], expected_tuser[lane], tu));
@@ -1146,6 +1166,20 @@ package brm_chip_pkg;
       if (beat[lane] == OutBeats) end_event(lane, cycle);
     endfunction
 
+    // One stream cut on its own keeps the event's TUSER flags and adds the
+    // error and substitution bits
+    local function void check_cut_stream(int lane, int p, bit [63:0] word, bit last, bit [47:0] tu);
+      bit [47:0] expected_cut;
+      expected_cut = expected_tuser[lane] | (48'd1 << TuserError) | (48'd1 << TuserSubst);
+      if ((tu & tuser_mask[lane]) != (expected_cut & tuser_mask[lane]))
+        fail(lane, $sformatf("TUSER on cut stream %0d beat %0d: expected %012h observed %012h", p,
+                             beat[lane], expected_cut, tu));
+      if (last != (beat[lane] == OutBeats - 1))
+        fail(lane, $sformatf("TLAST %0d on cut stream %0d beat %0d", last, p, beat[lane]));
+      if (word != 64'h0)
+        fail(lane, $sformatf("word %016h on cut stream %0d beat %0d", word, p, beat[lane]));
+    endfunction
+
     // SUBSTITUTED takes one count a cycle, so counts of lanes that meet wait
     // for the cycles that follow
     local function void count_substituted(longint cycle);
@@ -1153,7 +1187,18 @@ package brm_chip_pkg;
       landing = cycle + CountSubstAt;
       if (landing <= subst_landing) landing = subst_landing + 1;
       subst_landing = landing;
-      chip_counts.add(RegSubstituted, landing, landing, 1);
+      chip_counts.add(RegSubstituted, landing, cycle, 1);
+    endfunction
+
+    // ORDER_ERRORS, for an order error seen on a beat that leaves (or would
+    // leave) in the given cycle, queued the same way
+    function longint count_order(longint cycle);
+      longint landing;
+      landing = cycle + CountOrderAt;
+      if (landing <= order_landing) landing = order_landing + 1;
+      order_landing = landing;
+      chip_counts.add(RegOrderErrors, landing, cycle, 1);
+      return landing;
     endfunction
 
     // Counter values as a read returns them. An instance counter is read one

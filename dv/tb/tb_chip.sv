@@ -86,6 +86,20 @@ module tb_chip;
   // The irq pin is judged from the first cycle after the power-up reset edge
   localparam int IrqFirstCycle = 2;
   bit                 edge_cases_required = 0;
+  int                 edge_source = 0;
+
+  // Instance stream faults in front of the collector. They sit on one lane
+  // and stream, because Verilator takes a force only with a constant select.
+  localparam int FaultLane = 2;
+  localparam int FaultStream = 3;
+  localparam int FaultValidLsb = NStreams * FaultLane;
+  localparam int FaultIdLsb = 48 * (NStreams * FaultLane + FaultStream);
+  localparam int FaultValid = 0;
+  localparam int FaultId = 1;
+  longint             fault_cycle[$];
+  int                 fault_kind[$];
+  bit [31:0]          fault_id;
+  bit                 fault_on;
 
   // One clock cycle: drive at the falling edge, sample what the DUT shows before the next rise
   task automatic tick();
@@ -120,6 +134,8 @@ module tb_chip;
     s_axis_link_tvalid = lanes.tvalid;
     s_axis_link_tlast  = lanes.tlast;
 
+    plant_faults();
+
     #1;
     for (int s = 0; s < NLanes; s++) if (lanes.started[s] != null) grid_point(s, lanes.started[s]);
     for (int s = 0; s < NLanes; s++)
@@ -147,6 +163,24 @@ module tb_chip;
     repeat (n) tick();
   endtask
 
+  // A fault holds for one cycle, so the collector samples it at the end of it
+  task automatic plant_faults();
+    if (fault_on) begin
+      release u_dut.cand_tvalid[FaultValidLsb+:NStreams];
+      release u_dut.cand_tuser[FaultIdLsb+:32];
+      fault_on = 0;
+    end
+    while (fault_cycle.size() != 0 && fault_cycle[0] <= cycle) begin
+      if (fault_cycle[0] == cycle) begin
+        if (fault_kind[0] == FaultValid) force u_dut.cand_tvalid[FaultValidLsb+:NStreams] = '0;
+        else force u_dut.cand_tuser[FaultIdLsb+:32] = fault_id;
+        fault_on = 1;
+      end
+      void'(fault_cycle.pop_front());
+      void'(fault_kind.pop_front());
+    end
+  endtask
+
   // Lock rule: after rst_n a slot takes the first header that follows 8 quiet cycles
   function automatic void grid_point(int lane, brm_event ev);
     brm_chip_expect x;
@@ -154,7 +188,7 @@ module tb_chip;
     if (!locked[lane]) begin
       if (cycle - release_cycle < LockQuiet - 2) begin
         skipped_headers++;
-        sb.chip_counts.add(RegTmErrors, cycle + CountTmErrorsAt, cycle + CountTmErrorsAt, 1);
+        sb.chip_counts.add(RegTmErrors, cycle + CountTmErrorsAt, cycle, 1);
         return;
       end
       locked[lane] = 1;
@@ -595,9 +629,9 @@ module tb_chip;
       grid = lanes.grid_base[s] + EventPeriod * e;
       if (lanes.inject[s][e] == "tm_stray") begin
         stray = grid + StrayAt;
-        sb.chip_counts.add(RegTmErrors, stray + CountTmErrorsAt, stray + CountTmErrorsAt, 1);
-        sb.chip_counts.add(RegDiscarded, stray + CountDiscardedAt, stray + CountDiscardedAt, 1);
-        sb.chip_counts.add(RegDiscarded, stray + 1 + CountDiscardedAt, stray + 1 + CountDiscardedAt, 1);
+        sb.chip_counts.add(RegTmErrors, stray + CountTmErrorsAt, stray, 1);
+        sb.chip_counts.add(RegDiscarded, stray + CountDiscardedAt, stray, 1);
+        sb.chip_counts.add(RegDiscarded, stray + 1 + CountDiscardedAt, stray + 1, 1);
         r.lane = -1;
         r.addr = RegTmErrors;
         r.access = stray + CountTmErrorsAt;
@@ -1420,6 +1454,10 @@ module tb_chip;
   localparam int EdgeRise = 4;
   localparam int EdgeKinds = 5;
 
+  // Counter whose landing the edges meet
+  localparam int EdgeOnFlagged = 0;
+  localparam int EdgeOnTmErrors = 1;
+
   // The lane's second event not yet generated gets a CRC error, so its
   // instance flags it. Returns the cycle in which FLAGGED takes the count.
   function automatic longint flag_event(int lane);
@@ -1427,6 +1465,21 @@ module tb_chip;
     e = lanes.generated[lane] + 1;
     lanes.inject[lane][e] = "crc";
     return lanes.grid_base[lane] + EventPeriod * e + CountFlaggedAt;
+  endfunction
+
+  // The same event gets a stray header after its window instead. Returns the
+  // cycle in which TM_ERRORS takes the count. The header and its trailer are
+  // discarded words of two cycles.
+  function automatic longint stray_event(int lane);
+    int e;
+    longint stray;
+    e = lanes.generated[lane] + 1;
+    lanes.inject[lane][e] = "tm_stray";
+    stray = lanes.grid_base[lane] + EventPeriod * e + StrayAt;
+    sb.chip_counts.add(RegTmErrors, stray + CountTmErrorsAt, stray, 1);
+    sb.chip_counts.add(RegDiscarded, stray + CountDiscardedAt, stray, 1);
+    sb.chip_counts.add(RegDiscarded, stray + 1 + CountDiscardedAt, stray + 1, 1);
+    return stray + CountTmErrorsAt;
   endfunction
 
   // Every bit cleared about 30 cycles before a landing, so its bit rises there
@@ -1467,7 +1520,7 @@ module tb_chip;
   // of a FLAGGED count. The edge is the access phase of a read, the first
   // cycle cleared by a W1C write, the first cycle in which a soft reset reads
   // the counters as zero, or the fall or rise of s_apb_presetn.
-  task automatic irq_edge(int kind, int offset, int held);
+  task automatic irq_edge(int kind, int offset, int held, int source = EdgeOnFlagged);
     int lane;
     int length;
     longint landing;
@@ -1476,11 +1529,15 @@ module tb_chip;
     bit slverr;
     if (lanes.events_left < 4 * NLanes) $fatal(1, "traffic ran out before the interrupt edges");
     lane = (kind == EdgeSoft) ? held : $urandom_range(NLanes - 1, 0);
-    landing = flag_event(lane);
+    landing = (source == EdgeOnTmErrors) ? stray_event(lane) : flag_event(lane);
     case (kind)
       EdgeRead: begin
         irq_clear_before(landing);
         irq_read_at(landing + offset);
+        if (source == EdgeOnTmErrors)
+          counter_read_at(-1, RegTmErrors, landing + offset + 3, $sformatf(
+                          "TM_ERRORS after an IRQ_STATUS read at %0d from its landing in cycle %0d", offset,
+                          landing));
       end
       EdgeClear: begin
         irq_clear_before(landing);
@@ -1515,13 +1572,15 @@ module tb_chip;
 
   // Edges of each kind met by each landing of a bit that was clear in the
   // cycle before, at offsets -1, 0 and +1. A rise counts only for a landing
-  // after the first low cycle.
-  function automatic void count_irq_edges(ref int hits[EdgeKinds][3]);
+  // after the first low cycle. With only_bit set, the landings of that bit
+  // alone are counted.
+  function automatic void count_irq_edges(ref int hits[EdgeKinds][3], input int only_bit = -1);
     longint landing;
     longint offset;
     int soft_hits[3];
     for (int b = 0; b < IrqWidth; b++)
     foreach (sb.irq.sets[b][i]) begin
+      if (only_bit >= 0 && b != only_bit) continue;
       landing = sb.irq.sets[b][i];
       if (sb.irq.status(b, landing - 1)) continue;
       foreach (sb.irq.low_from[n]) begin
@@ -1541,8 +1600,23 @@ module tb_chip;
         if (sb.irq.write_bits[n][b] && offset >= -1 && offset <= 1) hits[EdgeClear][offset+1]++;
       end
     end
-    sb.soft_edges(soft_hits);
+    if (only_bit == IrqTmError) tm_soft_edges(soft_hits);
+    else sb.soft_edges(soft_hits);
     hits[EdgeSoft] = soft_hits;
+  endfunction
+
+  // SOFT_RESET sets by access phase + 3 less a TM_ERRORS landing, as
+  // soft_edges counts them for FLAGGED. The chip counters ignore the soft
+  // reset, so every such landing must still set bit 8.
+  function automatic void tm_soft_edges(ref int hits[3]);
+    longint landing;
+    longint offset;
+    foreach (sb.soft_set_access[n])
+    foreach (sb.irq.sets[IrqTmError][i]) begin
+      landing = sb.irq.sets[IrqTmError][i];
+      offset = sb.soft_set_access[n] + 3 - landing;
+      if (offset >= -1 && offset <= 1 && !sb.irq.status(IrqTmError, landing - 1)) hits[offset+1]++;
+    end
   endfunction
 
   task automatic run_soft_apb_reset();
@@ -1669,6 +1743,280 @@ module tb_chip;
     edge_cases_required = 1;
   endtask
 
+  // Mode 12: rst_n placed next to a landing of FLAGGED or TM_ERRORS
+
+  // rst_n low for length cycles from cycle low
+  task automatic rst_pulse(longint low, int length);
+    if (low < cycle + 2 || apb.busy()) $fatal(1, "rst_n planned for cycle %0d, now %0d", low, cycle);
+    while (cycle < low - 1) tick();
+    stage_rst_n = 0;
+    ticks(length);
+    stage_rst_n = 1;
+    tick();
+    if (release_cycle != low + length)
+      $fatal(1, "rst_n planned low from %0d for %0d cycles, released at %0d", low, length, release_cycle);
+  endtask
+
+  typedef struct {
+    int source;
+    int kind;
+    int offset;
+    int length;
+    int lane;
+    longint landing;
+    longint low;
+  } rst_case_t;
+  rst_case_t rst_cases[$];
+  bit [31:0] value_unused;
+
+  // A release must not fall in cycles 1 to 7 of a header window, because the
+  // headers of that event after it name an unlocked slot, which the model
+  // does not follow. The lanes share their grid phase modulo 10, so a release
+  // is clean in phases 8, 9 and 0 of that count.
+  function automatic bit clean_release(longint first_high);
+    return lanes.phase(0, first_high) % SlotSpacing > HdrLast || lanes.phase(0, first_high) % SlotSpacing == 0;
+  endfunction
+
+  // The offset of a fall is the first low cycle less the landing, and that of
+  // a rise the first high cycle less the landing. The instance counters read
+  // zero from the second low cycle on and the chip counters from the first,
+  // so the falls reach two cycles further back for FLAGGED and one for
+  // TM_ERRORS. A fall gets a pulse long enough for a clean release. A rise
+  // next to a TM_ERRORS landing is two cycles long, so that the header of the
+  // count is still in flight at the reset when the rise comes first, or one
+  // cycle long when short is set.
+  task automatic rst_edge(int source, int kind, int offset, bit short = 0);
+    rst_case_t c;
+    int lengths[$];
+    c.source = source;
+    c.kind = kind;
+    c.offset = offset;
+    c.lane = $urandom_range(NLanes - 1, 0);
+    if (lanes.events_left < 4 * NLanes) $fatal(1, "traffic ran out before the rst_n edges");
+    c.landing = (source == EdgeOnTmErrors) ? stray_event(c.lane) : flag_event(c.lane);
+    if (kind == EdgeFall) begin
+      c.low = c.landing + offset;
+      for (int n = 2; n <= SlotSpacing + 2; n++) if (clean_release(c.low + n)) lengths.push_back(n);
+      c.length = lengths[$urandom_range(lengths.size() - 1, 0)];
+    end else begin
+      c.length = short ? 1 : (source == EdgeOnTmErrors) ? 2 : $urandom_range(3, 2);
+      c.low = c.landing + offset - c.length;
+    end
+    if (!clean_release(c.low + c.length))
+      $fatal(1, "rst_n release at %0d is inside a header window", c.low + c.length);
+    $display("rst_n %s at %0d from a %s landing of lane %0d in cycle %0d: low from %0d for %0d cycles",
+             (kind == EdgeFall) ? "fall" : "rise", offset, (source == EdgeOnTmErrors) ? "TM_ERRORS" : "FLAGGED",
+             c.lane, c.landing, c.low, c.length);
+    irq_clear_before((c.low < c.landing) ? c.low : c.landing);
+    rst_pulse(c.low, c.length);
+    rst_cases.push_back(c);
+
+    // Bits and counters once the reset is over, and the irq pin throughout
+    ticks(3);
+    apb_read(RegIrqStatus, value_unused);
+    counter_read_at(-1, RegTmErrors, cycle + 3, $sformatf("TM_ERRORS after rst_n from %0d, count due in cycle %0d",
+                    c.low, c.landing));
+    if (source == EdgeOnFlagged)
+      counter_read_at(c.lane, 16'(InstFlagged), cycle + 3, $sformatf(
+                      "FLAGGED of instance %0d after rst_n from %0d, count due in cycle %0d", c.lane, c.low,
+                      c.landing));
+    counter_read_at(-1, RegOrderErrors, cycle + 3, $sformatf("ORDER_ERRORS after rst_n from %0d for %0d cycles",
+                    c.low, c.length));
+    ticks(150);
+  endtask
+
+  task automatic run_irq_rst(bit short);
+    int plan[$];
+    int j;
+    int swap;
+    start_traffic(n_events);
+    ticks(400);
+    apb_write(RegIrqMask, 32'h0000_0FFF);
+    if (!short) begin
+      for (int k = -3; k <= 1; k++) plan.push_back(100 * EdgeOnFlagged + 10 * EdgeFall + k + 3);
+      plan.push_back(100 * EdgeOnFlagged + 10 * EdgeRise - 1 + 3);
+      for (int k = -2; k <= 1; k++) plan.push_back(100 * EdgeOnTmErrors + 10 * EdgeFall + k + 3);
+    end
+    for (int k = -1; k <= 1; k++) plan.push_back(100 * EdgeOnTmErrors + 10 * EdgeRise + k + 3);
+    for (int k = plan.size() - 1; k > 0; k--) begin
+      j = $urandom_range(k, 0);
+      swap = plan[k];
+      plan[k] = plan[j];
+      plan[j] = swap;
+    end
+    foreach (plan[k]) rst_edge(plan[k] / 100, (plan[k] / 10) % 10, plan[k] % 10 - 3, short);
+
+    lanes.events_left = 0;
+    drain();
+    check_edge_reads();
+    check_instance_counters(0);
+    check_chip_counter(RegTmErrors, "TM_ERRORS");
+    apb_check(RegSubstituted, 0, '1, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+
+    // What the model expects of each case, judged by the reads and the pin
+    sb.irq_collect();
+    foreach (rst_cases[n]) begin
+      rst_case_t c;
+      int b;
+      c = rst_cases[n];
+      b = (c.source == EdgeOnTmErrors) ? IrqTmError : c.lane;
+      $display("rst_n %s at %0d from a %s landing in cycle %0d (low %0d cycles): bit %0d %s",
+               (c.kind == EdgeFall) ? "fall" : "rise", c.offset,
+               (c.source == EdgeOnTmErrors) ? "TM_ERRORS" : "FLAGGED", c.landing, c.length, b,
+               sb.irq.status(b, c.landing) ? "set" : "not set");
+    end
+  endtask
+
+  // Mode 13: order errors from faults of one instance stream, seen by the collector
+  localparam int FaultLate = 0;
+  localparam int FaultFirstId = 1;
+  localparam int FaultIdChange = 2;
+  localparam int FaultGap = 3;
+  localparam int FaultKinds = 4;
+  localparam int FaultRounds = 2;
+  localparam int IdChangeBeat = 17;
+  localparam int GapBeat = 10;
+
+  // One fault on the next event of the lane. The instance beat b is at the
+  // collector inputs in cycle due + b - 2 and leaves in due + b.
+  task automatic order_fault(int kind, int n);
+    brm_chip_expect target;
+    longint due;
+    longint landing;
+    string what;
+    target = null;
+    while (target == null) begin
+      foreach (sb.queue[FaultLane][i])
+      if (target == null && !sb.queue[FaultLane][i].must_subst && sb.queue[FaultLane][i].due() >= cycle + 40)
+        target = sb.queue[FaultLane][i];
+      if (target == null) tick();
+    end
+    due = target.due();
+    fault_id = target.ev.start_id + 32'(NLanes);
+    case (kind)
+      FaultLate: begin
+        // No stream valid on beat 0, all of them from beat 1 on
+        fault_cycle.push_back(due - 2);
+        fault_kind.push_back(FaultValid);
+        target.must_subst = 1;
+        landing = sb.count_order(due + 1);
+        what = "output one cycle late";
+      end
+      FaultFirstId: begin
+        fault_cycle.push_back(due - 2);
+        fault_kind.push_back(FaultId);
+        target.must_subst = 1;
+        landing = sb.count_order(due);
+        what = $sformatf("stream %0d with the next id on beat 0", FaultStream);
+      end
+      FaultIdChange: begin
+        fault_cycle.push_back(due + IdChangeBeat - 2);
+        fault_kind.push_back(FaultId);
+        target.stream_cut_cycle = due + IdChangeBeat;
+        target.stream_cut_mask = NStreams'(1 << FaultStream);
+        landing = sb.count_order(due + IdChangeBeat);
+        what = $sformatf("stream %0d with the next id on beat %0d", FaultStream, IdChangeBeat);
+      end
+      default: begin
+        // Every stream stops for one beat, which cuts them, and starts again
+        fault_cycle.push_back(due + GapBeat - 2);
+        fault_kind.push_back(FaultValid);
+        target.cut_cycle = due + GapBeat;
+        landing = sb.count_order(due + GapBeat + 1);
+        what = $sformatf("no stream valid on beat %0d", GapBeat);
+      end
+    endcase
+    $display("order fault on lane %0d event %08h: %s, ORDER_ERRORS due in cycle %0d", FaultLane,
+             target.ev.start_id, what, landing);
+
+    // IRQ_STATUS and ORDER_ERRORS read around the landing, one of them on it
+    // or the cycle before
+    irq_clear_before(landing);
+    case (n % 4)
+      0: begin
+        irq_read_at(landing - 1);
+        counter_read_at(-1, RegOrderErrors, landing + 2, {"ORDER_ERRORS after ", what});
+      end
+      1: begin
+        counter_read_at(-1, RegOrderErrors, landing - 1, {"ORDER_ERRORS before ", what});
+        irq_read_at(landing + 2);
+      end
+      2: begin
+        irq_read_at(landing);
+        counter_read_at(-1, RegOrderErrors, landing + 3, {"ORDER_ERRORS after ", what});
+      end
+      default: begin
+        counter_read_at(-1, RegOrderErrors, landing, {"ORDER_ERRORS on ", what});
+        irq_read_at(landing + 3);
+      end
+    endcase
+    while (cycle < target.grid + Latency + 10) tick();
+  endtask
+
+  task automatic run_order_errors();
+    int n;
+    start_traffic(n_events);
+    ticks(400);
+    apb_write(RegIrqMask, 32'h0000_0FFF);
+    n = 0;
+    for (int round = 0; round < FaultRounds; round++)
+    for (int k = 0; k < FaultKinds; k++) begin
+      order_fault(k, n + round);
+      n++;
+    end
+    lanes.events_left = 0;
+    drain();
+    check_edge_reads();
+    if (sb.chip_counter(RegOrderErrors) != FaultRounds * FaultKinds)
+      $fatal(1, "scoreboard ORDER_ERRORS image %0d after %0d faults", sb.chip_counter(RegOrderErrors),
+             FaultRounds * FaultKinds);
+    check_chip_counter(RegOrderErrors, "ORDER_ERRORS");
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
+    apb_check(RegTmErrors, skipped_headers, '1, "TM_ERRORS");
+    check_instance_counters(0);
+    $display("order faults: %0d events substituted, %0d cut short", sb.events_subst, sb.events_cut);
+  endtask
+
+  // Mode 14: interrupt edges next to TM_ERRORS landings
+  task automatic run_irq_tm();
+    int held;
+    int plan[$];
+    int j;
+    int swap;
+    held = 4;
+    start_traffic(n_events);
+    ticks(500);
+    apb_write(RegSoftReset, 32'h0);
+    apb_write(RegIrqMask, 32'h0000_0FFF);
+    for (int round = 0; round < EdgeRounds; round++) begin
+      plan.delete();
+      for (int k = 0; k < 3 * EdgeKinds; k++) plan.push_back(k);
+      for (int k = plan.size() - 1; k > 0; k--) begin
+        j = $urandom_range(k, 0);
+        swap = plan[k];
+        plan[k] = plan[j];
+        plan[j] = swap;
+      end
+      foreach (plan[k]) irq_edge(plan[k] / 3, plan[k] % 3 - 1, held, EdgeOnTmErrors);
+    end
+    ticks(100);
+
+    lanes.events_left = 0;
+    drain();
+    check_edge_reads();
+    if (sb.chip_counter(RegTmErrors) != skipped_headers + 3 * EdgeKinds * EdgeRounds)
+      $fatal(1, "scoreboard TM_ERRORS image %0d after %0d stray headers", sb.chip_counter(RegTmErrors),
+             3 * EdgeKinds * EdgeRounds);
+    check_chip_counter(RegTmErrors, "TM_ERRORS");
+    check_chip_counter(RegDiscarded, "DISCARDED");
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    check_instance_counters(0);
+    edge_source = EdgeOnTmErrors;
+    edge_cases_required = 1;
+  endtask
+
   // IRQ_STATUS reads and the irq pin against the model, once the drain has
   // shown every count, then the interrupt edges that the test met
   task automatic check_irq();
@@ -1683,9 +2031,10 @@ module tb_chip;
     $display("interrupts: %0d IRQ_STATUS reads checked, and the irq pin in cycles %0d to %0d, where it changed %0d times",
              sb.irq.read_access.size(), IrqFirstCycle, cycle, sb.irq.pin_from.size() - 1);
 
-    count_irq_edges(hits);
+    count_irq_edges(hits, (edge_source == EdgeOnTmErrors) ? IrqTmError : -1);
     names = '{"IRQ_STATUS reads", "W1C writes", "SOFT_RESET sets", "s_apb_presetn falls", "s_apb_presetn rises"};
-    line = "interrupt edges at -1/0/+1 cycles from a landing:";
+    line = (edge_source == EdgeOnTmErrors) ? "interrupt edges at -1/0/+1 cycles from a TM_ERRORS landing:" :
+        "interrupt edges at -1/0/+1 cycles from a landing:";
     foreach (names[k]) line = {line, $sformatf(" %s %0d/%0d/%0d%s", names[k], hits[k][0], hits[k][1], hits[k][2],
                                                 (k < EdgeKinds - 1) ? "," : "")};
     $display("%s", line);
@@ -1760,6 +2109,10 @@ module tb_chip;
       "chip_spy": run_spy();
       "chip_spy_reset": run_spy_reset();
       "chip_soft_apb_reset": run_soft_apb_reset();
+      "chip_irq_rst": run_irq_rst(0);
+      "chip_irq_rst_short": run_irq_rst(1);
+      "chip_order_errors": run_order_errors();
+      "chip_irq_tm": run_irq_tm();
       default: $fatal(1, "unknown test %s", test);
     endcase
     check_irq();
