@@ -24,7 +24,7 @@ sees the condition.
 The top-level column is read from each test's own coverage data of ``make
 test``, so it names the tests that hit the row's cover points when they run
 alone. Where a test hits only some of them, the cell says which. "Every test"
-means all 22 tests of ``dv/top_tests.txt``. A cover point that no top-level
+means all 26 tests of ``dv/top_tests.txt``. A cover point that no top-level
 test hits alone is named in the unit column together with the unit tests that
 hit it. ``make coverage`` still counts a point as covered when any test, unit
 or top-level, hits it.
@@ -312,9 +312,9 @@ Time multiplexing
      - ``c_tm_error``, ``c_tm_discard``
    * - Collector returns events in order at fixed latency, substitutes
        missing events and cuts short a stream that stops or changes its id
-     - ``tm_collector``, the only test that hits ``c_collector_order_error``
-       and ``c_collector_id_change``
-     - ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
+     - ``tm_collector``
+     - ``chip_order_errors`` hits all but ``c_collector_reset_in_output``.
+       ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
        ``chip_spy_reset`` and ``chip_soft_apb_reset`` hit all but
        ``c_collector_order_error`` and ``c_collector_id_change``.
        ``chip_reset`` and ``chip_commit_soft`` hit
@@ -361,11 +361,13 @@ Configuration, counters and resets
      - Every ``inst_*`` and ``accuracy_*`` test hits ``c_counter_cleared``.
      - ``c_counter_saturated``, ``c_counter_cleared``
    * - IRQ_STATUS set by the counter strobes and commit done, W1C, IRQ_MASK
-       and ``irq``, with reads, clears, soft resets and ``s_apb_presetn``
-       placed on and next to the cycle in which a count lands
+       and ``irq``, with reads, clears, soft resets, ``s_apb_presetn`` and
+       ``rst_n`` placed on and next to the cycle in which a count lands
      - ``csr``
-     - ``chip_soft_apb_reset``. ``chip_errors`` and ``chip_reset_first``
-       read IRQ_STATUS away from landings.
+     - ``chip_soft_apb_reset`` (FLAGGED), ``chip_irq_tm`` (TM_ERRORS),
+       ``chip_order_errors`` (ORDER_ERRORS), ``chip_irq_rst`` and
+       ``chip_irq_rst_short`` (``rst_n``). ``chip_errors`` and
+       ``chip_reset_first`` read IRQ_STATUS away from landings.
      - None. The test counts each case itself.
    * - ``rst_n`` inside a window and in the output window, with resync at the
        next header
@@ -433,8 +435,9 @@ earlier one is left out, and on seed 1 only one of those four reads is made.
 ``chip_soft_output`` reads SUBSTITUTED the same way around the first null
 beat of a cut or substituted event. These reads are judged after the drain,
 when the model has predicted every event that counts by then. The TM_ERRORS
-of headers that the lock rule skips after ``rst_n``, and ORDER_ERRORS, which
-no chip test provokes, are compared as totals after the drain only.
+of headers that the lock rule skips after ``rst_n`` are compared as totals
+after the drain only. ORDER_ERRORS is read next to its landings by
+``chip_order_errors`` and TM_ERRORS by ``chip_irq_tm`` (below).
 
 The chip tests draw the cycle of every SOFT_RESET write from the seed, except
 where the case itself sets it: the sets of ``chip_soft_output`` on chosen
@@ -500,8 +503,107 @@ the fifteen counts and fails when any of them is zero. On seeds 1, 2 and 3
 every case was met at least twice. A copy of the testbench whose model sets no
 bit for a count removed in its landing cycle fails seed 1 at its two soft
 resets with offset 0, where IRQ_STATUS reads ``0x410`` against the ``0x400``
-of that model and ``irq`` is high. No test places ``rst_n`` next to a landing,
-so the landing-cycle rule of ``rst_n`` is in the model but has not been hit.
+of that model and ``irq`` is high.
+
+``chip_irq_tm`` places the same fifteen edges next to a TM_ERRORS landing, two
+rounds on seed 1. Each chosen event carries a stray header 45 cycles after its
+grid point, naming the opposite slot outside its window, so TM_ERRORS takes
+the count 4 cycles later and DISCARDED counts the header and its trailer. The
+soft reset holds instance 4, which leaves the chip counters alone, so bit 8
+must be set at all three offsets. Every read edge is followed three cycles
+later by a read of TM_ERRORS, and the total is checked after the drain, so a
+count that is lost or taken twice shows in a read or in the total. Every case
+was met at least twice on seed 1.
+
+``chip_irq_rst`` places ``rst_n`` next to a FLAGGED landing ``L`` of a flagged
+event and next to a TM_ERRORS landing of a stray header, with every IRQ bit
+unmasked. The offset of a fall is its first low cycle ``R`` less ``L``, and
+that of a rise its first high cycle ``Y`` less ``L``. The instance counters
+read zero from ``R + 2`` and the chip counters from ``R + 1``, so the bit
+follows from where that first zero cycle falls:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Counter
+     - Offsets
+     - Bit at each offset
+   * - Fall
+     - FLAGGED
+     - -3, -2, -1, 0, +1
+     - Not set, set (removed in its landing cycle), set, set, set
+   * - Rise, 2 or 3 cycles low
+     - FLAGGED
+     - -1
+     - Not set
+   * - Fall
+     - TM_ERRORS
+     - -2, -1, 0, +1
+     - Not set, set (removed in its landing cycle), set, set
+   * - Rise, 2 cycles low
+     - TM_ERRORS
+     - -1, 0, +1
+     - Not set (the header was in flight at the reset), not set, set
+       (removed in its landing cycle)
+   * - Rise, 1 cycle low (``chip_irq_rst_short``)
+     - TM_ERRORS
+     - -1, 0, +1
+     - Not set (in flight, due after the release), set (removed in its
+       landing cycle), set
+
+A release never falls in cycles 1 to 7 of a header window, because the later
+headers of an event whose earliest header the reset removed name an unlocked
+slot, and the chip model does not follow them. All lanes share their grid
+phase modulo 10, and a FLAGGED landing lies in cycle 1 of the next lane's
+window, so a rise next to it is placed one cycle before only. After each
+pulse the test reads IRQ_STATUS, TM_ERRORS, ORDER_ERRORS and the FLAGGED of
+the flagged instance, and the ``irq`` pin is judged in every cycle. The chip
+model judges a chip count by the cycle of what it counts (a header, a
+discarded word or an output beat), so a count whose source came before the
+reset is lost even when it would land after a short reset has ended.
+``chip_irq_rst_short`` fails and is listed in ``dv/known_failures.txt``. Its
+bit 8 and TM_ERRORS follow the table, but after each one-cycle ``rst_n``
+ORDER_ERRORS reads 4 or 5 (expected 0) on seed 1, because the instances are
+in reset one cycle after the collector and the collector sees their beats as
+streams that start without a beat 0.
+
+``chip_order_errors`` raises ORDER_ERRORS. No stimulus at the chip ports can
+do it, because an instance takes its event id and output timing from the
+distributor, so the test forces the outputs of the lane 2 instance in front
+of the collector (``cand_tvalid`` and ``cand_tuser`` inside ``brm_top``) for
+one cycle, which stands for a faulty instance. Beat 0 of an event is due to
+leave in cycle ``D``, and an instance beat ``b`` reaches the collector in
+cycle ``D + b - 2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault at the instance outputs
+     - Output of the event
+     - SUBSTITUTED from
+     - ORDER_ERRORS from
+   * - No stream valid on beat 0, every stream from beat 1 on (output one
+       cycle late)
+     - Substituted
+     - ``D + 1``
+     - ``D + 2``
+   * - Stream 3 shows the next id of the lane on beat 0
+     - Substituted
+     - ``D + 1``
+     - ``D + 1``
+   * - Stream 3 shows the next id on beat 17
+     - Stream 3 null from beat 17, TUSER of the event plus bits 32 and 38
+     - ``D + 18``
+     - ``D + 18``
+   * - No stream valid on beat 10
+     - Every stream null from beat 10
+     - ``D + 11``
+     - ``D + 12``
+
+Each fault runs twice. IRQ_STATUS and ORDER_ERRORS are read around every
+landing, one of them in the landing cycle or the cycle before, and the totals
+of both counters are checked after the drain.
 
 Coverage
 --------
