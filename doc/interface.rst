@@ -514,7 +514,11 @@ from beat 0 or cut short. ORDER_ERRORS counts in three cases:
   forwarded is valid with another id. This counts once per event, however
   many streams or beats show a wrong id.
 - When a stream of the lane becomes valid after a cycle in which no stream of
-  the lane was valid, in any cycle but that of a beat 0.
+  the lane was valid, in any cycle but that of a beat 0. The first cycle
+  after ``rst_n`` counts as valid here, because the instances leave reset a
+  cycle after the collector. The beat that an instance sends in that cycle
+  after a one-cycle ``rst_n`` belongs to an event in flight and is no order
+  error.
 
 A stream that stops is not an order error, because a reset of the instance
 stops it the same way. For example, an instance that starts its output one

@@ -84,6 +84,7 @@ module brm_tm_collect_lane #(
   reg                         due_reg;
   reg  [            ID_W-1:0] due_id_reg;
   reg                         any_valid_reg;
+  reg                         settle_reg;
   reg  [            ID_W-1:0] id_reg;
 
   wire                        start = due_reg;
@@ -107,19 +108,25 @@ module brm_tm_collect_lane #(
     id_reg        <= event_id;
   end
 
+  // The instances leave reset one cycle after us, so after a one-cycle rst_n
+  // the last beat they sent before it arrives in our first cycle out of
+  // reset. The lane counts as valid until that beat has passed, so it is no
+  // rise and no order error.
   always @(posedge clk) begin
     if (!rst_n) begin
       cand_valid_reg <= {N_STREAMS{1'b0}};
       match_reg      <= {N_STREAMS{1'b0}};
       same_reg       <= {N_STREAMS{1'b0}};
       due_reg        <= 1'b0;
-      any_valid_reg  <= 1'b0;
+      any_valid_reg  <= 1'b1;
+      settle_reg     <= 1'b1;
     end else begin
       cand_valid_reg <= s_cand_tvalid;
       match_reg      <= in_match;
       same_reg       <= in_same;
       due_reg        <= due_now;
-      any_valid_reg  <= |cand_valid_reg;
+      any_valid_reg  <= settle_reg | (|cand_valid_reg);
+      settle_reg     <= 1'b0;
     end
   end
 

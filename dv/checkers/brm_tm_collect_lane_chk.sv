@@ -156,6 +156,13 @@ module brm_tm_collect_lane_chk (
     in_data_q2 <= in_data_q1;
   end
 
+  // Cycles of rst_n low, one to three cycles ago. The lane counts as valid
+  // in its first cycle out of reset, because the instances leave reset a
+  // cycle later.
+  logic [2:0] reset_q;
+
+  always @(posedge clk) reset_q <= {reset_q[1:0], !rst_n};
+
   // Reference of the per-beat rule. Beat 0 is forwarded on all streams
   // only if all six show the scheduled id, and from then on a stream is
   // forwarded until its first beat that is missing or has another id.
@@ -166,7 +173,7 @@ module brm_tm_collect_lane_chk (
   logic [N_STREAMS-1:0][FLAGS_W-1:0] last_flags;
   logic order_seen;
   wire id_change = head_beat && !first_beat && |(~failed & in_valid_q2 & ~beat_ok);
-  wire rise = (|in_valid_q2) && !(|in_valid_q3);
+  wire rise = (|in_valid_q2) && !(|in_valid_q3) && !reset_q[1] && !reset_q[2];
   wire exp_subst = head_beat && (|null_beat) && (first_beat || failed == '0);
   wire exp_order = first_beat ? ((|in_valid_q2) && !(&beat_ok)) :
       (rise || (id_change && !order_seen));

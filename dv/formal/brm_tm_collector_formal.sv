@@ -100,14 +100,17 @@ module brm_tm_collector_formal #(
     end
   end
 
-  // Previous two instance beats of each stream
+  // Previous instance beat of each stream, and whether the lane was valid
+  // before it. The first cycle out of reset counts as valid, because the
+  // instances leave reset a cycle after the collector.
   localparam int DataW = `BRM_DATA_W;
   localparam int FlagsW = `BRM_FLAGS_W;
   localparam logic [FlagsW-1:0] SubstFlags = FlagsW'((1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST));
 
   logic [Streams-1:0] in_valid;
   logic [Streams-1:0] prev_valid_reg;
-  logic [Streams-1:0] prev2_valid_reg;
+  logic settle_reg;
+  logic prev_any_reg;
   logic [Streams-1:0][31:0] prev_id_reg;
   logic [Streams-1:0][UserW-1:0] prev_user_reg;
   logic [Streams-1:0][DataW-1:0] prev_data_reg;
@@ -116,7 +119,8 @@ module brm_tm_collector_formal #(
 
   always_ff @(posedge clk) begin
     prev_valid_reg  <= rst_n ? in_valid : '0;
-    prev2_valid_reg <= rst_n ? prev_valid_reg : '0;
+    settle_reg      <= !rst_n;
+    prev_any_reg    <= !rst_n || settle_reg || (|prev_valid_reg);
     for (int p = 0; p < Streams; p++) begin
       prev_id_reg[p]   <= cand_tuser[(Lane*Streams+p)*UserW+:32];
       prev_user_reg[p] <= cand_tuser[(Lane*Streams+p)*UserW+:UserW];
@@ -177,7 +181,7 @@ module brm_tm_collector_formal #(
     end
     for (int p = 0; p < Streams; p++)
     null_now[p] = proc && (proc_first ? !(&beat_ok) : (!ok_reg[p] || !beat_ok[p]));
-    rise = (|prev_valid_reg) && !(|prev2_valid_reg);
+    rise = (|prev_valid_reg) && !prev_any_reg;
     id_change = proc && !proc_first && (|(ok_reg & prev_valid_reg & ~beat_ok));
     exp_subst = proc && (|null_now) && (proc_first || (&ok_reg));
     exp_order = proc_first ? ((|prev_valid_reg) && !(&beat_ok)) :
@@ -266,7 +270,7 @@ module brm_tm_collector_formal #(
       end
 
       assert (dut.g_lane[Lane].u_lane.cand_valid_reg == prev_valid_reg);
-      assert (dut.g_lane[Lane].u_lane.any_valid_reg == |prev2_valid_reg);
+      assert (dut.g_lane[Lane].u_lane.any_valid_reg == prev_any_reg);
       assert (dut.g_lane[Lane].u_lane.stream_ok_reg == ok_reg);
       assert (dut.g_lane[Lane].u_lane.order_seen_reg == order_seen_reg);
       for (int p = 0; p < Streams; p++) begin

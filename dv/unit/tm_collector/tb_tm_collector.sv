@@ -454,6 +454,39 @@ module tb_tm_collector;
     run_case(grid(5, 14) + DUE + 60, 0, 0);
   endtask
 
+  // The instances leave reset a cycle after the collector, so after a
+  // one-cycle reset their beats go on for one more cycle. That beat is no
+  // order error.
+  task automatic case_short_reset();
+    int reset_at = grid(0, 6) + DUE + 20;
+    case_name = "one-cycle reset in the middle of an event";
+    clear_case();
+    reset_cycles(0, 4);
+    reset_cycles(reset_at, reset_at);
+    for (int n = 0; n < 14; n++) begin
+      for (int s = 0; s < lanes; s++) begin
+        int cycle = grid(s, n) + 4;
+        if (cycle == reset_at) continue;
+        if (cycle < reset_at) begin
+          int due = cycle - 4 + DUE;
+          if (due < reset_at) begin
+            add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER, 0, reset_at + 1);
+            for (int c = reset_at + 2; c < MAX_CYCLES; c++) begin
+              for (int p = 0; p < streams; p++) inst_valid[c][s*N_STREAMS+p] = 1'b0;
+            end
+          end else begin
+            sched_valid[cycle][s] = 1'b1;
+            sched_id[cycle][s] = 10 + s + 6 * n;
+            sched_offset[cycle][s] = 4;
+          end
+        end else begin
+          add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER);
+        end
+      end
+    end
+    run_case(grid(5, 14) + DUE + 60, 0, 0);
+  endtask
+
   initial begin
     #(WATCHDOG * 10);
     $fatal(1, "watchdog: test did not finish");
@@ -474,6 +507,7 @@ module tb_tm_collector;
     case_id_one_stream();
     case_id_all_streams();
     case_reset();
+    case_short_reset();
     $display("TEST PASSED tm_collector: %0d cases, %0d events, %0d substituted", n_cases, n_events,
              n_subst);
     $finish;
