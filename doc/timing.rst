@@ -100,6 +100,11 @@ s for the whole synthesis and timing of ``brm_trunc_store`` and 955 s for
 twice the measured peak, rounded up to a whole GB. At most ``SYNTH_JOBS``
 units run at a time (two by default), within ``SYNTH_MEMORY_GB`` (8 by
 default) of memory figures. ``SYNTH_TIMEOUT`` overrides every time-out.
+With ``SYNTH_RESUME=1`` a unit whose last result passed is not run again,
+so a run that lost a unit can be completed and rolled up without repeating
+the others. The flow's memory report now and then reads its JSON file before
+Yosys has finished writing it, so a synthesis that fails there is run once
+more.
 
 Results
 ~~~~~~~

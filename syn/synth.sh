@@ -84,6 +84,9 @@ run_unit() {
   local result=$dir/result.txt
   local time_limit=${SYNTH_TIMEOUT:-${limit[$unit]:-1800}}
   local started=$SECONDS
+  if [ "${SYNTH_RESUME:-0}" = 1 ] && grep -q '^PASS' "$result" 2>/dev/null; then
+    return
+  fi
   rm -rf "$dir"
   mkdir -p "$dir"
 
@@ -100,10 +103,18 @@ run_unit() {
   local vars=(UNIT="$module" UNIT_FILES="$(echo $files)" WORK_HOME="$dir"
               VERILOG_TOP_PARAMS="$top_params")
 
-  # Synthesis
-  timeout "$time_limit" make --no-print-directory -C "$FLOW_HOME" \
-    DESIGN_CONFIG="$root/syn/config.mk" "${vars[@]}" synth > "$dir/flow.log" 2>&1
-  local status=$?
+  # Synthesis. The flow's memory report now and then reads its JSON file
+  # before Yosys has written all of it, so a run that fails there is repeated
+  # once.
+  local attempt status
+  for attempt in 1 2; do
+    timeout "$time_limit" make --no-print-directory -C "$FLOW_HOME" \
+      DESIGN_CONFIG="$root/syn/config.mk" "${vars[@]}" synth > "$dir/flow.log" 2>&1
+    status=$?
+    [ $status -ne 0 ] && grep -q 'mem_dump.py' "$dir/flow.log" && grep -q JSONDecodeError "$dir/flow.log" || break
+    mv "$dir/flow.log" "$dir/flow.$attempt.log"
+    rm -rf "$dir/results" "$dir/logs" "$dir/objects" "$dir/reports"
+  done
   local netlist=$dir/results/asap7/$module/base/1_2_yosys.v
   if [ $status -ne 0 ] || [ ! -s "$netlist" ]; then
     local reason="synthesis failed"
