@@ -565,11 +565,10 @@ the flagged instance, and the ``irq`` pin is judged in every cycle. The chip
 model judges a chip count by the cycle of what it counts (a header, a
 discarded word or an output beat), so a count whose source came before the
 reset is lost even when it would land after a short reset has ended.
-``chip_irq_rst_short`` fails and is listed in ``dv/known_failures.txt``. Its
-bit 8 and TM_ERRORS follow the table, but after each one-cycle ``rst_n``
-ORDER_ERRORS reads 4 or 5 (expected 0) on seed 1, because the instances are
-in reset one cycle after the collector and the collector sees their beats as
-streams that start without a beat 0.
+After each one-cycle ``rst_n`` of ``chip_irq_rst_short`` ORDER_ERRORS must
+stay at zero, although the instances are in reset one cycle after the
+collector and their last beat reaches it in its first cycle out of reset.
+The ``tm_collector`` unit test has the same case at unit level.
 
 ``chip_order_errors`` raises ORDER_ERRORS. No stimulus at the chip ports can
 do it, because an instance takes its event id and output timing from the

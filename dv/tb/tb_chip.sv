@@ -2035,8 +2035,10 @@ module tb_chip;
     names = '{"IRQ_STATUS reads", "W1C writes", "SOFT_RESET sets", "s_apb_presetn falls", "s_apb_presetn rises"};
     line = (edge_source == EdgeOnTmErrors) ? "interrupt edges at -1/0/+1 cycles from a TM_ERRORS landing:" :
         "interrupt edges at -1/0/+1 cycles from a landing:";
-    foreach (names[k]) line = {line, $sformatf(" %s %0d/%0d/%0d%s", names[k], hits[k][0], hits[k][1], hits[k][2],
-                                                (k < EdgeKinds - 1) ? "," : "")};
+    foreach (names[k]) begin
+      line = {line, $sformatf(" %s %0d/%0d/%0d", names[k], hits[k][0], hits[k][1], hits[k][2])};
+      if (k < EdgeKinds - 1) line = {line, ","};
+    end
     $display("%s", line);
     if (!edge_cases_required) return;
     foreach (hits[k, d])
