@@ -179,8 +179,12 @@ EOF
 }
 
 # Results of an earlier run must not stand in for a unit that this run does
-# not reach, so every result is cleared before the first unit starts.
+# not reach, so every result is cleared before the first unit starts, unless
+# the run resumes and keeps those that passed.
 for unit in "${units[@]}"; do
+  if [ "${SYNTH_RESUME:-0}" = 1 ] && grep -q '^PASS' "$build/$unit/result.txt" 2>/dev/null; then
+    continue
+  fi
   rm -f "$build/$unit/result.txt"
 done
 
