@@ -314,9 +314,12 @@ Time multiplexing
        ``chip_spy_reset``
      - ``c_tm_error``, ``c_tm_discard``
    * - Collector returns events in order at fixed latency, substitutes
-       missing events and cuts short a stream that stops or changes its id
+       missing events and cuts short a stream that stops or changes its id.
+       The instances' last beat after a one-cycle ``rst_n`` is no order
+       error.
      - ``tm_collector``
      - ``chip_order_errors`` hits all but ``c_collector_reset_in_output``.
+       ``chip_irq_rst_short`` checks the one-cycle ``rst_n``.
        ``chip_soft_window``, ``chip_soft_output``, ``chip_reset_first``,
        ``chip_spy_reset`` and ``chip_soft_apb_reset`` hit all but
        ``c_collector_order_error`` and ``c_collector_id_change``.

@@ -134,10 +134,10 @@ laid out on.
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded, each shown to fail on a deliberate test bug (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
-| Mutants killed | 30 drawn | 72 rows in the table (ids 1 to 70 and 79 to 86, six retired because their lines are gone). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent by `dv/mutants/equiv.sh`. Of the 4 rows on `brm_instance` and `brm_top`, 85 and 86 killed (`chip_reset`), 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`), and 83 survives `inst_errors` (known issues). | `make mutants`, `make mutants-top` |
+| Mutants killed | 30 drawn | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 35 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on the RTL before the registered reset and strobe copies, the size parameters of `brm_pf_builder` (its default size is unchanged) and the collector's count of cut events. `brm_trunc_store` (896.1 ps) and the three `brm_region_out` rows were synthesized again on this tree | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,766,673 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. The target failed on an OpenSTA crash, so the regionizer and chip-level slacks of this tree are missing (Timing and layout, Full-size synthesis). | `make synth-full` |
-| Gate-level test of the netlist | one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event (Timing and layout, Gate-level results). `make gate-units` fails on this tree's merged top netlist (see known issues); the `tm_distributor` and `tm_collector` unit tests passed on their netlists of an earlier tree. | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Gate-level test of the netlist | one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event (Timing and layout, Gate-level results). The `tm_collector` and `tm_distributor` unit tests pass on their netlists from the `top` part of `make synth-full` (GATE_COLLECTOR_CELLS and 102,090 cells). | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on all four benches, with 3,981 control bits of the instance units, 21 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have not finished detailed routing (see known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 16.2 minutes and 76.8 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
@@ -207,8 +207,7 @@ hangs the block.
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (Timing and layout, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
-| Mutant row 83 survives, and the top-level rows run outside CI | Row 83 gives the first muon link the object limit of the other links. `inst_errors` sends one object too many on a random link, which does not hit that link in its 400 events, and no test yet sends a full-size event on the first muon link. Rows 83 to 86 each need an instance or chip build, so `make mutants-top` runs them outside CI. |
-| `make gate-units` fails on the merged top netlist | Verilator stops at a line of more than 40,000 preprocessor tokens in the netlist of the `top` part. The unit tests passed on the netlists of an earlier tree. |
+| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. |
 | `make synth` did not complete its roll-up | The roll-up of this tree's run reported `brm_pu_weight` incomplete and the target failed; the per-unit rows in `doc/timing.rst` are from earlier runs unless marked. |
 | `.ci/run` takes more than half an hour on two cores | The last two-core run was made on an earlier tree, before the longer `chip_soft_apb_reset` runs, and took more than twice the half hour. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
@@ -220,4 +219,4 @@ hangs the block.
 | Area | `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers. The ingress queues hold about 64,000 flops per instance, because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` after synthesis (Timing and layout, Worst paths), but `brm_region_out` has not been laid out at full size. |
 | A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count. A swap of the two lowest pT bits of the first muon at the muon store therefore passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon` on the regionizer netlist of the tree before the store's bundle register (Timing and layout, Gate-level results). Other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
-| The chip testbench checks the reset landing rule of IRQ_STATUS for soft resets only | Its model sets a bit for a count that `rst_n` removes in its landing cycle, as the interface states, but no chip test places `rst_n` next to a landing count. No chip test raises ORDER_ERRORS (bit 9), and TM_ERRORS (bit 8) is never set next to a read, a soft reset or an `s_apb_presetn` edge. |
+| Interrupt edges are placed next to landings in part | `chip_irq_rst` places `rst_n` edges next to FLAGGED and TM_ERRORS landings, but a release next to a FLAGGED landing only one cycle before it, because a release inside a header window leaves headers that the chip model does not follow. DISCARDED after `rst_n` is not modelled. ORDER_ERRORS can only be raised by forcing instance outputs inside `brm_top` (`chip_order_errors`), since no stimulus at the chip ports makes an instance send out of order. |
