@@ -808,15 +808,16 @@ each of its three reports.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The two ``inst_random`` rows ran on netlists from this tree's ``make
-synth-full``. The unit tests of the chip-level units ran on the netlists of
-the ``top`` part of the design before the register copies, because ``make
-gate-units`` stops in Verilator on this tree's merged top netlist. The four
-Icarus rows come from one run of ``make xstart`` on the netlists of an earlier
-tree, before the flops on the regionizer boundary and the store's bundle
-register. Its ``chip_units`` bench ran on the flat netlists of ``make synth``
-for its three units (``syn/synth.sh brm_tm_distributor brm_tm_collector
-brm_csr``), joined into one file and passed as ``CHIP_NETLIST``. The
+The two ``inst_random`` rows ran on netlists from the instance and
+regionizer parts of ``make synth-full`` on the tree before the collector
+lanes, whose instance RTL is that of this tree. The unit tests of the
+chip-level units and the ``chip_units`` start from X ran on this tree's
+netlist of the ``top`` part (``syn/synth_full.sh top``), passed as
+``CHIP_NETLIST``. The distributor's run used the ``top`` part of the tree
+just before the collector's one-cycle reset fix, whose distributor RTL is
+that of this tree. The other three Icarus rows come from one run of ``make
+xstart`` on the netlists of an earlier tree, before the flops on the
+regionizer boundary and the store's bundle register. The
 ``inst_muon`` row ran on the regionizer netlist of the tree of commit 83265a1,
 before the store's bundle register, and has not been run on this tree's
 netlist. Build and run figures are wall time and, where the row gives it, the
@@ -831,17 +832,17 @@ peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
      - Result
      - Build, run
    * - ``tm_collector`` unit test (``make gate-units``)
-     - ``brm_tm_collector``, 32,080 cells
-     - pass, 3 cases, 216 events, 3 substituted
-     - 195 s and 965 MB, 1 s
+     - ``brm_tm_collector`` with its six lanes, 33,588 cells
+     - pass, 7 cases, 385 events, 21 substituted
+     - 61 s and 493 MB, 1 s
    * - ``tm_distributor`` unit test (``make gate-units``)
-     - ``brm_tm_distributor``, 100,928 cells
-     - pass, 8 cases, 436 event starts, 99,043 steered words
-     - 881 s and 2,205 MB, 1 s
-   * - ``chip_units`` reset from X
-     - distributor, collector and CSR, 122,071 cells
+     - ``brm_tm_distributor``, 102,090 cells
+     - pass, 9 cases, 436 event starts, 99,554 steered words
+     - 394 s and 2,085 MB, 1 s
+   * - ``chip_units`` reset from X (``make xstart``)
+     - distributor, collector and CSR from the ``top`` part
      - pass, 865 control bits known
-     - 32 s and 1,453 MB, 30 s and 500 MB
+     - 16 s and 1,444 MB, 18 s and 534 MB
    * - ``inst_units`` reset from X
      - both receivers, event sequencer, spy and instance registers, 133,839
        cells
