@@ -1047,12 +1047,16 @@ Note that the maximum delays also count from the leaf. An input therefore
 gets no insertion delay as free setup time, and an output gets it back,
 which is what the chip gives.
 
-Units above 40,000 cells
+Units not laid out whole
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The units above 40,000 cells after synthesis are not placed whole. They are
 covered unit by unit through the modules they are built from, or at a
-reduced size through a parameter set of their own:
+reduced size through a parameter set of their own. ``brm_tm_collector`` is
+smaller (33,588 cells), but its 8,430 port bits set a die whose detailed
+router does not fit in the memory of our build machine, at 9% (over 24 GB in
+its first pass) and at 30% (growing by about 2.2 GB a minute), so it is
+covered by its lane (1,411 port bits) like the larger units:
 
 .. list-table::
    :header-rows: 1
@@ -1074,6 +1078,8 @@ reduced size through a parameter set of their own:
      - ``brm_counter``
    * - ``brm_tm_distributor``
      - ``brm_tm_lane``, ``brm_tm_slot``, ``brm_tm_pulses``
+   * - ``brm_tm_collector``
+     - ``brm_tm_collect_lane``, ``brm_tm_pulses``
    * - ``brm_pf_builder``
      - ``brm_pf_builder.small`` (4 tracks and 4 clusters)
    * - ``brm_spy``
@@ -1187,19 +1193,8 @@ core around them. The utilization must be lower than the density.
        need 1,368 µm of die perimeter, which allows at most 3%. Spread two
        tracks apart, half of each edge goes on M6 or M7, whose 64 nm pitch
        sets 228.1 µm of core edge for 1,782 pins, and the core at 7% is
-       60,967 µm². That is close to the core of ``brm_tm_collector`` at 9%,
-       whose detailed router did not fit in memory. One track apart the same
+       60,967 µm², where a detailed router does not fit in memory. One track apart the same
        pins need 114.0 µm of core edge, which allows about 33%.
-   * - ``brm_tm_collector``
-     - 30%
-     - spread
-     - 0.60
-     - 5400
-     - 8,430 port bits, from the 36 candidate streams in and out. At 9% with
-       pins from the placer the core is 68,620 µm², and the detailed router
-       passed 24 GB in its first pass with four threads and grew by about
-       1.3 GB a minute with one. Spread two tracks apart, the pins need
-       134.9 µm of core edge, which allows about 34%.
    * - ``brm_trunc_store``
      - 20%
      - spread
@@ -1453,6 +1448,15 @@ since its run.
      - 7,191
      - 0
      - pass
+   * - ``brm_tm_collect_lane``
+     - 6,565
+     - 2584.8
+     - 45%
+     - 1311.4 / 1697.9
+     - 13.1 / 19.8
+     - 7,204
+     - 0
+     - pass
    * - ``brm_pu_lane``
      - 6,598
      - 2016.1
@@ -1544,15 +1548,6 @@ since its run.
      - 0
      - pass
    * - ``brm_pipe_load``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - detailed routing not finished
-   * - ``brm_tm_collector``
      - –
      - –
      - –

@@ -149,7 +149,9 @@ covered through their sub-units or at reduced size: `brm_region_out` by its
 `brm_pu_weight` by `brm_pu_lane`, `brm_pu_sum`, `brm_pu_back` and
 `brm_pu_normalize`, `brm_sorter` by `brm_sort_layer`, `brm_inst_regs` by
 `brm_counter`, `brm_tm_distributor` by `brm_tm_lane`, `brm_tm_slot` and
-`brm_tm_pulses`, `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
+`brm_tm_pulses`, `brm_tm_collector` (whose ports set a die too large for
+the detailed router) by `brm_tm_collect_lane` and `brm_tm_pulses`,
+`brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
 4 clusters), and `brm_spy` by `brm_spy.small` (5 links on two macros).
 `brm_strobe_copy.pipe`, the widest strobe copy, stands for the others.
 
@@ -179,6 +181,7 @@ only in comments, local names and the declaration of a function as automatic
 | `brm_event_seq` | 2,856 | 1034.1 | 42% | 1006.3 / 1288.9 | 45.5 / 32.0 | 2,964 | 0 | pass |
 | `brm_concentrator` | 4,860 | 2587.5 | 22% | 115.1 / 859.6 | 72.4 / 36.5 | 5,568 | 0 | pass |
 | `brm_pu_sum` | 6,063 | 1899.0 | 45% | 1562.3 / 1795.6 | 66.4 / 36.0 | 7,191 | 0 | pass |
+| `brm_tm_collect_lane` | 6,565 | 2584.8 | 45% | 1311.4 / 1697.9 | 13.1 / 19.8 | 7,204 | 0 | pass |
 | `brm_pu_lane` | 6,598 | 2016.1 | 40% | 699.3 / 1398.8 | 62.9 / 35.4 | 6,681 | 0 | pass |
 | `brm_region_out.mu` | 7,408 | 2777.7 | 41% | 1030.2 / 1295.2 | 52.5 / 29.4 | 7,458 | 0 | pass |
 | `brm_sort_layer` | 10,569 | 5251.6 | 18% | 685.5 / 1133.5 | 131.9 / 63.0 | 12,233 | 0 | pass |
@@ -190,7 +193,6 @@ only in comments, local names and the declaration of a function as automatic
 | `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
 | `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
 | `brm_pipe_load` | – | – | – | – | – | – | – | detailed routing not finished |
-| `brm_tm_collector` | – | – | – | – | – | – | – | detailed routing not finished |
 | `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass (before the store's bundle register) |
 | `brm_trunc_store` | 35,337 | 24481.3 | 21% | 202.8 / 1311.9 | 18.0 / 18.4 | 35,319 | 0 | pass |
 
