@@ -1259,10 +1259,12 @@ signal nets that have a wire.
 
 Detailed routing that stops for time or memory can be resumed from the global
 routing result of the same build, with the same RTL, list and flow. The router
-is deterministic, so its passes repeat those of the stopped run. The unit is
-then signed off with the command that ``syn/pnr.sh`` uses (the flow's ``run``
-target with ``syn/signoff.tcl``), and ``syn/pnr.sh --report`` prints its row
-like any other. The rows of ``brm_tm_lane``, ``brm_pf_builder.small``,
+is deterministic, so its passes repeat those of the stopped run.
+``PNR_STAGE=grt syn/pnr.sh UNIT`` stops a unit after global routing, and
+``PNR_RESUME=1 syn/pnr.sh UNIT`` keeps its build folder and goes on from the
+last stage that finished there, through sign-off. We use the pair to hold a
+large detailed router until the machine has room for it. ``syn/pnr.sh
+--report`` prints the row of a resumed unit like any other. The rows of ``brm_tm_lane``, ``brm_pf_builder.small``,
 ``brm_pu_back``, ``brm_region_out.clu`` and ``brm_region_out.mu`` come from
 detailed routing resumed in this way, so the whole flow of these units has not
 been shown to finish within its limit in one run. ``brm_sort_layer`` and
