@@ -109,17 +109,11 @@ more.
 Results
 ~~~~~~~
 
-The table comes from one full run of ``make synth``, in which every unit
-finished with no negative slack and the roll-up was complete. That run was
-made on the RTL before the registered reset and strobe copies, the size
-parameters of ``brm_pf_builder`` (its default size is unchanged) and the
-collector's count of cut events. ``brm_spy`` and ``brm_pipe_load`` were
-synthesized again alone after their last change, and their rows carry those
-figures, and so were ``brm_trunc_store`` and the three ``brm_region_out``
-rows after the store gained its bundle register.
-``brm_tm_collector`` has changed since and has not been run again.
-The reset and strobe copies and ``brm_pf_builder.small`` were not part of
-the run. Slack is the worst setup slack at the slow corner.
+The table comes from one full run of ``make synth`` on this tree, with
+``SYNTH_JOBS=2`` and ``SYNTH_TIMEOUT=7200``, beside a layout run and at a
+load of about 7 to 12 on eight cores. All 45 units passed with no negative
+slack, and the roll-up was complete. Slack is the worst setup slack at the
+slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -141,9 +135,37 @@ the run. Slack is the worst setup slack at the slow corner.
      - 1705.4
      - ``beat_data_reg[55]`` to ``m_err_crc``
    * - ``brm_event_seq``
-     - 2,929
-     - 1615.9
-     - ``s_evt_offset[2]`` to ``ctx_epoch_reg[3]``
+     - 2,721
+     - 1129.8
+     - ``rpt_overrun[3]`` to ``ev_overrun``
+   * - ``brm_reset_copy``
+     - 1
+     - 1892.4
+     - ``m_rst_n`` flop to port
+   * - ``brm_strobe_copy``
+     - 2
+     - 1892.4
+     - ``m_data`` flop to port
+   * - ``brm_strobe_copy.region``
+     - 4
+     - 1892.4
+     - ``m_data[0]`` flop to port
+   * - ``brm_strobe_copy.vtx``
+     - 6
+     - 1892.4
+     - ``m_data[0]`` flop to port
+   * - ``brm_strobe_copy.rx``
+     - 8
+     - 1892.4
+     - ``m_data[0]`` flop to port
+   * - ``brm_strobe_copy.regs``
+     - 143
+     - 1892.4
+     - ``m_data[0]`` flop to port
+   * - ``brm_strobe_copy.pipe``
+     - 147
+     - 1892.4
+     - ``m_data[0]`` flop to port
    * - ``brm_region_filter``
      - 212
      - 1044.2
@@ -181,9 +203,9 @@ the run. Slack is the worst setup slack at the slow corner.
      - 1110.5
      - ``s_close`` to ``m_overrun_next``
    * - ``brm_pipe_load``
-     - 30,282
+     - 30,096
      - 1665.7
-     - ``in_slot[1]`` to ``trk_bank_reg[1315]``
+     - ``in_slot[1]`` to ``trk_bank_reg[1306]``
    * - ``brm_link_lane``
      - 1,763
      - 1466.1
@@ -200,6 +222,10 @@ the run. Slack is the worst setup slack at the slow corner.
      - 63,697
      - 813.5
      - ``in_tok[5]`` to ``min_prod_reg[2][42]``
+   * - ``brm_pf_builder.small``
+     - 11,880
+     - 959.4
+     - ``in_tok[5]`` to ``max_prod_reg[3][20]``
    * - ``brm_pu_weight``
      - 194,656
      - 510.4
@@ -237,14 +263,17 @@ the run. Slack is the worst setup slack at the slow corner.
      - 1686.7
      - ``add`` to ``count[23]``
    * - ``brm_inst_regs``
-     - 61,415
-     - 1259.1
-     - ``ev_link_valid`` to
-       ``g_link[11].g_kind[2].u_count.count[10]``
+     - 61,027
+     - 1255.0
+     - ``ev_link_valid`` to ``g_link[5].g_kind[0].u_count.count[18]``
    * - ``brm_spy``
-     - 64,068
-     - 871.3
-     - ``s_evt_offset`` to ``m_axis_obj_tdata``
+     - 63,857
+     - 935.6
+     - ``s_evt_offset[1]`` to ``m_axis_obj_tdata[1000]``
+   * - ``brm_spy.small``
+     - 15,269
+     - 1002.3
+     - ``s_evt_offset[1]`` to ``m_axis_obj_tdata[100]``
    * - ``brm_tm_pulses``
      - 110
      - 1553.8
@@ -258,28 +287,33 @@ the run. Slack is the worst setup slack at the slow corner.
      - 1208.4
      - ``s_request[1]`` to ``m_grant[5]``
    * - ``brm_tm_distributor``
-     - 87,646
-     - 1525.7
-     - ``g_slot[4].u_slot.count_reg[3]`` to
-       ``u_tm_error_pulses.pending_reg[0]``
+     - 87,509
+     - 1564.6
+     - ``g_slot[0].u_slot.count_reg[4]`` to
+       ``u_tm_error_pulses.pending_reg[2]``
+   * - ``brm_tm_collect_lane``
+     - 5,546
+     - 1492.3
+     - ``due_reg`` to ``m_subst``
    * - ``brm_tm_collector``
-     - 31,765
-     - 1654.3
-     - ``s_sched_offset[3]`` to ``g_lane[1].fifo_due_reg[0][6]``
+     - 32,840
+     - 1651.1
+     - ``s_sched_offset[9]`` to ``g_lane[3].u_lane.fifo_due_reg[0][6]``
    * - ``brm_csr``
      - 1,594
      - 1524.7
      - ``ev_order_error`` to ``u_order_errors.count[28]``
 
 The worst slack is 314.6 ps on ``brm_concentrator``, from port to port, and
-no unit has a path under 200 ps. The largest peak memory was 0.83 GB
-(``brm_pu_weight``).
+no unit has a path under 200 ps. The script does not print peak memory.
+The largest peak we measured, in an earlier run on an older tree, was
+0.83 GB (``brm_pu_weight``).
 
-The roll-up comes to 4,715,990 cells per instance, and the distributor,
-collector and CSR block add 121,005 at chip level, so the chip is
-6 x 4,715,990 + 121,005 = 28,416,945 cells. The three ``brm_region_out``
-variants are the largest share, at 1,612,098 cells (34% of an instance),
-followed by the weight engines at 1,167,936 cells (25%). The 18
+The roll-up comes to 4,792,408 cells per instance, and the distributor,
+collector and CSR block add 121,943 at chip level, so the chip is
+6 x 4,792,408 + 121,943 = 28,876,391 cells. The three ``brm_region_out``
+variants are the largest share, at 1,688,922 cells (35% of an instance),
+followed by the weight engines at 1,167,936 cells (24%). The 18
 ``brm_ingress`` copies are counted with the defaults of link 0.
 
 These are pre-placement figures. Nets have pin load only and clocks are
@@ -289,6 +323,10 @@ above 40,000 cells are laid out through their parts or at a reduced size
 
 Worst paths
 ~~~~~~~~~~~
+
+The slack of each unit below is from the run above. The slacks of other
+paths and endpoints inside a unit were read from the reports of an earlier
+run and have not been read again.
 
 ``brm_concentrator`` (314.6 ps) has a path from input to output with no flop
 on it. The crosspoint head flags ``s_head_valid`` go through ``eligible``,
@@ -323,7 +361,7 @@ group select and the first two layers.
 the CRC update (``crc_base``, ``crc32_word`` over the 64-bit beat) and
 ``crc_next`` to ``crc_reg``.
 
-``brm_spy`` (871.3 ps) has a path from ``s_evt_offset`` to
+``brm_spy`` (935.6 ps) has a path from ``s_evt_offset`` to
 ``m_axis_obj_tdata`` with no flop on it, so it is timed against both port
 budgets.
 
@@ -405,8 +443,9 @@ containers are counted too. Each macro counts as one cell. The per-module
 counts are in ``build/synth_full/cells.txt``.
 
 On this tree the chip has 29,766,673 cells and one instance 4,938,537, of
-which 586,967 are flops. That is more than the roll-up of ``make synth``. On
-the design before the register copies, where the chip came to 29,120,730
+which 586,967 are flops. That is 146,129 cells (3.0%) per instance more than
+the roll-up of ``make synth`` on this tree (see Results).
+On the design before the register copies, where the chip came to 29,120,730
 cells and one instance to 4,831,021, the difference was about 2.5%, most of it
 in the weight engines (83,616 more cells per instance) and the linkers (14,070
 more). Their lanes and trees are modules of their own here, so logic is not
