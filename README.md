@@ -116,11 +116,9 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 
 ## Measured results
 
-This tree is the candidate for release 1.0, which is not yet declared (see the
-known issues). Every figure was measured on it unless its row says otherwise.
-`make xstart` and `make gate-units` were measured before the truncating store
-gained its bundle register. The layout table says which tree each unit was
-laid out on.
+This tree is release 1.0. Every figure was measured on it unless its row
+says otherwise, and the layout table says which tree each unit was laid out
+on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
