@@ -1318,9 +1318,12 @@ The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_trunc_store`` and
-``brm_region_out.mu`` were laid out on this tree. ``brm_region_out.clu`` was
-laid out before the store gained its bundle register, so its row is that of
-the earlier store. The RTL of every other unit that passes has changed only
+``brm_region_out.mu``, ``brm_tm_collect_lane`` and ``brm_pipe_load`` were
+laid out on this tree. ``brm_region_out.clu`` was laid out before the store
+gained its bundle register, so its row is that of the earlier store. Its run
+on this tree was killed by the kernel at 11.6 GB, 70 minutes into detailed
+routing, when a testbench build took the rest of the memory, and the load
+stage then held the machine. The RTL of every other unit that passes has changed only
 in comments, local names and the declaration of a function as automatic
 since its run.
 
@@ -1589,14 +1592,14 @@ since its run.
      - 0
      - pass
    * - ``brm_pipe_load``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - detailed routing not finished
+     - 38,403
+     - 16971.6
+     - 30%
+     - 605.6 / 1249.4
+     - 77.1 / 34.4
+     - 44,648
+     - 0
+     - pass
    * - ``brm_region_out.clu``
      - 30,758
      - 10986.0
@@ -1619,58 +1622,15 @@ since its run.
 ``brm_trunc_store`` passes on this tree at its listed settings, in one run of
 141 minutes within its 10,800 s (see Worst path of the truncating store).
 
-``brm_pipe_load`` and ``brm_tm_collector`` have not finished detailed
-routing. The table gives their runs at the settings of the list and at a lower
-utilization (7% with spread pins for the load stage, 9% with pins from the
-placer for the collector). Every run reached global routing without overflow,
-and the figures are on global-routing parasitics at the slow corner.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Settings
-     - Core area (µm²)
-     - Routing resources used
-     - Setup (ps)
-     - Detailed routing
-   * - ``brm_pipe_load``
-     - 7%, spread
-     - 60,967
-     - 26.5% (33.5% of M2)
-     - +408.8
-     - stopped as it started, because its core is that of the collector at
-       9%
-   * - ``brm_pipe_load``
-     - 25%, tight
-     - 17,084
-     - 52.4% (66.3% of M6, 63.1% of M4)
-     - +764.2
-     - stopped for time as its second pass started, after a first pass of
-       30 minutes that left 18,332 violations, at 15.2 GB
-   * - ``brm_tm_collector``
-     - 9%, placer
-     - 68,620
-     - 12.1% (24.3% of M2)
-     - +1194.6
-     - killed by the kernel at 24.4 GB in its first pass with four threads,
-       and stopped when it grew by 1.3 GB a minute with one
-   * - ``brm_tm_collector``
-     - 30%, spread
-     - 20,570
-     - 40.3% (49.2% of M3)
-     - +1344.5
-     - stopped at 10% of its first pass at 9.4 GB, growing by about 2.2 GB
-       a minute with two threads
-
-Only one detailed router of 11 to 18 GB fits the 24 GB of our build machine at
-a time, and the router of ``brm_trunc_store`` held it for most of the time
-that these runs had. The first pass of the load stage at 25% left about as
-many violations as that of ``brm_trunc_store``, which then converged in five
-more passes, but its later passes were not run. The collector's router grows
-faster than any other of the list in its first pass, on either die, so a
-smaller die alone does not bring it within the machine. The flow up to global
-routing took 98 and 73 minutes for the two load-stage runs.
+``brm_pipe_load`` passes on this tree at its listed settings. We stopped it
+after global routing, which took 114 minutes beside other work, and resumed
+it when no other large job was running. Its detailed router took 84 minutes
+with four threads, in eight passes (18,050, 3,964, 3,096, 441, 55, 1, 1 and 0
+violations), and peaked at 19.2 GB. Global routing left +641.2 ps of setup
+slack at the slow corner. Only one detailed router of this size fits the
+24 GB of our build machine, so the load stage must be laid out with nothing
+else of more than a few GB beside it. At 7% with spread pins its core is
+60,967 µm², and its detailed router does not start within the machine.
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow

@@ -137,7 +137,7 @@ on.
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,766,673 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. The target failed on an OpenSTA crash, so the regionizer and chip-level slacks of this tree are missing (Timing and layout, Full-size synthesis). | `make synth-full` |
 | Gate-level test of the netlist | one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event (Timing and layout, Gate-level results). The `tm_collector` and `tm_distributor` unit tests pass on their netlists from the `top` part of `make synth-full` (33,588 and 102,090 cells). | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on all four benches, with 3,981 control bits of the instance units, 21 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known. The chip-level bench ran on this tree, the other three on an earlier tree (Timing and layout, Gate-level results). | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 29 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_pipe_load` and `brm_tm_collector` have not finished detailed routing (see known issues). | `make pnr` |
+| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 31 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_region_out.clu` was laid out on an earlier tree (known issues). | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 16.2 minutes and 76.8 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -154,9 +154,9 @@ the detailed router) by `brm_tm_collect_lane` and `brm_tm_pulses`,
 `brm_strobe_copy.pipe`, the widest strobe copy, stands for the others.
 
 Setup and hold below are the worst slack at the slow (WC) and fast (BC)
-corner on extracted parasitics. `brm_trunc_store` and `brm_region_out.mu`
-were laid out on this tree, and `brm_region_out.clu` before the store gained
-its bundle register. The RTL of every other unit has changed since its layout
+corner on extracted parasitics. `brm_trunc_store`, `brm_region_out.mu`,
+`brm_tm_collect_lane` and `brm_pipe_load` were laid out on this tree, and
+`brm_region_out.clu` before the store gained its bundle register. The RTL of every other unit has changed since its layout
 only in comments, local names and the declaration of a function as automatic
 (Timing and layout, Results).
 
@@ -190,20 +190,19 @@ only in comments, local names and the declaration of a function as automatic
 | `brm_pu_back` | 20,088 | 8108.1 | 24% | 478.0 / 1284.8 | 24.7 / 24.0 | 23,339 | 0 | pass |
 | `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
 | `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
-| `brm_pipe_load` | – | – | – | – | – | – | – | detailed routing not finished |
+| `brm_pipe_load` | 38,403 | 16971.6 | 30% | 605.6 / 1249.4 | 77.1 / 34.4 | 44,648 | 0 | pass |
 | `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass (before the store's bundle register) |
 | `brm_trunc_store` | 35,337 | 24481.3 | 21% | 202.8 / 1311.9 | 18.0 / 18.4 | 35,319 | 0 | pass |
 
 ## Known issues
 
-The tree has every feature of the requirements, but it does not yet pass
-`make pnr` on every unit. Each line below is a missed or unmeasured target, a
+The tree has every feature of the requirements. Each line below is a missed or unmeasured target, a
 check that does not run, or a known weakness. None of them corrupts data or
 hangs the block.
 
 | Item | Reason |
 |---|---|
-| `make pnr` has signed off 29 of the 31 units of its list | `brm_pipe_load` and `brm_tm_collector` reach global routing without overflow and with positive setup slack. Their ports set a large die, and the memory of the detailed router grows with the core area, so only one such router fits our build machine at a time. The load stage's router was stopped for time after its first pass, and the collector's early in its first pass while its memory still grew (Timing and layout, Results). `brm_region_out.clu` has not been laid out since the store gained its bundle register. |
+| `brm_region_out.clu` has not been laid out on this tree | Its row comes from the tree before the truncating store gained its bundle register, which `brm_trunc_store` was laid out with on this tree. Its run on this tree was killed by the kernel 70 minutes into detailed routing (11.6 GB), when a testbench build took the rest of the memory, and the load stage's router (19.2 GB) then held the machine for the rest of the time (Timing and layout, Results). |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (Timing and layout, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
