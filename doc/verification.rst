@@ -192,9 +192,9 @@ Run time
 
 The CI time under the measured results of the README was taken on a clean
 clone with an empty ``HOME``, on six cores (``taskset -c 0-5``). That run
-spent 4,233 s of user and 378 s of system time, and it passed 38 of 38 tests,
-the coverage check, 63 killed and 5 proved equivalent mutants and 23 proof
-tasks.
+took 1,141 s and spent 5,041 s of user and 390 s of system time, and it
+passed 42 of 42 tests, 7 lint and 2 elaboration checks, the coverage check,
+63 killed and 5 proved equivalent mutants and 23 proof tasks.
 
 The two-core figure comes from an earlier tree, before the interrupt edge
 cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun

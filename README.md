@@ -138,7 +138,7 @@ on.
 | Gate-level test of the netlist | one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event (Timing and layout, Gate-level results). The `tm_collector` and `tm_distributor` unit tests pass on their netlists from the `top` part of `make synth-full` (33,588 and 102,090 cells). | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on all four benches, with 3,981 control bits of the instance units, 21 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known. The chip-level bench ran on this tree, the other three on an earlier tree (Timing and layout, Gate-level results). | `make xstart` |
 | Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 31 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_region_out.clu` was laid out on an earlier tree (known issues). | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 16.2 minutes and 76.8 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 19.0 minutes and 90.5 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
