@@ -41,27 +41,37 @@ instance=${netlists[instance]:-}
 regionizer=${netlists[regionizer]:-}
 
 # One netlist per top, then the count with every copy
-timed=()
 if [ -n "$top" ] && [ -n "$instance" ] && [ -n "$regionizer" ]; then
   python3 syn/merge_netlists.py "$build/brm_top.v" "$top" "$instance" "$regionizer" | tee -a "$summary" || exit 1
   python3 syn/count_cells.py "$build/brm_top.v" brm_top > "$build/cells.txt" || exit 1
   grep '^TOTAL' "$build/cells.txt" | tee -a "$summary"
-  timed+=("$build/brm_top.v brm_tm_distributor" "$build/brm_top.v brm_tm_collector" "$build/brm_top.v brm_csr")
 fi
 if [ -n "$instance" ] && [ -n "$regionizer" ]; then
   python3 syn/merge_netlists.py "$build/brm_instance.v" "$instance" "$regionizer" > /dev/null || exit 1
   python3 syn/count_cells.py "$build/brm_instance.v" brm_instance > "$build/cells_instance.txt" || exit 1
   grep '^TOTAL' "$build/cells_instance.txt" | tee -a "$summary"
-  timed+=("$build/brm_instance.v brm_regionizer" "$build/brm_instance.v brm_instance")
-elif [ -n "$regionizer" ]; then
-  timed+=("$regionizer brm_regionizer")
 fi
 
-# The whole instance does not fit in 10 GB, so it is also timed with the
-# regionizer as a black box.
+# Each timing run reads the netlist of its own part, because OpenSTA keeps
+# every module of the file it reads. The rest of the instance is timed with
+# the regionizer as a black box. The whole instance does not fit in 10 GB, so
+# it is timed only when SYNTH_FULL_STA names brm_instance.
+timed=()
+if [ -n "$top" ]; then
+  timed+=("$top brm_tm_distributor" "$top brm_tm_collector" "$top brm_csr")
+fi
+[ -n "$regionizer" ] && timed+=("$regionizer brm_regionizer")
 if [ -n "$instance" ]; then
   python3 syn/merge_netlists.py "$build/instance_boxed.v" $top "$instance" > /dev/null || exit 1
   timed+=("$build/instance_boxed.v brm_instance_boxed")
+fi
+if [ -f "$build/brm_instance.v" ] && [ -n "$instance" ] && [ -n "$regionizer" ]; then
+  if [[ " ${SYNTH_FULL_STA:-} " == *" brm_instance "* ]]; then
+    timed+=("$build/brm_instance.v brm_instance")
+  else
+    echo "SKIP sta brm_instance: the whole instance is timed only when SYNTH_FULL_STA names it, because it does not fit in 10 GB" \
+      | tee -a "$summary"
+  fi
 fi
 
 # Largest flop-driven fanouts of one instance, counted through the hierarchy
@@ -89,10 +99,10 @@ if [ -f "$build/brm_instance.v" ] && [ -n "$instance" ]; then
 fi
 
 # Slow-corner timing, chip-level units first. SYNTH_FULL_STA names the
-# modules to time, all of them by default.
+# modules to time, every one listed above by default.
 for entry in "${timed[@]}"; do
   read -r netlist module <<< "$entry"
-  [[ " ${SYNTH_FULL_STA:-$module} " == *" $module "* ]] || continue
+  [ -z "${SYNTH_FULL_STA:-}" ] || [[ " $SYNTH_FULL_STA " == *" $module "* ]] || continue
   bash syn/sta_full.sh "$netlist" "${module%_boxed}" "$build/sta_$module" | tee -a "$summary"
   [ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
 done
