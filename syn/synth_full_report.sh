@@ -57,8 +57,13 @@ fi
 # the regionizer as a black box. The whole instance does not fit in 10 GB, so
 # it is timed only when SYNTH_FULL_STA names brm_instance.
 timed=()
+# The top part instantiates the boxed instance with parameters, which
+# OpenSTA does not read, so each chip-level unit is cut out of it first.
 if [ -n "$top" ]; then
-  timed+=("$top brm_tm_distributor" "$top brm_tm_collector" "$top brm_csr")
+  for module in brm_tm_distributor brm_tm_collector brm_csr; do
+    python3 syn/extract_netlist.py "$top" "$module" "$build/$module.v" || exit 1
+    timed+=("$build/$module.v $module")
+  done
 fi
 [ -n "$regionizer" ] && timed+=("$regionizer brm_regionizer")
 if [ -n "$instance" ]; then

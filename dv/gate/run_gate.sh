@@ -130,7 +130,7 @@ else
   # meet the RTL modules of the same name
   sed -i -E "s/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/; \
     s/^module gate_brm_$bench\b/module brm_$bench/" "$build/netlist.v"
-  verilate="verilator --cc --exe --main --timing -Irtl --x-assign unique --x-initial unique \
+  verilate="verilator --cc --exe --main --timing -Irtl +define+BRM_GATE --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN \
     --output-split 20000 --output-split-cfuncs 2000 \
     $build/cells.v $build/netlist.v dv/models/fakeram7_64x256.v $rtl_sources $sources"
