@@ -427,12 +427,8 @@ default), and each part has a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours).
 ``syn/synth_full_report.sh`` then counts the cells, lists the largest
 fanouts, checks the regionizer boundary and runs the timing.
 
-On this tree the three parts took 646 s (instance), 502 s (regionizer) and
-97 s (top), with a peak of 2.9 GB. One of the timing runs of the instance then
-ended in an OpenSTA crash (status 134 at 10.2 GB), so the target failed, and
-the slacks of the regionizer alone and of the chip-level units were not read
-out on this tree. The sections below say which tree each of their figures comes
-from.
+On this tree the three parts took 706 s (instance), 538 s (regionizer) and
+84 s (top), with a peak of 2.9 GB over all processes, and the target passed.
 
 Cell count
 ~~~~~~~~~~
@@ -442,7 +438,7 @@ them by the copies of that module under the top, so the wiring flops of the
 containers are counted too. Each macro counts as one cell. The per-module
 counts are in ``build/synth_full/cells.txt``.
 
-On this tree the chip has 29,766,673 cells and one instance 4,938,537, of
+On this tree the chip has 29,768,085 cells and one instance 4,938,537, of
 which 586,967 are flops. That is 146,129 cells (3.0%) per instance more than
 the roll-up of ``make synth`` on this tree (see Results).
 On the design before the register copies, where the chip came to 29,120,730
@@ -456,20 +452,27 @@ cells per instance and 21 at the top.
 Timing
 ~~~~~~
 
-``syn/sta_full.sh`` times one module of the merged netlist in OpenSTA at the
-slow corner with ``syn/constraint.sdc``, leaving out the reset ports as in
-``make synth``. A path through several modules is timed as one path, but
-logic is not optimized across a module boundary, so the slack of a unit can
-differ from its figure in ``make synth``. Every endpoint under 200 ps is
-listed in ``build/synth_full/sta_<module>/paths.rpt``. ``SYNTH_FULL_STA``
-names the modules to time (``SYNTH_FULL_STA=brm_regionizer``).
+``syn/sta_full.sh`` times one module in OpenSTA at the slow corner with
+``syn/constraint.sdc``, leaving out the reset ports as in ``make synth``. A
+path through several modules is timed as one path, but logic is not
+optimized across a module boundary, so the slack of a unit can differ from
+its figure in ``make synth``. Every endpoint under 200 ps is listed in
+``build/synth_full/sta_<module>/paths.rpt``. ``SYNTH_FULL_STA`` names the
+modules to time (``SYNTH_FULL_STA=brm_regionizer``).
 
-The whole instance does not fit (see Whole instance), so the regionizer is
-timed alone, and the rest of the instance with ``brm_regionizer`` as a black
-box (``build/synth_full/instance_boxed.v``). Paths between the two are timed
-in neither run (see Boundary of the regionizer). The instance row comes from
-this tree. The regionizer row comes from the tree before the store's bundle
-register, and the chip-level rows from the design before the register copies.
+OpenSTA keeps every module of the file it reads, so each run reads only the
+netlist of its own part. The regionizer is timed from the ``regionizer``
+part, and the rest of the instance from the instance part with
+``brm_regionizer`` as a black box (``build/synth_full/instance_boxed.v``).
+The ``top`` part instantiates the boxed instance with parameters, which the
+OpenSTA reader does not take, so each chip-level unit is first cut out of it
+by ``syn/extract_netlist.py``. Paths between the regionizer and the rest of
+the instance are timed in neither run (see Boundary of the regionizer). The
+whole instance is timed only when ``SYNTH_FULL_STA`` names ``brm_instance``
+(see Whole instance), and the report prints a ``SKIP`` line for it
+otherwise.
+
+On this tree every run met timing:
 
 .. list-table::
    :header-rows: 1
@@ -478,36 +481,38 @@ register, and the chip-level rows from the design before the register copies.
      - Slack (ps)
      - Worst path
      - Endpoints under 200 ps
-   * - ``brm_regionizer`` (before the store's bundle register)
-     - 902.7
-     - ``u_store/list_reg[237]`` to ``u_store/list_reg[913]`` of the track
+     - Peak memory
+   * - ``brm_regionizer``
+     - 858.5
+     - ``u_store/merge_data_reg[54]`` to ``u_store/m_bank[514]`` of the track
        output of region 0
      - 0
+     - 7.5 GB
    * - ``brm_instance`` with the regionizer as a black box
      - 991.0
      - ``u_sorter/sort5_reg[46]`` to ``sort4_reg[269]`` in ``g_pipe[0]``
      - 0
-   * - ``brm_instance`` whole
-     - not timed
-     - does not fit in memory, stopped
-     - not known
-   * - ``brm_tm_distributor`` (before the register copies)
-     - 1071.2
-     - ``g_slot[0].u_slot/since_reg[4]`` to ``u_tm_error_pulses/pending_reg[2]``
+     - 9.2 GB
+   * - ``brm_tm_distributor``
+     - 957.1
+     - ``g_slot[0].u_slot/locked_reg`` to ``u_tm_error_pulses/pending_reg[2]``
      - 0
-   * - ``brm_tm_collector`` (before the register copies)
-     - 1606.4
-     - ``g_lane[0].match_reg[1]`` to ``u_subst_pulses/pending_reg[2]``
+     - 606 MB
+   * - ``brm_tm_collector``
+     - 1570.5
+     - ``g_lane[3].u_lane/match_reg[1]`` to ``u_subst_pulses/pending_reg[2]``
      - 0
-   * - ``brm_csr`` (before the register copies)
-     - 1553.5
-     - ``s_apb_paddr[5]`` to ``s_apb_pslverr``
+     - 271 MB
+   * - ``brm_csr``
+     - 1573.6
+     - ``s_apb_paddr[7]`` to ``s_apb_prdata[12]``
      - 0
+     - 136 MB
 
-The distributor has 454 ps less than in ``make synth``. Its worst path runs
-from a slot's ``since_reg`` through the slot's error logic into the error
-pulse counter, which is another module here, and the flat unit of ``make
-synth`` was optimized across that boundary.
+The distributor has 607.5 ps less than its 1564.6 ps in ``make synth``. Its
+worst path runs from a slot's ``locked_reg`` through the slot's error logic
+into the error pulse counter, which is another module here, and the flat
+unit of ``make synth`` was optimized across that boundary.
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -700,7 +705,6 @@ The chip ``rst_n`` is not copied and reaches about 1,800 flops plus the six
 instances. This count was made by hand and is not part of a make target. How
 the net fans out after synthesis depends on the reset logic that synthesis
 builds, and its timing on the buffer tree that layout builds from the port.
-The chip top has not been synthesized with the register copies.
 
 Whole instance
 ~~~~~~~~~~~~~~
@@ -1250,9 +1254,11 @@ minutes for its last M1 spacing violations. ``brm_region_out.mu`` finishes
 about a minute inside its 4800 s. ``brm_ingress`` takes about 96 minutes
 (7200 s), ``brm_ingress.mu`` 6,685 s (10,800 s) and ``brm_packer`` 186 minutes
 (14,400 s). ``brm_region_out.clu`` has 10,800 s, because at 40% its flow up to
-global routing takes about 55 minutes and its detailed routing 47 minutes
-with four threads, in six passes (15,533, 3,425, 3,027, 173, 10 and 0
-violations) and up to 11.5 GB.
+global routing took about 55 minutes beside other work. On an otherwise idle
+machine its whole flow took 53 minutes in one run with four threads, with
+global routing done after 13 minutes and detailed routing in 37 minutes, in
+eight passes (15,828, 3,776, 3,507, 195, 13, 1, 1 and 0 violations) and up to
+12.1 GB.
 
 Sign-off
 ~~~~~~~~
@@ -1304,7 +1310,7 @@ is deterministic, so its passes repeat those of the stopped run.
 last stage that finished there, through sign-off. We use the pair to hold a
 large detailed router until the machine has room for it. ``syn/pnr.sh
 --report`` prints the row of a resumed unit like any other. The rows of ``brm_tm_lane``, ``brm_pf_builder.small``,
-``brm_pu_back``, ``brm_region_out.clu`` and ``brm_region_out.mu`` come from
+``brm_pu_back`` and ``brm_region_out.mu`` come from
 detailed routing resumed in this way, so the whole flow of these units has not
 been shown to finish within its limit in one run. ``brm_sort_layer`` and
 ``brm_ingress.mu`` ran with their time-out lifted and were signed off in the
@@ -1317,15 +1323,11 @@ Results
 The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
-violation count of the detailed router. ``brm_trunc_store`` and
-``brm_region_out.mu``, ``brm_tm_collect_lane`` and ``brm_pipe_load`` were
-laid out on this tree. ``brm_region_out.clu`` was laid out before the store
-gained its bundle register, so its row is that of the earlier store. Its run
-on this tree was killed by the kernel at 11.6 GB, 70 minutes into detailed
-routing, when a testbench build took the rest of the memory, and the load
-stage then held the machine. The RTL of every other unit that passes has changed only
-in comments, local names and the declaration of a function as automatic
-since its run.
+violation count of the detailed router. ``brm_trunc_store``,
+``brm_region_out.mu``, ``brm_region_out.clu``, ``brm_tm_collect_lane`` and
+``brm_pipe_load`` were laid out on this tree. The RTL of every other unit
+has changed only in comments, local names and the declaration of a function
+as automatic since its run.
 
 .. list-table::
    :header-rows: 1
@@ -1601,12 +1603,12 @@ since its run.
      - 0
      - pass
    * - ``brm_region_out.clu``
-     - 30,758
-     - 10986.0
+     - 32,515
+     - 11857.2
      - 41%
-     - 319.7 / 1213.2
-     - 56.6 / 35.9
-     - 30,904
+     - 381.7 / 1293.6
+     - 50.8 / 22.1
+     - 32,660
      - 0
      - pass
    * - ``brm_trunc_store``
