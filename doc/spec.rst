@@ -283,9 +283,9 @@ sends only null words.
 Event flags
 ~~~~~~~~~~~
 
-Object-link flags (CRC, framing, id) and the vertex flag come from the link
-receivers, overrun and truncation from the regionizer, substitution from the
-collector.
+The link receivers raise the object-link flags (CRC, framing and id) and the
+vertex flag. The regionizer raises the overrun and truncation flags, the spy
+the playback flag and the collector the substitution flag.
 
 Link receiver
 ~~~~~~~~~~~~~
@@ -390,16 +390,25 @@ Strobes and resets
 ~~~~~~~~~~~~~~~~~~
 
 No strobe of the schedule crosses from one unit into another without a
-register. The unit that takes a strobe keeps a registered copy of its own
-(``brm_strobe_copy``), and the sender issues the strobe one cycle early, so
-every cycle of the event schedule is the cycle in which the strobe acts at its
-unit. A copy drives at most about 2,000 pins. Without the copies the close
-alone would reach about 11,700 pins of the 54 stores in one cycle, and each
-region output's copy of it drives at most 217 of them. The largest copies are
-a pipeline's load strobe, which enables the bank capture of the load stage
-(2,586 pins before synthesis drops the 440 key bits that the load stage
-overwrites, about 2,150 after), and a track region output's bank pop, which
-moves its closed-bank FIFO (about 1,410 pins).
+register. The unit that takes a strobe keeps a registered copy of it
+(``brm_strobe_copy``), and the sender issues the strobe one cycle early. Every
+cycle of the event schedule is therefore the cycle in which the strobe acts at
+its unit. The largest copies drive about 2,000 pins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Strobe
+     - Pins
+   * - Close, without copies
+     - About 11,700, in the 54 stores
+   * - Close, copy of one region output
+     - At most 217
+   * - Load strobe, copy of one pipeline (bank capture of the load stage)
+     - 2,586 before synthesis, about 2,150 after it drops the 440 key bits
+       that the load stage overwrites
+   * - Bank pop, copy of one track region output (its closed-bank FIFO)
+     - About 1,410
 
 The sequencer's ports therefore run one cycle ahead of the schedule. In the
 table, times are instance cycles from T0 and ``S`` is the cycle of the
@@ -709,9 +718,10 @@ of the ports, and the live beats are counted a cycle late into SPY_DISCARDED.
 
 We spend the 9,702 flops because a start comes late whenever the earliest
 header of the lane is missing, and without them that event would lose the row
-of its start cycle. They are costly, because ``brm_spy`` synthesizes to 64,068
-cells with them and to 14,844 without. Predicting the grid from the previous
-start is cheaper, but it fails for the first event after a reset.
+of its start cycle. The copies are the larger part of the unit. In
+``make synth`` on an earlier tree, ``brm_spy`` came to 64,068 cells with them
+and to 14,844 without. Predicting the grid from the previous start is cheaper,
+but it fails for the first event after a reset.
 
 We check a played event against the id it was recorded with rather than
 rewriting the headers, because the CRC-32 of every packet and the CRC-8 of the
@@ -744,16 +754,18 @@ Chip level
 The distributor registers the 126 input links, detects headers, claims a lane
 for a slot, steers it to the slot's instance for the event window and issues
 the event start with the offset from the grid point. It adds three register
-stages. It tells the collector about each started event (slot, id, offset).
-The collector schedules the event's first beat at its fixed time, forwards the
-instance's beats when the instance starts the event with the scheduled id, and
-otherwise sends 48 substituted null beats with bits 32 and 38 set. It adds two
-register stages. The id check runs on every beat of every stream. The input
-register stage compares each incoming id twice, with the id of the event due
-next for a beat 0 and with the id of the event in progress for any later beat,
-and the stage after it picks the result, so the check costs no extra stage and
-no compare sits behind a select of the schedule queue. A stream that stops or
-changes its id sends null beats to the end of the event.
+stages, and it tells the collector about each started event (slot, id and
+offset).
+
+The collector schedules the event's first beat at its fixed time. It forwards
+the instance's beats when the instance starts the event with the scheduled id,
+and otherwise sends 48 substituted null beats with bits 32 and 38 set. It adds
+two register stages. The id check runs on every beat of every stream. The
+input register stage compares each incoming id twice, with the id of the event
+due next for a beat 0 and with the id of the event in progress for any later
+beat, and the stage after it picks the result. The check therefore costs no
+extra stage, and no compare sits behind a select of the schedule queue. A
+stream that stops or changes its id sends null beats to the end of the event.
 
 The collector is built from six output lanes (``brm_tm_collect_lane``), one
 per instance, the way the distributor is built from its input lanes and
