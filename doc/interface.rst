@@ -417,9 +417,11 @@ At the instance ports an event start, a link beat or an access to the spy
 sent in cycles ``X`` to ``Y`` leaves nothing behind, and the first cycle after
 the reset that takes one is ``Y + 1``. The output streams and
 ``m_flagged_event`` are low from cycle ``X + 2`` until the next event leaves.
-Configuration registers answer throughout, but the spy answers no access sent
-in cycles ``X + 1`` to ``Y``, so a master of the instance bus must not wait for
-one. In the chip the CSR ends such a transfer with PSLVERR. ``presetn`` also
+
+Configuration registers answer throughout the reset. The spy answers no access
+sent in cycles ``X + 1`` to ``Y``, so a master of the instance bus must not
+wait for one, and in the chip the CSR ends such a transfer with PSLVERR.
+``presetn`` also
 resets the answer of the instance registers, so a strobe sent while it is low
 gets no ``m_reg_ready``. In the chip ``cfg_rst_n`` is low only while ``rst_n``
 is low, so no event runs across a configuration reset, and what an event in
@@ -431,11 +433,11 @@ Events around a soft reset
 Let the SOFT_RESET write that sets bit ``i`` begin its access phase in cycle
 ``A``, and the write that clears it (or ``s_apb_presetn`` low) begin in cycle
 ``B``, as in Reset timing. The collector keeps the lane's output going the
-whole time. Each event of the lane leaves in one of three ways, decided by the
-cycles of its output beats, which are ``G + 253`` to ``G + 300`` at the output
-ports for grid point ``G``, and by the cycle ``G + n + 3`` in which its start
-reaches the instance, where ``n`` is the offset of the header that claimed it
-(0 unless the lane's earliest header is missing):
+whole time. For an event with grid point ``G``, the output beats leave in
+cycles ``G + 253`` to ``G + 300`` at the output ports, and the start reaches
+the instance in cycle ``G + n + 3``, where ``n`` is the offset of the header
+that claimed it (0 unless the lane's earliest header is missing). These cycles
+decide which of three ways the event leaves:
 
 .. list-table::
    :header-rows: 1
@@ -1086,9 +1088,8 @@ earliest header been on the grid point, so T0 equals the start cycle minus
 
 At the instance ports the header window runs from cycle 0 to 7 after T0 and
 the event window from 0 to 31, and the 48 output beats leave in cycles 248 to
-295.
-The instance latency of ``300 - 3 - 2`` cycles leaves three cycles for the
-distributor and two for the collector.
+295. The instance latency of ``300 - 3 - 2`` cycles leaves three cycles for
+the distributor and two for the collector.
 
 The CSR keeps one register-bus access open at a time. A configuration write
 goes to every instance and does not wait for an answer. Any other access goes
