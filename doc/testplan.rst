@@ -149,7 +149,7 @@ Regionizer and truncation
        to and past the cap, and a close that finds the next event already in
        the second bank
      - ``regionizer``
-     - Not counted, because the count is kept by the unit testbench
+     - Not counted. Only the unit testbench counts these cases.
      - None. The test counts closes with the second bank full for each type,
        and for tracks completions with objects in the cycles before, of and
        after them, and fails if any count is zero.
@@ -203,8 +203,8 @@ its completion with no idle cycle. Clusters and muons cannot fill a period withi
 the link limits, so for them the objects run in every cycle only inside an
 event. These cases are checked against the model of the stimulus alone.
 
-The credit invariant is also proved by ``make formal`` at 2 links by 2
-regions.
+The credit invariant is also proved at 2 links by 2 regions (Formal proofs,
+Crosspoint credits).
 
 A muon's pT reaches the output streams only through the muon cap, because a
 muon candidate carries the pT of its track (Broome-PFC specification, section
@@ -452,7 +452,8 @@ output beats, the sets of ``chip_soft_apb_reset`` next to a FLAGGED landing
 the header window. A drawn write that sets a bit goes into the four cycles
 before beat 47 of a delivered event on a coin toss, and always for the first
 hold of the loop in ``chip_soft_apb_reset``. ``chip_soft_output`` has four
-such writes among its beats. The event leaves whole but loses its counts.
+such writes among its beats. An event held in this way leaves whole but loses
+its counts.
 ``chip_soft_output`` and ``chip_soft_apb_reset`` fail when none of their
 writes met that window, and each chip test that sets SOFT_RESET prints how
 many did.
@@ -637,7 +638,12 @@ history, because Yosys reads no ``|->`` or ``##``. A proof by k-induction also
 carries lemmas that tie the harness counters to the unit's own registers, so
 the induction closes in a few steps although the properties span hundreds of
 cycles. Every property is written a second time as concurrent SVA in the
-unit's bound checker, which the unit, instance and chip tests run.
+unit's bound checker, which the unit, instance and chip tests run, except
+where its table says otherwise.
+
+Each test bug in the tables below was applied to a copy of the unit outside
+the repository and run against a copy of the ``.sby`` file, so no make target
+repeats it. "Not run" means that no test bug was tried for that property.
 
 Regionizer slice
 ~~~~~~~~~~~~~~~~
@@ -709,6 +715,47 @@ close markers ahead of it. Because an object is known by its key there, and a
 key repeats from event to event, bundles are compared only while the watched
 object's own event is current.
 
+Crosspoint credits
+~~~~~~~~~~~~~~~~~~
+
+The credit harness (``brm_credit_formal``) holds the ingress queues of two
+links and their crosspoints for two regions, with the crosspoints four deep as
+in the design. It counts, per crosspoint, the pushes of the dispatcher less
+the pops, which is the occupancy that the credits stand for. The environment
+starts in reset, never sends an object and a close marker in the same cycle,
+sends every object with its core region in its mask, and pops only a valid
+head, as the concentrator proof shows for the concentrator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 12 22 26
+
+   * - Property
+     - Proof
+     - Engine and depth
+     - SVA
+     - Test bug and reported failure
+   * - A crosspoint never holds more than its depth, and the dispatcher never
+       pushes into a full one, so a credit never goes negative or above the
+       depth
+     - ``brm_credit.sby``, ``prove`` (ingress queue of 6) and
+       ``prove_queue`` (ingress queue of 42, as in the design)
+     - abc pdr, unbounded
+     - ``brm_credit_chk``: ``a_crosspoint_overflow``, ``a_credit_negative``,
+       ``a_credit_above_depth``
+     - Not run
+   * - A crosspoint head is valid exactly when the count is non-zero
+     - ``brm_credit.sby``, ``prove`` and ``prove_queue``
+     - abc pdr, unbounded
+     - None for the head itself. ``brm_crosspoint_chk`` checks the
+       crosspoint's own count (``no_overflow``, ``no_underflow``,
+       ``count_in_range``).
+     - Not run
+
+``brm_ingress_chk`` also checks the dispatcher's own credit counters in
+simulation (``credit_in_range``, ``send_needs_credit``,
+``return_below_depth``).
+
 Concentrator and truncating store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -736,13 +783,13 @@ its pT. The harness assumes the following of its environment:
 
 The store registers each bundle and merges it in the next cycle, while its
 counts, hand-over and late drops stay in the arrival cycle (Broome-PFC
-specification, Regionizer). We proved this form equal at the ports to the
-one-cycle merge that it replaced. A miter of the two stores at a cap of three,
-with two inputs and 2-bit fields and the same inputs from a reset with quiet
-inputs, asserted equal counts, drop counts, overrun flags, full flags, late
-drops and bank entries below the count, and abc pdr proved it unbounded. The
-miter was built on a copy outside the repository and is not kept, because the
-one-cycle form is no longer in the tree.
+specification, Regionizer). At the ports this form equals a store that merges
+in the arrival cycle. A miter of the two stores at a cap of three, with two
+inputs and 2-bit fields and the same inputs from a reset with quiet inputs,
+asserted equal counts, drop counts, overrun flags, full flags, late drops and
+bank entries below the count, and abc pdr proved it unbounded. The miter and
+the store that merges in the arrival cycle were built on a copy outside the
+repository and are not kept, so no make target repeats this proof.
 
 The checker applies the same rules at full size to every object instead of a
 watched one. It keeps each event's entered objects, checks every one of them
@@ -834,8 +881,7 @@ that ``brm_event_seq`` registers are checked against the decode of
        ``s_valid[n] && force_close`` in ``late_next``. ``counts`` fails
        ``conserved`` at step 5.
 
-Each test bug was applied to a copy of the unit outside the repository and run
-against a copy of the ``.sby`` file. The store proof does not cover bundles of
+The store proof does not cover bundles of
 four objects, caps above two or events of more than four objects, which the
 checker sees only in simulation. The ``regionizer`` unit test runs with these
 checker properties, and the pointer and tie-break bugs were also simulated
@@ -860,9 +906,9 @@ state.
 
 The collector proof runs once per lane at the full size, since the unit has
 no parameters. It drives the whole collector and reads the registers of the
-chosen ``brm_tm_collect_lane`` instance for its lemmas. Grid points of a slot are at least 60 cycles apart, the first
-at least 8 cycles after a reset, and an instance stream keeps its TUSER id
-while its beats are back to back. Instance beats are otherwise free, so an
+chosen ``brm_tm_collect_lane`` instance for its lemmas. Grid points of a
+slot are at least 60 cycles apart, the first at least 8 cycles after a reset,
+and an instance stream keeps its TUSER id while its beats are back to back. Instance beats are otherwise free, so an
 instance may stop at any beat, start late or show a wrong id. The harness
 keeps the events in flight with their age and id and no counter of the unit.
 
@@ -948,5 +994,4 @@ keeps the events in flight with their age and id and no counter of the unit.
      - Not run
 
 A failed induction leaves sby with the status UNKNOWN, which ``make formal``
-reports as a failure. The bugs were applied to copies of the units outside the
-repository.
+reports as a failure.
