@@ -16,9 +16,8 @@ bounds the whole load, and the C++ compiles of the testbenches take their
 slots from the same jobserver. Outside CI the default is two jobs. With
 ``-k`` a failing job does not stop the others, and make still exits non-zero.
 The script prints the core count and the wall and CPU time of the make. A
-target of a single test, such as
-``make test-inst_corner`` or ``make test-regionizer``, builds only what it
-needs.
+target of a single test, such as ``make test-inst_corner`` or
+``make test-regionizer``, builds only what it needs.
 
 ``make lint`` runs Verilator ``-Wall`` and slang ``-Weverything`` on the two
 shipped builds (``brm_top`` and ``brm_instance``), slang on both with every
@@ -88,7 +87,7 @@ included.
 The instance and chip builds keep a loop of more than four passes as a loop
 (``--unroll-count 4``). Verilator unrolls loops of up to 64 passes by
 default, and in the regionizer, with its many crosspoints and region outputs,
-that made most of the generated code. With the option the instance block is
+the unrolled loops make most of the generated code. With the option the instance block is
 145 MB of C++ instead of 258 MB and verilates in 73 CPU-seconds instead of
 184. The unit testbenches take the option too. The regionizer testbench with
 coverage is then 117 MB of C++ instead of 200 MB and verilates in about a
@@ -168,7 +167,8 @@ To check this we renamed the output ``m_overrun`` of ``brm_trunc_store`` to
 ``m_overflow`` in a copy of the tree, in the module and in its instance in
 ``brm_region_out``, and left ``brm_trunc_store_chk`` as it was. On a copy
 without the directives and the lint checks, ``make lint`` passed and the
-regionizer unit testbench built. With them, both fail as below.
+regionizer unit testbench built. With them, both fail as below. No make target
+repeats this check.
 
 .. list-table::
    :header-rows: 1
@@ -190,15 +190,15 @@ regionizer unit testbench built. With them, both fail as below.
 Run time
 --------
 
-The CI time under the measured results of the README was taken on a clean
+The CI time in the measured results of the README was taken on a clean
 clone with an empty ``HOME``, on six cores (``taskset -c 0-5``). That run
 took 1,141 s and spent 5,041 s of user and 390 s of system time, and it
 passed 42 of 42 tests, 7 lint and 2 elaboration checks, the coverage check,
 63 killed and 5 proved equivalent mutants and 23 proof tasks.
 
-The two-core figure comes from an earlier tree, before the interrupt edge
-cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
-cases, and it has not been measured again. Its largest costs were the
+The two-core figure was measured on an earlier tree, without the interrupt
+edge cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
+cases, and has not been measured on this tree. Its largest costs were the
 top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput run
 and the two accuracy runs), the instance and chip testbench builds (about 30
 CPU-minutes together) and the mutants (about 33 CPU-minutes with their
@@ -253,11 +253,10 @@ in one event of sixteen, drawn from the seeded stream, and every track of such
 an event must be tagged primary. The summary of the instance testbench and the
 model's listing count these events.
 
-In the accuracy runs of this tree, every miss of the
-weighted-pT target is a neutral whose alpha lies less than 0.13 above its
-band's median. Its weight there is below 0.025 and its weighted pT only a few
-LSBs of 1/256 GeV, so the rounding of the output word alone exceeds 3 %. The
-model's listing prints each miss.
+In the accuracy runs of this tree, every miss of the weighted-pT target is a
+neutral whose alpha lies less than 0.13 above its band's median. Its weight
+there is below 0.025 and its weighted pT only a few LSBs of 1/256 GeV, so the
+rounding of the output word alone exceeds 3 %.
 
 Coverage
 --------
@@ -309,9 +308,9 @@ Formal proofs
 ``make formal`` runs one job per harness ``dv/formal/NAME.sby``, and
 ``dv/formal/run.sh`` runs every task of it. A task passes only when
 SymbiYosys reports PASS. A bounded task prints its depth, and any other
-status, a missing status file or a time-out fails the target. The properties,
-their depths and the deliberate test bugs that each proof was shown to catch
-are listed in the test plan.
+status, a missing status file or a time-out fails the target. The test plan
+lists the properties, their depths and the deliberate test bugs that were run
+against them.
 
 Mutants
 -------
@@ -324,10 +323,19 @@ already has a row is not drawn again, because the same operator would give the
 same fault, so in ``brm_counter`` and ``brm_min_tree`` no line is left to
 draw. Rows are only added, and a row leaves the table only if its line is
 gone or it does not build. ``make mutants`` fails on such a row until it has
-left. Rows 7 and 61 left when the sequencer's start flop and the regionizer's
-close flop moved into the strobe copies, and rows 6, 15 and 24 when the lines
-they named were removed from the sequencer, the sorter and the instance
-registers.
+left. Six rows have left the table, and ids 71 to 78 are not used:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Reason
+   * - 7 and 61
+     - The sequencer's start flop and the regionizer's close flop moved into
+       the strobe copies.
+   * - 6, 15, 17 and 24
+     - Their lines were removed from the sequencer, the sorter, the packer
+       and the instance registers.
 
 Four modules have no rows, because ``draw.sh`` finds no line in them that an
 operator applies to. ``brm_pf_front``, ``brm_region_out`` and
