@@ -16,7 +16,8 @@ on a fixed schedule counted from the event's grid point, so we never stall a
 link and never wait for data.
 
 Word formats, port timing and registers are specified in the Broome-PFC
-interface document and are not repeated here.
+interface document. The event schedule below shows the port windows only to
+place the internal stages among them.
 
 Event schedule
 --------------
@@ -537,10 +538,24 @@ synchronous reset after ``proc`` and ``opt_dff`` in Yosys, counted per unit.
 Regionized object
 ~~~~~~~~~~~~~~~~~
 
-Inside the regionizer and in the stores an object is 58 bits: bits 46:0 are
-bits 46:0 of its link word, 51:47 its position, 56:52 its link and 57 its core
-bit in the region. A store bank holds its entries in rank order from entry 0,
-with a count per type.
+Inside the regionizer and in the stores an object is 58 bits wide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Contents
+   * - 46:0
+     - Bits 46:0 of the link word
+   * - 51:47
+     - Position in its packet
+   * - 56:52
+     - Link
+   * - 57
+     - Core bit in the region
+
+A store bank holds its entries in rank order from entry 0, with a count per
+type.
 
 Receiver to regionizer
 ~~~~~~~~~~~~~~~~~~~~~~
