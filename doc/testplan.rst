@@ -433,27 +433,41 @@ reach them.
 The chip scoreboard keeps every count of the instance and chip counters with
 the cycle in which the interface's counter timing table says it lands, and
 with the resets that meet it, so a counter read is judged against the value
-of its own cycle. ``chip_random`` reads EVENTS and TRUNC, and ``chip_errors``
-reads FLAGGED and LINK_ERR, in the cycle a count lands and in the cycle
-before. ``chip_errors`` reads TM_ERRORS and DISCARDED of its two stray
-headers the same way, but a read that would fall within two cycles of an
-earlier one is left out, and on seed 1 only one of those four reads is made.
-``chip_soft_output`` reads SUBSTITUTED the same way around the first null
-beat of a cut or substituted event. These reads are judged after the drain,
-when the model has predicted every event that counts by then. The TM_ERRORS
-of headers that the lock rule skips after ``rst_n`` are compared as totals
-after the drain only. ORDER_ERRORS is read next to its landings by
-``chip_order_errors`` and TM_ERRORS by ``chip_irq_tm`` (below).
+of its own cycle. These tests read counters in the cycle a count lands and in
+the cycle before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Counters read next to a landing
+   * - ``chip_random``
+     - EVENTS and TRUNC
+   * - ``chip_errors``
+     - FLAGGED and LINK_ERR, and TM_ERRORS and DISCARDED of its two stray
+       headers. A read that would fall within two cycles of an earlier one
+       is left out, so seed 1 makes only one of the four stray-header reads.
+   * - ``chip_soft_output``
+     - SUBSTITUTED, around the first null beat of a cut or substituted event
+
+These reads are judged after the drain, when the model has predicted every
+event that counts by then. The TM_ERRORS of headers that the lock rule skips
+after ``rst_n`` are compared as totals after the drain only. ORDER_ERRORS is
+read next to its landings by ``chip_order_errors`` and TM_ERRORS by
+``chip_irq_tm`` (below).
 
 The chip tests draw the cycle of every SOFT_RESET write from the seed, except
-where the case itself sets it: the sets of ``chip_soft_output`` on chosen
-output beats, the sets of ``chip_soft_apb_reset`` next to a FLAGGED landing
-(below), and the releases of ``chip_soft_window`` and ``chip_reset_first`` in
-the header window. A drawn write that sets a bit goes into the four cycles
-before beat 47 of a delivered event on a coin toss, and always for the first
-hold of the loop in ``chip_soft_apb_reset``. ``chip_soft_output`` has four
-such writes among its beats. An event held in this way leaves whole but loses
-its counts.
+in these cases, which set it themselves:
+
+* the sets of ``chip_soft_output`` on chosen output beats,
+* the sets of ``chip_soft_apb_reset`` next to a FLAGGED landing (below),
+* the releases of ``chip_soft_window`` and ``chip_reset_first`` in the header
+  window.
+
+A drawn write that sets a bit goes into the four cycles before beat 47 of a
+delivered event on a coin toss, and always for the first hold of the loop in
+``chip_soft_apb_reset``. ``chip_soft_output`` has four such writes among its
+beats. An event held in this way leaves whole but loses its counts.
 ``chip_soft_output`` and ``chip_soft_apb_reset`` fail when none of their
 writes met that window, and each chip test that sets SOFT_RESET prints how
 many did.
