@@ -636,11 +636,10 @@ statements, and its branch coverage has one point per arm of every ``if``,
 carry no points, so a purely structural file such as ``brm_region_pipe.v``
 shows none. ``brm_top.v`` has no flop, because each instance registers its own
 reset copies, so it counts as structural. A point counts once however many
-testbenches and instances reach it, and it is covered when any test, unit or
-top-level, hits it. Exclusions are listed in ``dv/coverage/exclusions.txt``,
-one a line with the file, a source line or range, and the reason. The
-verification flow document (section Coverage) describes how the data is taken
-and merged.
+testbenches and instances reach it. Exclusions are listed in
+``dv/coverage/exclusions.txt``, one a line with the file, a source line or
+range, and the reason. The verification flow document describes how the
+data is taken and merged (Verification flow, Coverage).
 
 Formal proofs
 -------------
