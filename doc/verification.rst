@@ -49,20 +49,21 @@ All builds of a run share one ccache folder (``build/ccache``), and
 
 The instance and chip testbenches both verilate ``brm_instance``, the linker
 and the particle-flow builder as hierarchical blocks, and the second build
-takes those compiles from the cache. For that the blocks of the two builds
-must match. Verilator puts every package of the file list into every block,
-and every checker bound inside a block becomes part of its code, so both
-testbenches read one list (``dv/tb/bench.f``) with both testbench modules in
-it and run Verilator with the same options. The model class reaches
-``dv/tb/brm_main.cpp`` through the build's own makefile rather than
-``-CFLAGS``, which would go into every compile. The blocks of the two builds
-then differ only in a few setup files, which hold a hash of each nested
-block's library and coverage points that name the build folder. With a file
-list of its own, the chip build compiles its ``brm_instance`` block again
-(524 CPU-seconds in a two-core ``.ci/run``) and its other two blocks (61
-CPU-seconds). Note that the chip testbench therefore binds the same checkers
-as the instance testbench, the region output checker and the accuracy monitor
-included.
+takes those compiles from the cache, which works only when the blocks of the
+two builds match. Verilator puts every package of the file list into every
+block, and every checker bound inside a block becomes part of its code. Both
+testbenches therefore read one list (``dv/tb/bench.f``) with both testbench
+modules in it and run Verilator with the same options. The model class
+reaches ``dv/tb/brm_main.cpp`` through the build's own makefile rather than
+``-CFLAGS``, which would go into every compile.
+
+The blocks of the two builds then differ only in a few setup files, which hold
+a hash of each nested block's library and coverage points that name the build
+folder. With a file list of its own, the chip build would compile its
+``brm_instance`` block again (524 CPU-seconds in a two-core ``.ci/run``) and
+its other two blocks (61 CPU-seconds). Note that the chip testbench binds the
+same checkers as the instance testbench, the region output checker and the
+accuracy monitor included.
 
 .. list-table::
    :header-rows: 1
