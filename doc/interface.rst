@@ -2,19 +2,20 @@ Broome-PFC interface
 ====================
 
 The chip top ``brm_top`` takes six input lanes of 21 links, sends six output
-lanes of six candidate streams and is configured over APB4. Inside it, each of
-six ``brm_instance`` blocks serves one time-multiplex slot, and the
-instance-level testbench drives one of them through its own ports. What is
-seen at these ports, together with the rules in section Algorithms of the
-Broome-PFC specification, is enough to write a bit-exact model of the block.
+lanes of six candidate streams and is configured over APB4. Inside it,
+instance ``i`` (a ``brm_instance``) serves time-multiplex slot ``i`` and sends
+on output lane ``i``, and the instance-level testbench drives one instance
+through its own ports. What is seen at these ports, together with the rules in
+section Algorithms of the Broome-PFC specification, is enough to write a
+bit-exact model of the block.
 
 Conventions
 -----------
 
 Every port is synchronous to ``clk`` (400 MHz) and sampled on its rising edge.
-Both resets are synchronous and active low. Bit 0 is the least significant bit.
-Signed fields are two's complement. Geometry uses one angular unit of pi/720 rad
-for eta and phi. pT uses an LSB of 0.25 GeV, z0 an LSB of 0.05 cm.
+Every reset is synchronous and active low. Bit 0 is the least significant bit.
+Signed fields are two's complement. Eta and phi share an LSB of pi/720 (in
+radians for phi). pT uses an LSB of 0.25 GeV, z0 an LSB of 0.05 cm.
 
 Chip ports
 ----------
@@ -227,9 +228,11 @@ Link timing
 Each slot ``s`` (0 to 5) sends its events on a 60-cycle grid. The grid point is
 the cycle of the earliest header of the event. Every link has a fixed latency,
 so link ``k`` of the lane always delivers its header at the same offset from the
-grid point, between 0 and 7. The event's words, trailers and vertex word
-included, all arrive within cycles 0 to 31 of the grid point. A word of a lane
-that lies outside every event window is discarded and counted.
+grid point, between 0 and 7. The grid points of one slot are 60 cycles apart,
+and an event whose earliest header is missing keeps its grid point. The
+event's words, trailers and vertex word included, all arrive within cycles 0
+to 31 of the grid point. A word of a lane that lies outside every event window
+is discarded and counted.
 
 Every object header of an event carries the same event id and the slot ``s``.
 Event ids of one slot increase by 6 from one grid point to the next.
@@ -241,7 +244,8 @@ Output lane ``s`` carries the events of slot ``s``. Each event leaves as 48
 consecutive beats on every one of the lane's six streams, with TLAST on the
 48th beat. The 48th beat leaves exactly 300 cycles after the grid point of the
 event at the input ports. TVALID is high on these beats only. The six
-streams of a lane are beat-aligned.
+streams of a lane are beat-aligned. The output streams have no TREADY, so the
+receiver must take every beat.
 
 Stream ``p`` carries phi sector ``p``. Beats 0 to 15 are eta band 0 (eta below
 -184), beats 16 to 31 band 1, beats 32 to 47 band 2. Within a region the
@@ -692,6 +696,10 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
    * - 0xC18
      - SPY_DATA
      - RW, memory word at SPY_ADDR, with wait states
+
+On the vertex link (``k`` = 20) a CRC-8 error counts as CRC and an event id
+mismatch as id. TLAST low, a second beat, a beat after cycle 31 and a missing
+word count as framing.
 
 Counter timing
 ~~~~~~~~~~~~~~
