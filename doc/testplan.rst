@@ -411,7 +411,7 @@ Configuration, counters and resets
    * - Spy capture, playback, clear and STOP, and reset during them
      - ``spy``, with ``spy_small`` running it again at 5 links, the only
        tests that hit ``c_spy_capture_late`` and ``c_spy_play_late_start``,
-       and ``ram_sp``
+       and ``ram_sp`` for the memory wrapper under the spy
      - ``chip_spy`` hits ``c_spy_play_rearmed``, ``c_spy_stop_armed``,
        ``c_spy_clear_done`` and ``c_spy_window_write``, and ``chip_spy_reset``
        hits ``c_spy_window_write`` and ``c_spy_reset_in_window``.
@@ -609,6 +609,168 @@ cycle ``D + b - 2``:
 Each fault runs twice. IRQ_STATUS and ORDER_ERRORS are read around every
 landing, one of them in the landing cycle or the cycle before, and the totals
 of both counters are checked after the drain.
+
+Testbenches
+-----------
+
+Each unit testbench compares its unit with a model of its own and ends with
+``$fatal`` on a mismatch or on a case that it never reached. The runner counts
+a test as passed only when it exits cleanly and has printed a line that begins
+with ``TEST PASSED``. A bound assertion
+that fails stops the run in the same way. Some testbenches run a second part
+after their unit cases, which is named in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Testbench
+     - Unit
+     - Checks
+   * - ``link_rx``
+     - ``brm_link_rx`` at 20 and at 8 objects
+     - Forwarded objects, close time and error flags of every event against
+       the receiver model, over clean events, CRC errors, missing, late and
+       stray words, wrong ids and slots, late trailers, headers with TLAST and
+       resets, and flags clear after each reset. A second part runs the
+       receivers and ``brm_vtx_rx`` behind ``brm_event_seq``.
+   * - ``vtx_rx``
+     - ``brm_vtx_rx``
+     - Error flags and the vertex word of every event, 36 cycles after its
+       grid point.
+   * - ``event_seq``
+     - ``brm_event_seq``
+     - Receiver starts and windows, region closes, bank pops and output
+       starts with their id, context and flags against the event schedule,
+       with random offsets, gaps, resets under traffic and starts closer than
+       the period, which must be ignored.
+   * - ``regionizer``
+     - ``brm_regionizer``
+     - Banks, drops, overrun flags and late drops of every region and type
+       against ``brm_region_model``, in the late-type, close-edge and
+       back-to-back cases and at the earliest close of each load. A second part
+       runs worst-case single-region loads, where the last store write of an
+       event must come by cycle 87.
+   * - ``linker``
+     - ``brm_linker``
+     - Link results of every region against the model, with directed ties,
+       pairs on the cone, cone zero, the largest cone and resets.
+   * - ``pf_front``
+     - ``brm_pf_front``
+     - Candidates of every region against the model, with resets. A second
+       part runs sectors 0 and 5 side by side.
+   * - ``pu_weight``
+     - ``brm_pu_weight``
+     - Weights of every neutral against the model, in both bank epochs, at the
+       phi wrap and at field extremes, with resets.
+   * - ``sorter``
+     - ``brm_sorter``
+     - Ranked candidates of every region against the model, under, at and
+       over 16, with resets. A second part runs the weight engine, sorter and
+       packer on the event schedule.
+   * - ``packer``
+     - ``brm_packer``
+     - Every beat against the model, with missing and stale regions, flagged
+       events and a reset during the beats.
+   * - ``inst_regs``
+     - ``brm_inst_regs``
+     - Register reads, configuration writes, COMMIT and its drain, counters
+       and both resets against a cycle model of the register map.
+   * - ``csr``
+     - ``brm_csr`` with six ``brm_inst_regs``
+     - APB transfers, byte strobes, PSLVERR, broadcast, COMMIT, interrupts,
+       soft resets and slow answers of the register bus, against its model.
+   * - ``spy``, ``spy_small``
+     - ``brm_spy`` at 21 and at 5 links
+     - Captured and played words, SPY_DATA accesses, refusals while armed,
+       STOP and resets during a capture and a playback.
+   * - ``ram_sp``
+     - ``brm_ram_sp`` at 64 x 256 and 24 x 12
+     - Read data against a model, and exactly one ``fakeram7_64x256`` in the
+       macro shape.
+   * - ``tm_distributor``
+     - ``brm_tm_distributor``
+     - Event starts, steered words, time-multiplex errors and discarded words
+       per case, with slot lock, relock, corrupt and jumping ids and stray
+       words.
+   * - ``tm_collector``
+     - ``brm_tm_collector``
+     - Every output beat, substitutions and order errors per case, with
+       missing, late, cut and id-changing streams and resets of one and more
+       cycles in mid-event.
+
+The top-level tests run the instance testbench (``inst_*`` and
+``accuracy_*``) or the chip testbench (``chip_*``), and both compare every
+output word, TUSER and TLAST with the transaction-level model. The instance
+testbench also requires the last beat of every event exactly 295 cycles after
+its T0, and the chip testbench exactly 300 cycles after the grid point at the
+chip ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``inst_random``
+     - 3,200 consecutive physics events at full link occupancy, one every 60
+       cycles, and then the counters by value and CNT_CLEAR
+   * - ``inst_one_region``
+     - 50 events at full occupancy with every object in one region
+   * - ``inst_muon``
+     - 400 events in which the muon cap decides by the two lowest pT bits
+   * - ``inst_corner``
+     - Four-region corners at the phi wrap, every eta boundary and a halo jet,
+       with flat weight tables, so that every listed object leaves exactly
+       once
+   * - ``inst_errors``
+     - 400 events with link and vertex errors of every kind, then the link
+       limit events
+   * - ``inst_config``
+     - 400 events with configuration writes and COMMIT under traffic
+   * - ``inst_reset``
+     - Each reset of the instance alone in mid-traffic, with an access in the
+       first cycle after it
+   * - ``accuracy_low``, ``accuracy_high``
+     - 2,000 physics events at 20 and at 120 pile-up vertices, judged by the
+       NumPy model: 99 % of the neutrals above 2 GeV within 3 % in weighted
+       pT, and 99.5 % of the link decisions equal. Every miss is printed.
+   * - ``chip_random``
+     - 360 events over the six lanes, in order per lane with their ids
+   * - ``chip_config``
+     - Configuration writes and COMMIT under traffic, with both epoch
+       parities seen
+   * - ``chip_errors``
+     - CRC errors, corrupt ids and stray headers, with the counters read next
+       to their landings
+   * - ``chip_reset``
+     - ``rst_n`` in a window, ``s_apb_presetn`` and the soft reset of one
+       instance
+   * - ``chip_soft_window``
+     - A soft reset released in every cycle of a header window and around it
+   * - ``chip_soft_output``
+     - Soft resets written on chosen output beats of an event
+   * - ``chip_commit_soft``
+     - COMMIT while one instance is held in soft reset
+   * - ``chip_reset_first``
+     - Each reset alone in mid-traffic, then an APB access and a header in
+       the first cycle after it
+   * - ``chip_spy``
+     - Capture, playback of one and of three events, a written event and STOP
+   * - ``chip_spy_reset``
+     - ``rst_n`` during a capture and a memory write, and a soft reset during
+       a playback
+   * - ``chip_soft_apb_reset``, ``chip_soft_apb_reset_s2``,
+       ``chip_soft_apb_reset_s3``
+     - Interrupt edges next to FLAGGED landings on seeds 1, 2 and 3
+   * - ``chip_irq_tm``
+     - Interrupt edges next to TM_ERRORS landings
+   * - ``chip_irq_rst``, ``chip_irq_rst_short``
+     - ``rst_n`` next to FLAGGED and TM_ERRORS landings, and a one-cycle
+       ``rst_n`` with no order error
+   * - ``chip_order_errors``
+     - Forced faults at the outputs of one instance, with SUBSTITUTED and
+       ORDER_ERRORS read next to their landings
 
 Coverage
 --------
