@@ -369,12 +369,13 @@ Configuration, counters and resets
    * - IRQ_STATUS set by the counter strobes and commit done, W1C, IRQ_MASK
        and ``irq``, with reads, clears, soft resets, ``s_apb_presetn`` and
        ``rst_n`` placed on and next to the cycle in which a count lands
-     - ``csr``
+     - ``csr`` checks the bits, W1C, IRQ_MASK and ``irq`` under random
+       counter strobes, but places no edge next to a landing
      - ``chip_soft_apb_reset`` (FLAGGED), ``chip_irq_tm`` (TM_ERRORS),
        ``chip_order_errors`` (ORDER_ERRORS), ``chip_irq_rst`` and
        ``chip_irq_rst_short`` (``rst_n``). ``chip_errors`` and
        ``chip_reset_first`` read IRQ_STATUS away from landings.
-     - None. The test counts each case itself.
+     - None. Each of these chip tests counts its own cases.
    * - ``rst_n`` inside a window and in the output window, with resync at the
        next header
      - ``link_rx``, ``event_seq``, ``tm_collector``, ``linker``,
