@@ -110,7 +110,7 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 | `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns | no |
 | `make synth-full` | Full-size synthesis of `brm_top` with its hierarchy kept, and its timing | no |
 | `make gate` (`gate-pipe`, `gate-regionizer`) | The instance test with a netlist in place of part of the RTL | no |
-| `make gate-units` | The distributor and collector unit tests on their netlists | no |
+| `make gate-units` | The distributor, collector and register block unit tests on their netlists | no |
 | `make xstart`, `make xstart-pipe` | Start from X of netlists in Icarus | no |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners | no |
 
@@ -122,22 +122,22 @@ on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 | 300 for every event of the 11 chip modes (214 to 1,712 events per run) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 for every event of the 11 chip modes (214 to 1,712 events per run) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
-| Throughput per instance | over 3,000 consecutive events, one every 60 cycles | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
-| Chip throughput | one event every 10 cycles | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
-| Neutrals above 2 GeV with weighted pT within 3 % of the NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
-| Track-cluster link decisions agreeing with the NumPy model | 99.5 % | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
-| Regionizer, last bundle of an event at its store, input within the link limits | at or before cycle 87 | cycle 74 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
+| Throughput per instance | over 3,000 consecutive random events at full link occupancy, one event every 60 cycles, no stalls and no loss other than counted truncation | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
+| Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
+| Neutrals above 2 GeV with weighted pT within 3 % of a double-precision NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
+| Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
+| Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
-| Formal proofs (ordering, ownership, nothing lost or duplicated, progress) | proofs at small size | 23 tasks of 7 harnesses proved unbounded, each shown to fail on a deliberate test bug (Test plan, Formal proofs) | `make formal` |
+| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 23 tasks of 7 harnesses proved unbounded. Deliberate test bugs on copies failed the proofs of every harness. Six properties had no test bug run (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
 | Mutants killed | 30 drawn | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 45 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on this tree | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the chip synthesized and timed | 29,766,673 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 991.0 ps for the instance with the regionizer as a black box, no endpoint under 200 ps. The target failed on an OpenSTA crash, so the regionizer and chip-level slacks of this tree are missing (Timing and layout, Full-size synthesis). | `make synth-full` |
 | Gate-level test of the netlist | one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event (Timing and layout, Gate-level results). The `tm_collector` and `tm_distributor` unit tests pass on their netlists from the `top` part of `make synth-full` (33,588 and 102,090 cells). | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | every control output known after reset | pass on all four benches, with 3,981 control bits of the instance units, 21 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known. The chip-level bench ran on this tree, the other three on an earlier tree (Timing and layout, Gate-level results). | `make xstart` |
-| Layout at 2.5 ns, both corners (every net routed, no router DRC, no negative setup or hold slack) | every unit of `syn/pnr_units.txt` | 31 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). `brm_region_out.clu` was laid out on an earlier tree (known issues). | `make pnr` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 19.0 minutes and 90.5 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -155,10 +155,10 @@ the detailed router) by `brm_tm_collect_lane` and `brm_tm_pulses`,
 
 Setup and hold below are the worst slack at the slow (WC) and fast (BC)
 corner on extracted parasitics. `brm_trunc_store`, `brm_region_out.mu`,
-`brm_tm_collect_lane` and `brm_pipe_load` were laid out on this tree, and
-`brm_region_out.clu` before the store gained its bundle register. The RTL of every other unit has changed since its layout
-only in comments, local names and the declaration of a function as automatic
-(Timing and layout, Results).
+`brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` were laid out
+on this tree. The RTL of every other unit has changed since its layout only
+in comments, local names and the declaration of a function as automatic
+(Timing and layout, Place and route).
 
 | Unit | Cells | Core area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -191,7 +191,7 @@ only in comments, local names and the declaration of a function as automatic
 | `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
 | `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
 | `brm_pipe_load` | 38,403 | 16971.6 | 30% | 605.6 / 1249.4 | 77.1 / 34.4 | 44,648 | 0 | pass |
-| `brm_region_out.clu` | 30,758 | 10986.0 | 41% | 319.7 / 1213.2 | 56.6 / 35.9 | 30,904 | 0 | pass (before the store's bundle register) |
+| `brm_region_out.clu` | 32,515 | 11857.2 | 41% | 381.7 / 1293.6 | 50.8 / 22.1 | 32,660 | 0 | pass |
 | `brm_trunc_store` | 35,337 | 24481.3 | 21% | 202.8 / 1311.9 | 18.0 / 18.4 | 35,319 | 0 | pass |
 
 ## Known issues
@@ -202,7 +202,6 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| `brm_region_out.clu` has not been laid out on this tree | Its row comes from the tree before the truncating store gained its bundle register, which `brm_trunc_store` was laid out with on this tree. Its run on this tree was killed by the kernel 70 minutes into detailed routing (11.6 GB), when a testbench build took the rest of the memory, and the load stage's router (19.2 GB) then held the machine for the rest of the time (Timing and layout, Results). |
 | The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (Timing and layout, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
@@ -211,10 +210,10 @@ hangs the block.
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
-| A playback into an event that starts after its grid point is tested only at unit level | Chip lanes always start an event on its grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
+| A playback into an event that starts after its grid point is tested only at unit level | An event starts late only when the earliest header of its lane is missing, and the chip spy tests play back only into events that start on their grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
 | `brm_spy` keeps rows 1 to 7 in 9,702 flops per instance | A playback into a late start must send row `n` in the start cycle, before the macro could be read. Predicting the start from the previous grid point would cost almost nothing but loses the row of the first event after a reset. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
 | Area | `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers. The ingress queues hold about 64,000 flops per instance, because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` after synthesis (Timing and layout, Worst paths), but `brm_region_out` has not been laid out at full size. |
 | A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count. A swap of the two lowest pT bits of the first muon at the muon store therefore passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon` on the regionizer netlist of the tree before the store's bundle register (Timing and layout, Gate-level results). Other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
-| Interrupt edges are placed next to landings in part | `chip_irq_rst` places `rst_n` edges next to FLAGGED and TM_ERRORS landings, but a release next to a FLAGGED landing only one cycle before it, because a release inside a header window leaves headers that the chip model does not follow. DISCARDED after `rst_n` is not modelled. ORDER_ERRORS can only be raised by forcing instance outputs inside `brm_top` (`chip_order_errors`), since no stimulus at the chip ports makes an instance send out of order. |
+| The chip model does not follow a `rst_n` release inside a header window, nor DISCARDED after `rst_n` | `chip_irq_rst` places `rst_n` edges next to FLAGGED and TM_ERRORS landings, but a release next to a FLAGGED landing only one cycle before it, because a release inside a header window leaves headers that the chip model does not follow. DISCARDED after `rst_n` is not modelled. ORDER_ERRORS can only be raised by forcing instance outputs inside `brm_top` (`chip_order_errors`), since no stimulus at the chip ports makes an instance send out of order. |
