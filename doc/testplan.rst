@@ -919,7 +919,11 @@ head, as the concentrator proof shows for the concentrator.
      - abc pdr, unbounded
      - ``brm_credit_chk``: ``a_crosspoint_overflow``, ``a_credit_negative``,
        ``a_credit_above_depth``
-     - Not run
+     - ``brm_ingress.v``: ``CREDIT_INIT`` one above the crosspoint depth.
+       pdr reports the ``prove`` task failed but writes no trace, because
+       ``yosys-witness`` stops on the witness. ``smtbmc yices`` at depth 12
+       on the same copy fails the assertion that no push meets a full
+       crosspoint at step 6.
    * - A crosspoint head is valid exactly when the count is non-zero
      - ``brm_credit.sby``, ``prove`` and ``prove_queue``
      - abc pdr, unbounded

@@ -130,7 +130,7 @@ on.
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
-| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 23 tasks of 7 harnesses proved unbounded. Deliberate test bugs on copies failed the proofs of every harness. Six properties had no test bug run (Test plan, Formal proofs) | `make formal` |
+| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 23 tasks of 7 harnesses proved unbounded. Deliberate test bugs on copies failed the proofs of every harness, and five properties had no test bug run (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
 | Mutants killed | 30 drawn | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 45 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on this tree | `make synth` |
