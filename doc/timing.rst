@@ -762,9 +762,14 @@ netlist, both runs passed, so the swap alone changes nothing that the test
 sees. The cut of the regionizer netlist into libraries has not been run on
 RTL.
 
-``make gate-units`` runs the unit tests of ``brm_tm_collector`` and
-``brm_tm_distributor`` on their netlists from ``brm_top.v``, without the
-bound checkers, because they read RTL registers that synthesis renames. The
+``make gate-units`` runs the unit tests of ``brm_tm_collector``,
+``brm_tm_distributor`` and ``brm_csr`` on their netlists from ``brm_top.v``,
+without the bound checkers, because they read RTL registers that synthesis
+renames. The runner defines ``BRM_GATE``, and the register block test then
+skips its preload of two chip counters to near their maximum, which writes
+``count_reg`` of the RTL, together with the saturation check that follows.
+It prints a ``SKIP`` line for that step, so chip counter saturation is tested
+in RTL only. The
 runner cuts the unit and the modules below it out of the netlist and reads
 nothing else, because the merged netlist has connection lines of more than
 40,000 tokens, which Verilator refuses. The netlist of the ``top`` part
@@ -839,11 +844,11 @@ events of close markers on every link, closes the regions 30 cycles after
 the markers and pops their banks 10 cycles later, so that every region
 output completes, hands over and pops a bank, and each report strobe must be
 followed by known report fields. This netlist is synthesized with its
-hierarchy and one module per parameter set (35 modules, 2,021 s and 2.1 GB),
-because a flat synthesis does not get through ABC within an hour.
+hierarchy and one module per parameter set (622 s on this tree), because a
+flat synthesis does not get through ABC within an hour.
 
-Each bench is checked against a copy that never asserts its resets. On the
-netlists below, the copies of ``chip_units``, ``inst_units`` and
+Each bench was checked against a copy that never asserts its resets. On the
+netlists of an earlier tree, the copies of ``chip_units``, ``inst_units`` and
 ``region_pipe`` fail at all of their 181 samples, and the copy of
 ``regionizer`` at all 181 samples, with the late drop counts at X, and at
 each of its three reports.
@@ -851,16 +856,11 @@ each of its three reports.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The two ``inst_random`` rows ran on netlists from the instance and
-regionizer parts of ``make synth-full`` on the tree before the collector
-lanes, whose instance RTL is that of this tree. The unit tests of the
-chip-level units and the ``chip_units`` start from X ran on this tree's
-netlist of the ``top`` part (``syn/synth_full.sh top``), passed as
-``CHIP_NETLIST``. The distributor's run used the ``top`` part of the tree
-just before the collector's one-cycle reset fix, whose distributor RTL is
-that of this tree. The other three Icarus rows come from one run of ``make
-xstart`` on the netlists of an earlier tree, before the flops on the
-regionizer boundary and the store's bundle register. The
+The unit tests of the chip-level units and the four start-from-X benches ran
+on the netlists of ``make synth-full`` on this tree (``make gate-units`` and
+``make xstart``). The two ``inst_random`` rows ran on netlists from the
+instance and regionizer parts of the tree before the collector lanes, whose
+instance RTL is that of this tree apart from comments. The
 ``inst_muon`` row ran on the regionizer netlist of the tree of commit 83265a1,
 before the store's bundle register, and has not been run on this tree's
 netlist. Build and run figures are wall time and, where the row gives it, the
@@ -877,29 +877,34 @@ peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
    * - ``tm_collector`` unit test (``make gate-units``)
      - ``brm_tm_collector`` with its six lanes, 33,588 cells
      - pass, 7 cases, 385 events, 21 substituted
-     - 61 s and 493 MB, 1 s
+     - 56 s and 494 MB, under 1 s
    * - ``tm_distributor`` unit test (``make gate-units``)
-     - ``brm_tm_distributor``, 102,090 cells
+     - ``brm_tm_distributor``, 101,622 cells
      - pass, 9 cases, 436 event starts, 99,554 steered words
-     - 394 s and 2,085 MB, 1 s
+     - 252 s and 2,111 MB, 1 s
+   * - ``csr`` unit test (``make gate-units``)
+     - ``brm_csr``, 1,638 cells
+     - pass, 8,455 transfers (1,808 with PSLVERR), 70 commits, chip counter
+       saturation skipped
+     - 46 s and 395 MB, under 1 s
    * - ``chip_units`` reset from X (``make xstart``)
      - distributor, collector and CSR from the ``top`` part
      - pass, 865 control bits known
-     - 16 s and 1,444 MB, 18 s and 534 MB
-   * - ``inst_units`` reset from X
-     - both receivers, event sequencer, spy and instance registers, 133,839
+     - 27 s and 3,043 MB, 17 s and 534 MB
+   * - ``inst_units`` reset from X (``make xstart``)
+     - both receivers, event sequencer, spy and instance registers, 134,811
        cells
-     - pass, 3,981 control bits known
-     - 20 s and 1,297 MB, 21 s and 458 MB
-   * - ``regionizer`` reset from X
-     - ``brm_regionizer`` at three regions, 548,991 cells
+     - pass, 3,984 control bits known
+     - 11 s and 1,309 MB, 12 s and 465 MB
+   * - ``regionizer`` reset from X (``make xstart``)
+     - ``brm_regionizer`` at three regions, 565,911 cells
      - pass, 28 control bits known in every cycle and 123 report bits at each
        of 3 reports
-     - 95 s and 4,956 MB, 280 s and 1,873 MB
-   * - ``region_pipe`` reset from X
-     - ``brm_region_pipe`` (sector 0), 448,528 cells
-     - pass, 21 control bits known
-     - 218 s and 4,313 MB, 64 s and 1,653 MB
+     - 40 s and 5,139 MB, 71 s and 1,951 MB
+   * - ``region_pipe`` reset from X (``make xstart``)
+     - ``brm_region_pipe`` (sector 0), 450,308 cells
+     - pass, 18 control bits known
+     - 33 s and 4,321 MB, 41 s and 1,660 MB
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
      - ``brm_region_pipe`` (sector 0), 450,308 cells, in Verilator
      - pass, 300 events checked, every word matched, latency 295 cycles for
