@@ -319,7 +319,7 @@ followed by the weight engines at 1,167,936 cells (24%). The 18
 These are pre-placement figures. Nets have pin load only and clocks are
 ideal, so the slacks are optimistic, and hold is not checked here. The units
 above 40,000 cells are laid out through their parts or at a reduced size
-(see Units above 40,000 cells).
+(see Units not laid out whole).
 
 Worst paths
 ~~~~~~~~~~~
@@ -440,7 +440,7 @@ counts are in ``build/synth_full/cells.txt``.
 
 On this tree the chip has 29,768,085 cells and one instance 4,938,537, of
 which 586,967 are flops. That is 146,129 cells (3.0%) per instance more than
-the roll-up of ``make synth`` on this tree (see Results).
+the roll-up of ``make synth`` on this tree (see Synthesis, Results).
 On the design before the register copies, where the chip came to 29,120,730
 cells and one instance to 4,831,021, the difference was about 2.5%, most of it
 in the weight engines (83,616 more cells per instance) and the linkers (14,070
@@ -1074,7 +1074,7 @@ liberty of the sequential cells (RVT). Every flop of the mapped netlists is
      - ``DFFHQx4`` at the fast corner, 5 ps clock slew, 0.72 fF load
    * - Skew allowed between two leaves
      - 16
-     - our margin, see the measured spread under Results
+     - our margin, see the measured spread under Place and route, Results
    * - Minimum input delay
      - 30
      - 46.2 − 16, rounded down
@@ -1139,7 +1139,7 @@ Every track has its own E/p test and every cluster its own sum, residual and
 threshold, so a smaller count keeps every path of the builder and only
 narrows the selects and fans out the configuration less. At 4 tracks and 4
 clusters it has 11,880 cells after synthesis (8 and 8 give 22,477, 12 and 8
-give 29,792). ``brm_spy`` (64,068 cells) has no sub-units that would cover
+give 29,792). ``brm_spy`` (63,857 cells) has no sub-units that would cover
 its own logic, so it is laid out at a reduced size too.
 ``brm_strobe_copy.pipe``, the widest strobe copy, stands for the others.
 Paths that cross from one of these modules into its neighbour inside the
@@ -1168,9 +1168,9 @@ With ``tight``, the same script places the pins one track apart. The die of a
 unit whose ports set its size then shrinks by about half in each direction.
 This matters for the detailed router, whose memory grows with the core area
 as much as with the cell count (7.0 GB for ``brm_spy.small`` on
-13,007 µm², 11.5 GB for ``brm_region_out.clu`` on 10,986 µm², 16.7 GB
-before its first pass ended for ``brm_trunc_store`` on 23,115 µm², and over
-24 GB within its first pass for ``brm_tm_collector`` on 68,620 µm²).
+13,007 µm², 12.1 GB for ``brm_region_out.clu`` on 11,857 µm², 18.3 GB for
+``brm_trunc_store`` on 24,481 µm², and over 24 GB within its first pass for
+``brm_tm_collector`` on 68,620 µm²).
 
 Placement density (fifth column) spreads the cells of a unit whose wiring is
 too dense for the detailed router. The placer packs the cells to this
