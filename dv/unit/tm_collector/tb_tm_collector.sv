@@ -422,13 +422,8 @@ module tb_tm_collector;
     run_case(grid(5, 6) + DUE + 60, 6, 6);
   endtask
 
-  task automatic case_reset();
-    int reset_first = grid(0, 6) + DUE + 20;
-    int reset_last = reset_first + 6;
-    case_name = "reset in the middle of an event";
-    clear_case();
-    reset_cycles(0, 4);
-    reset_cycles(reset_first, reset_last);
+  // Fourteen events per lane around a reset
+  task automatic schedule_across_reset(int reset_first, int reset_last, int silent_from);
     for (int n = 0; n < 14; n++) begin
       for (int s = 0; s < lanes; s++) begin
         int cycle = grid(s, n) + 4;
@@ -438,7 +433,7 @@ module tb_tm_collector;
           int due = cycle - 4 + DUE;
           if (due < reset_first) begin
             add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER, 0, reset_first + 1);
-            for (int c = reset_first; c < MAX_CYCLES; c++) begin
+            for (int c = silent_from; c < MAX_CYCLES; c++) begin
               for (int p = 0; p < streams; p++) inst_valid[c][s*N_STREAMS+p] = 1'b0;
             end
           end else begin
@@ -451,6 +446,16 @@ module tb_tm_collector;
         end
       end
     end
+  endtask
+
+  task automatic case_reset();
+    int reset_first = grid(0, 6) + DUE + 20;
+    int reset_last = reset_first + 6;
+    case_name = "reset in the middle of an event";
+    clear_case();
+    reset_cycles(0, 4);
+    reset_cycles(reset_first, reset_last);
+    schedule_across_reset(reset_first, reset_last, reset_first);
     run_case(grid(5, 14) + DUE + 60, 0, 0);
   endtask
 
@@ -463,27 +468,7 @@ module tb_tm_collector;
     clear_case();
     reset_cycles(0, 4);
     reset_cycles(reset_at, reset_at);
-    for (int n = 0; n < 14; n++) begin
-      for (int s = 0; s < lanes; s++) begin
-        int cycle = grid(s, n) + 4;
-        if (cycle == reset_at) continue;
-        if (cycle < reset_at) begin
-          int due = cycle - 4 + DUE;
-          if (due < reset_at) begin
-            add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER, 0, reset_at + 1);
-            for (int c = reset_at + 2; c < MAX_CYCLES; c++) begin
-              for (int p = 0; p < streams; p++) inst_valid[c][s*N_STREAMS+p] = 1'b0;
-            end
-          end else begin
-            sched_valid[cycle][s] = 1'b1;
-            sched_id[cycle][s] = 10 + s + 6 * n;
-            sched_offset[cycle][s] = 4;
-          end
-        end else begin
-          add_event(s, cycle, 10 + s + 6 * n, 4, MODE_DELIVER);
-        end
-      end
-    end
+    schedule_across_reset(reset_at, reset_at, reset_at + 2);
     run_case(grid(5, 14) + DUE + 60, 0, 0);
   endtask
 
