@@ -711,6 +711,22 @@ module tb_pf_front;
     end
   endfunction
 
+  // Random object within radius of the region centre, clamped to its band
+  function automatic logic [ObjW-1:0] scatter_obj(int sector, int band, int eta_c, int lphi_c,
+                                                  int radius, int eta_low, int eta_high);
+    return make_obj(
+        rand_pt(),
+        clamp(
+            eta_c + rand_range(-radius, radius), eta_low, eta_high
+        ),
+        clamp(
+            lphi_c + rand_range(-radius, radius), LphiLow, LphiHigh
+        ),
+        sector,
+        band
+    );
+  endfunction
+
   function automatic region_case random_case(string name, int dut, int slot);
     region_case rc;
     int eta_low, eta_high, eta_c, lphi_c, radius;
@@ -732,17 +748,7 @@ module tb_pf_front;
 
     list = new[NumTrk];
     foreach (list[i])
-    list[i] = make_obj(
-        rand_pt(),
-        clamp(
-            eta_c + rand_range(-radius, radius), eta_low, eta_high
-        ),
-        clamp(
-            lphi_c + rand_range(-radius, radius), LphiLow, LphiHigh
-        ),
-        rc.sector,
-        slot
-    );
+    list[i] = scatter_obj(rc.sector, slot, eta_c, lphi_c, radius, eta_low, eta_high);
     foreach (list[i])
     if ($urandom % 2) list[i][`BRM_OBJ_Z0] = 10'(clamp(rc.zpv + rand_range(-45, 45), -512, 511));
     rank(list, rc.trk_cnt);
@@ -751,35 +757,14 @@ module tb_pf_front;
     list = new[NumClu];
     foreach (list[i])
     list[i] = as_cluster(
-        make_obj(
-            rand_pt(),
-            clamp(
-                eta_c + rand_range(-radius, radius), eta_low, eta_high
-            ),
-            clamp(
-                lphi_c + rand_range(-radius, radius), LphiLow, LphiHigh
-            ),
-            rc.sector,
-            slot
-        ),
-        $urandom % 2
+        scatter_obj(rc.sector, slot, eta_c, lphi_c, radius, eta_low, eta_high), $urandom % 2
     );
     rank(list, rc.clu_cnt);
     foreach (list[i]) rc.clu[i] = list[i];
 
     list = new[NumMu];
     foreach (list[i])
-    list[i] = make_obj(
-        rand_pt(),
-        clamp(
-            eta_c + rand_range(-radius, radius), eta_low, eta_high
-        ),
-        clamp(
-            lphi_c + rand_range(-radius, radius), LphiLow, LphiHigh
-        ),
-        rc.sector,
-        slot
-    );
+    list[i] = scatter_obj(rc.sector, slot, eta_c, lphi_c, radius, eta_low, eta_high);
     rank(list, rc.mu_cnt);
     foreach (list[i]) rc.mu[i] = list[i];
 
