@@ -2,9 +2,6 @@
 """Cell count of a hierarchical netlist, every copy of a module counted.
 
 usage: count_cells.py NETLIST.v TOP
-Prints, for every module under TOP, its own cells (standard cells and
-macros placed directly in it), its flops, its cells with everything below
-it, and how many copies of it the top holds.
 """
 import collections
 import re
@@ -82,6 +79,7 @@ def main():
     for name in order:
         total[name], total_flops[name] = tally(name)
 
+    # Own cells are the standard cells and macros placed directly in a module
     print("%-40s %10s %9s %12s %7s %14s" % ("module", "own cells", "own flops", "with below", "copies", "chip share"))
     for name in sorted(order):
         print("%-40s %10d %9d %12d %7d %14d" % (name, cells[name], flops[name], total[name],

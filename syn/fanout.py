@@ -2,9 +2,6 @@
 """Largest fanouts of flop-driven nets in a hierarchical netlist.
 
 usage: fanout.py NETLIST.v TOP COUNT LIBERTY... [--port NAME]...
-A net is followed through module ports up and down the hierarchy, so a flop
-whose output leaves its module counts the pins it reaches in its parents and
-their other children. Copies of a module with the same fanout are printed once.
 """
 import argparse
 import collections
@@ -318,6 +315,8 @@ def main():
         above[key] = total
         return total
 
+    # A flop whose net leaves its module also counts the pins of its parents
+    # and their other children. Copies with the same fanout share one row.
     found = collections.Counter()
     first = {}
     for module in modules.values():

@@ -1,10 +1,6 @@
 #!/usr/bin/env python3
 """Join the netlists of the full-size synthesis parts into one file.
 
-Each part is synthesized on its own, so a small module used in two parts
-(brm_counter in the CSR block and in the instance registers, for example)
-can come out of both. An identical copy is dropped, and a copy that differs
-is renamed within its own part.
 usage: merge_netlists.py OUT.v PART.v...
 """
 import re
@@ -53,6 +49,10 @@ def main():
     kept = {}
     order = []
     renamed = []
+
+    # A small module used in two parts (brm_counter in the CSR block and in the
+    # instance registers) comes out of both. We drop an identical copy and
+    # rename one that differs within its own part.
     for index, path in enumerate(parts):
         with open(path) as handle:
             blocks = modules(drop_parameters(handle.read()))

@@ -1,10 +1,6 @@
 #!/usr/bin/env python3
 """Merge identical modules of an RTLIL file into one module per parameter set.
 
-read_slang --keep-hierarchy writes one module per instance, so the 18 region
-stores of an instance come out as 18 modules. Two modules are merged when
-their text is the same once source attributes are dropped, generated names
-are numbered in order of appearance and the child modules are merged.
 usage: share_modules.py IN.il OUT.il
 """
 import hashlib
@@ -82,7 +78,10 @@ def main():
     design = {name for name, module in modules.items()
               if not any(a.startswith(library) for a in module["attrs"])}
 
-    # Resolve leaves first, then every module whose children are resolved
+    # read_slang --keep-hierarchy writes one module per instance (18 region
+    # stores per instance). Two modules merge when their text matches once
+    # source attributes are dropped, generated names are numbered in order of
+    # appearance and their children are merged, so leaves are resolved first.
     canonical, by_signature, variants = {}, {}, {}
     remaining = [name for name in order if name in design]
     while remaining:
