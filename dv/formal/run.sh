@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Run every task of one proof and judge it: run.sh NAME
-# A task passes only when sby reports PASS. A bounded task (mode bmc) prints
-# its depth, and any other status, a missing status or a crash fails.
+# Run and judge every task of one proof: run.sh NAME
 set -u
 cd "$(dirname "$0")/../.."
 name=${1:?usage: run.sh NAME}
@@ -30,6 +28,8 @@ for task in $tasks; do
     bmc)   scope="bounded, depth ${depth:-20}" ;;
     *)     scope="mode ${mode:-unknown}" ;;
   esac
+
+  # Only PASS in prove or bmc mode counts, and a missing status or a crash fails
   if [[ $status == PASS && ( $mode == prove || $mode == bmc ) ]]; then
     echo "PASS formal $name $task ($engine, $scope, $((SECONDS - start)) s)"
   else
