@@ -5,7 +5,6 @@ usage: boundary.py NETLIST.v TOP INSTANCE LIBERTY... [--skip PORT]...
 """
 import argparse
 import collections
-import sys
 
 from fanout import fail, link, read_liberty, read_netlist
 

@@ -17,8 +17,6 @@ WPT_GEV = 1.0 / 256.0
 WEIGHT_FIELD_ONE = 512.0
 
 # Instance sizes and region geometry
-N_TRK_LINKS = 12
-N_CLU_LINKS = 6
 N_OBJ_LINKS = 20
 N_SECTORS = 6
 N_BANDS = 3
