@@ -94,7 +94,7 @@ module tb_inst_regs;
       .ev_late_drops  (ev_late_drops)
   );
 
-  // Model state. The shadow model is a bank image, so a copy is a plain assignment.
+  // Model state
   logic   [CFG_W-1:0] shadow_bank;
   logic   [CFG_W-1:0] default_bank;
   logic   [CFG_W-1:0] model_bank     [         2];
@@ -428,7 +428,7 @@ module tb_inst_regs;
 
     // Every draw goes to a narrow variable first. Verilator 5.052 calls $urandom
     // twice for a field of a wide vector that crosses a 32-bit word, and once for
-    // equal conditions of an unrolled loop, so the stimulus changed with unrolling.
+    // equal conditions of an unrolled loop, so the stimulus would follow unrolling.
     for (int i = 0; i < N_DROP_CNT; i++) begin
       int unsigned pick;
       logic [DROP_W-1:0] drop;

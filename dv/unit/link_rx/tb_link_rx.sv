@@ -462,11 +462,9 @@ module tb_link_rx;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
   end
 
-  // Flags read zero in the first cycle after every reset and in the next one,
-  // because a beat needs two cycles to reach them. Whether a cycle is the
-  // first after a reset is known only at the next rising edge, so the check
-  // runs a cycle later, at the falling edge, on the flags kept from the cycle
-  // before and on those of the current cycle.
+  // Flags read zero in the first two cycles after every reset, because a beat
+  // needs two cycles to reach them. A cycle is known to follow a reset only at
+  // the next rising edge, so we check a cycle late on the kept flags as well.
   logic [1:0] rst_n_history = 2'b00;
   logic [2:0] flags_before[NumDut];
   int reset_flag_checks = 0;
