@@ -64,11 +64,9 @@ for top in $tops; do
         fi
         ;;
       checkers)
-        # slang gives the implicit net of a bind connection the default net
-        # type of the bound module, which the RTL leaves at wire, and not that
-        # of the checker file. Such a net is used nowhere else, so its
-        # unused-implicit-net warning is made an error. That catches a checker
-        # bound to a signal that is gone.
+        # slang gives the implicit net of a bind connection the default net type
+        # of the bound module (wire), and that net is used nowhere else. We make
+        # its warning an error, so a checker bound to a signal that is gone fails.
         if slang -Irtl -Idv/checkers -f rtl/brm.f "$macros" dv/checkers/*.sv --top "$top" \
              -Werror=unused-implicit-net > "$log" 2>&1 \
            && ! grep -q "error:" "$log"; then
