@@ -340,8 +340,8 @@ module tb_pu_weight;
     regions_sent++;
   endfunction
 
-  task automatic issue(region_case rc, int gap);
-    drive(rc);
+  // Rest of the region period after the start cycle, then the gap
+  task automatic finish_region(int gap);
     @(negedge clk);
     in_start = 1'b0;
     repeat (Period - 2) @(negedge clk);
@@ -353,6 +353,11 @@ module tb_pu_weight;
       in_tok = 6'($urandom);
       repeat (gap - 1) @(negedge clk);
     end
+  endtask
+
+  task automatic issue(region_case rc, int gap);
+    drive(rc);
+    finish_region(gap);
   endtask
 
   task automatic send(region_case rc, int gap);
@@ -542,15 +547,7 @@ module tb_pu_weight;
           next_cfg = (cfgs.size() > 0) ? cfgs[(e+1)%cfgs.size()] : random_cfg();
           load_bank(next_parity, next_cfg);
         end
-        @(negedge clk);
-        in_start = 1'b0;
-        repeat (Period - 2) @(negedge clk);
-        if (gap > 0) begin
-          @(negedge clk);
-          for (int i = 0; i < NumCand * CandW; i += 32) s_cand[i+:32] = $urandom;
-          in_tok = 6'($urandom);
-          repeat (gap - 1) @(negedge clk);
-        end
+        finish_region(gap);
       end
     end
     last_parity = parity;
