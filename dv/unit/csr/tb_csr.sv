@@ -962,7 +962,7 @@ module tb_csr;
     rd(A_TM_ERRORS);
     rd(inst_addr(1, L_FLAGGED));
     if (model_chip_counts[3] != COUNT_MAX || model_chip_counts[0] != COUNT_MAX)
-      $fatal(1, "no saturation");
+      $fatal(1, "counter model did not saturate");
     wr(A_CNT_CLEAR, 32'h0000_0100, 4'h1);
     rd(A_DISCARDED);
     wr(A_CNT_CLEAR, 32'h0000_0102, 4'h3);

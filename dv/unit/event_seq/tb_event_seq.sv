@@ -520,7 +520,7 @@ module tb_event_seq;
     run_until(1800);
     repeat (Retire + 10) step();
 
-    if (n_ignored == 0 || n_resets == 0) $fatal(1, "tb_event_seq: phase coverage missing");
+    if (n_ignored == 0 || n_resets == 0) $fatal(1, "tb_event_seq: %0d ignored starts and %0d resets, expected some of each", n_ignored, n_resets);
     $display(
         "TEST PASSED %0d starts, %0d accepted, %0d ignored, %0d outputs (%0d flagged), %0d resets (%0d events lost), %0d cycles",
         n_starts, n_accepted, n_ignored, n_outputs, n_flagged, n_resets, n_lost, cycle_count);

@@ -597,7 +597,7 @@ module tb_link_rx_frontend (
       drive_cycle(cycle_count);
     end
     if (n_flag_checks != NEvents - n_resets)
-      $fatal(1, "tb_link_rx_frontend: %0d flag checks", n_flag_checks);
+      $fatal(1, "tb_link_rx_frontend: %0d flag checks, expected %0d", n_flag_checks, NEvents - n_resets);
     $display(
         "front end passed %0d events, %0d objects, %0d closes, %0d error packets, %0d error vertex words, %0d resets",
         NEvents, n_objects, n_closes, 2 * NEvents - case_count[0], NEvents - vtx_case_count[0],

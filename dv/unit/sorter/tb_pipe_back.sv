@@ -424,7 +424,8 @@ module tb_pipe_back (
 
     if (cycle > event_t0[N_EVENTS-1] + T_OUT_START + BEATS + 10) begin
       if (events_checked != N_EVENTS - 1 - 1 || reset_null_beats != BEATS)
-        $fatal(1, "ended with %0d events and %0d null beats", events_checked, reset_null_beats);
+        $fatal(1, "ended with %0d events and %0d null beats, expected %0d and %0d", events_checked,
+               reset_null_beats, N_EVENTS - 2, BEATS);
       for (int k = 0; k < 10; k++)
       if (case_hits[k] == 0) $fatal(1, "region case %0d never checked", k);
       $display(
