@@ -687,7 +687,6 @@ module tb_csr;
   logic   [     31:0] rdata;
   logic               err;
   logic   [CFG_W-1:0] committed;
-  logic   [CFG_W-1:0] old_shadow;
 
   initial begin
     void'($urandom(32'd2718));

@@ -11,7 +11,6 @@ module tb_packer;
   localparam int BEATS = `BRM_OUT_BEATS;
   localparam int EVENT_PERIOD = `BRM_EVENT_PERIOD;
   localparam int SLOT_PERIOD = `BRM_SLOT_PERIOD;
-  localparam int N_CTX = `BRM_N_CTX;
   localparam int RandomEvents = 400;
   localparam int Seed = 7_717;
   localparam int WatchdogCycles = 200_000;
