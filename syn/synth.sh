@@ -216,6 +216,7 @@ for unit in "${units[@]}"; do
 done
 wait
 
+# Results
 failed=0
 declare -A cells
 for unit in "${units[@]}"; do

@@ -35,6 +35,7 @@ elif [ -f "dv/unit/$bench/files.f" ]; then
 else
   echo "FAIL gate: unknown bench $bench"; exit 1
 fi
+
 rm -rf "$build"
 mkdir -p "$build"
 build_path=$(cd "$build" && pwd)
@@ -149,6 +150,7 @@ build_library() {
       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/lib/$block.log" 2>&1 ||
     { echo "library $block failed, see $build/lib/$block.log"; exit 255; }
 }
+
 build_model() {
   if [ -s "$build/split/blocks.txt" ]; then
     xargs -P "$jobs" -n 1 bash -c 'build_library "$0"' < "$build/split/blocks.txt" > "$build/build.log" 2>&1 ||
