@@ -685,6 +685,20 @@ module tb_linker;
     );
   endfunction
 
+  // Random object around the region centre, clamped to its band
+  function automatic logic [ObjW-1:0] scatter_obj(int sector, int eta_c, int lphi_c, int radius,
+                                                  int step, int eta_low, int eta_high);
+    return make_obj(
+        clamp(
+            eta_c + step * rand_range(-radius, radius), eta_low, eta_high
+        ),
+        clamp(
+            lphi_c + step * rand_range(-radius, radius), LphiLow, LphiHigh
+        ),
+        sector
+    );
+  endfunction
+
   // Random regions
   function automatic region_case random_case(int index);
     region_case rc;
@@ -707,35 +721,11 @@ module tb_linker;
     num_mu = rand_range(0, NumMu);
 
     for (int t = 0; t < NumTrk; t++)
-    rc.trk[t] = make_obj(
-        clamp(
-            eta_c + step * rand_range(-radius, radius), eta_low, eta_high
-        ),
-        clamp(
-            lphi_c + step * rand_range(-radius, radius), LphiLow, LphiHigh
-        ),
-        sector
-    );
+    rc.trk[t] = scatter_obj(sector, eta_c, lphi_c, radius, step, eta_low, eta_high);
     for (int c = 0; c < NumClu; c++)
-    rc.clu[c] = make_obj(
-        clamp(
-            eta_c + step * rand_range(-radius, radius), eta_low, eta_high
-        ),
-        clamp(
-            lphi_c + step * rand_range(-radius, radius), LphiLow, LphiHigh
-        ),
-        sector
-    );
+    rc.clu[c] = scatter_obj(sector, eta_c, lphi_c, radius, step, eta_low, eta_high);
     for (int m = 0; m < NumMu; m++)
-    rc.mu[m] = make_obj(
-        clamp(
-            eta_c + step * rand_range(-radius, radius), eta_low, eta_high
-        ),
-        clamp(
-            lphi_c + step * rand_range(-radius, radius), LphiLow, LphiHigh
-        ),
-        sector
-    );
+    rc.mu[m] = scatter_obj(sector, eta_c, lphi_c, radius, step, eta_low, eta_high);
 
     // Some clusters and muons on the cone boundary of a track, or one unit outside
     if ($urandom % 3 == 0) begin
