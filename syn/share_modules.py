@@ -78,10 +78,9 @@ def main():
     design = {name for name, module in modules.items()
               if not any(a.startswith(library) for a in module["attrs"])}
 
-    # read_slang --keep-hierarchy writes one module per instance (18 region
-    # stores per instance). Two modules merge when their text matches once
-    # source attributes are dropped, generated names are numbered in order of
-    # appearance and their children are merged, so leaves are resolved first.
+    # read_slang --keep-hierarchy writes one module per instance. Two modules
+    # merge when their text matches without source attributes, with generated
+    # names numbered in order and children merged, so leaves go first.
     canonical, by_signature, variants = {}, {}, {}
     remaining = [name for name in order if name in design]
     while remaining:

@@ -24,11 +24,9 @@ if [ "$bench" = instance ]; then
 elif [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   top=tb_instance
 elif [ -f "dv/unit/$bench/files.f" ]; then
-  # Testbench files with no bound checker, because the checkers read
-  # registers that synthesis renames. The load testbench reads internal nets
-  # of the regionizer. The RTL of the modules below the unit stays in, for a
-  # testbench that drives one of them on its own (the distributor bench has
-  # its own brm_tm_pulses).
+  # No bound checkers, because they read registers that synthesis renames,
+  # and no load testbench, because it reads regionizer nets. The RTL below the
+  # unit stays in for a bench that drives such a module itself (brm_tm_pulses).
   top=tb_$bench
   sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v 'tb_regionizer_load\.sv$' | tr '\n' ' ')
   rtl_sources=$(grep '^rtl/.*\.v$' "dv/unit/$bench/files.f" | grep -v -x "rtl/brm_$bench.v" | tr '\n' ' ')
@@ -53,11 +51,7 @@ yosys -q -l "$build/cells.log" -p "read_liberty -ignore_miss_func \
 # Build
 if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   # Every netlist module takes a gate_ prefix, so that it cannot meet an RTL
-  # module or a bound checker of the same name. For the pipeline the RTL module
-  # becomes brm_region_pipe_rtl, and dv/gate/region_pipe_swap.v picks one of
-  # the two by sector. The pile-up monitor is left out because it reads
-  # pipeline nets. For the regionizer the netlist top keeps its own name, and
-  # the RTL below it and the checkers bound there are left out.
+  # module or a bound checker of the same name
   sed -E 's/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/' \
     "$netlist" > "$build/gate_netlist.v"
   expand_list() {
@@ -72,12 +66,15 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   }
   expand_list < dv/tb/bench.f > "$build/instance_files.txt"
   if [ "$bench" = instance_pipe ]; then
+    # The RTL pipeline is renamed, and dv/gate/region_pipe_swap.v picks one of
+    # the two by sector. The pile-up monitor reads pipeline nets, so it is left out.
     sed -E 's/^module brm_region_pipe\b/module brm_region_pipe_rtl/' rtl/brm_region_pipe.v \
       > "$build/brm_region_pipe_rtl.v"
     dropped="rtl/brm_region_pipe.v dv/checkers/brm_pu_monitor.sv"
     added="$build/gate_netlist.v $build/brm_region_pipe_rtl.v dv/gate/region_pipe_swap.v"
     netlist_top=$build/gate_netlist.v
   else
+    # The netlist top keeps its own name, and the RTL and checkers below it go
     sed -i -E 's/^module gate_brm_regionizer\b/module brm_regionizer/' "$build/gate_netlist.v"
     dropped=""
     for unit in regionizer region_filter ingress crosspoint concentrator trunc_store region_out; do
