@@ -117,7 +117,7 @@ module brm_event_seq_chk (
 
   a_load_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_slot != 2'd3)
-  else $error("load slot 3");
+  else $error("load of slot 3, which does not exist");
 
   // Bank pops against the decode of the load strobe and slot
   a_load_pop_decode :

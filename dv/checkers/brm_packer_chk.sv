@@ -87,7 +87,7 @@ module brm_packer_chk (
 
   a_slot :
   assert property (@(posedge clk) disable iff (!rst_n) in_start |-> in_tok[1:0] < N_SLOTS)
-  else $error("packer region slot %0d", in_tok[1:0]);
+  else $error("packer region slot %0d out of range", in_tok[1:0]);
 
   a_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) out_start |=> m_axis_tvalid)
@@ -108,7 +108,7 @@ module brm_packer_chk (
 
   a_tuser :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser == event_tuser)
-  else $error("packer TUSER %h, event %h", m_axis_tuser, event_tuser);
+  else $error("packer TUSER %h, expected %h from its event", m_axis_tuser, event_tuser);
 
   a_error_null :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && event_error |-> m_axis_tdata == '0)

@@ -82,7 +82,7 @@ module brm_pf_front_chk (
 
   a_load_slot :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_slot < 2'd3)
-  else $error("load of slot %0d", load_slot);
+  else $error("load of slot %0d, which does not exist", load_slot);
 
   a_load_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) load_start && loaded |-> since_load >= PERIOD)
