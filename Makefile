@@ -41,14 +41,17 @@ VFLAGS_TB    := --cc --exe --main --timing --assert -Irtl -Idv/checkers -Wno-fat
                 -Wno-TIMESCALEMOD -O2 --x-assign unique --x-initial unique --unroll-count 4 \
                 --output-split 150000 --output-split-cfuncs 2000 $(COV_VFLAGS)
 unit_vflags   = $(if $(MUTANT),$(MUTANT_VFLAGS_$(1)))
+
 # Unit testbenches run for seconds, so their C++ is compiled without
 # optimization, and in large files because every file loads the precompiled
 # header of the whole model.
 VMAKE_FLAGS  := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 # The regionizer test runs six times longer without optimization (889 against
 # 147 CPU-seconds), so its coverage build is compiled at -O1. Its mutants keep
 # -O0, because a killed mutant stops at its first failed check.
 VMAKE_FLAGS_regionizer := $(if $(filter 1,$(COVERAGE)),OPT_FAST=-O1)
+
 # A regionizer mutant changes one module with many instances. Its build keeps
 # the modules that the table mutates out of line (dv/mutants/regionizer.vlt),
 # so the code of the others is the same from one row to the next and comes
