@@ -74,7 +74,7 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
     added="$build/gate_netlist.v $build/brm_region_pipe_rtl.v dv/gate/region_pipe_swap.v"
     netlist_top=$build/gate_netlist.v
   else
-    # The netlist top keeps its own name, and the RTL and checkers below it go
+    # The netlist top keeps its own name, and the RTL and checkers below it are left out
     sed -i -E 's/^module gate_brm_regionizer\b/module brm_regionizer/' "$build/gate_netlist.v"
     dropped=""
     for unit in regionizer region_filter ingress crosspoint concentrator trunc_store region_out; do
