@@ -687,7 +687,6 @@ module tb_csr;
   logic   [     31:0] rdata;
   logic               err;
   logic   [CFG_W-1:0] committed;
-  logic   [CFG_W-1:0] old_shadow;
 
   initial begin
     void'($urandom(32'd2718));
@@ -969,7 +968,7 @@ module tb_csr;
     rd(inst_addr(1, L_FLAGGED));
 `ifndef BRM_GATE
     if (model_chip_counts[3] != COUNT_MAX || model_chip_counts[0] != COUNT_MAX)
-      $fatal(1, "no saturation");
+      $fatal(1, "counter model did not saturate");
 `endif
     wr(A_CNT_CLEAR, 32'h0000_0100, 4'h1);
     rd(A_DISCARDED);
