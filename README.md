@@ -137,7 +137,7 @@ on.
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the regionizer, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from this tree in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of this tree (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on this tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
-| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (table below), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | half an hour, at most 150 CPU-minutes, and under 100 minutes on two cores | 19.0 minutes and 90.5 CPU-minutes on six cores, passing. 67.8 minutes and 130.9 CPU-minutes on two cores, on an earlier tree (Verification flow, Run time). | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -153,46 +153,13 @@ the detailed router) by `brm_tm_collect_lane` and `brm_tm_pulses`,
 4 clusters), and `brm_spy` by `brm_spy.small` (5 links on two macros).
 `brm_strobe_copy.pipe`, the widest strobe copy, stands for the others.
 
-Setup and hold below are the worst slack at the slow (WC) and fast (BC)
-corner on extracted parasitics. `brm_trunc_store`, `brm_region_out.mu`,
-`brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` were laid out
-on this tree. The RTL of every other unit has changed since its layout only
-in comments, local names and the declaration of a function as automatic
-(Timing and layout, Place and route).
-
-| Unit | Cells | Core area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed nets | DRC | Result |
-|---|---|---|---|---|---|---|---|---|
-| `brm_reset_copy` | 3 | 8.0 | 6% | 1862.9 / 1937.3 | 42.5 / 33.1 | 5 | 0 | pass |
-| `brm_strobe_copy.pipe` | 298 | 77.0 | 56% | 1748.5 / 1894.2 | 44.4 / 36.8 | 363 | 0 | pass |
-| `brm_tm_pulses` | 113 | 30.0 | 42% | 1535.4 / 1785.4 | 64.6 / 35.5 | 120 | 0 | pass |
-| `brm_counter` | 193 | 63.4 | 44% | 1597.8 / 1821.9 | 95.4 / 38.6 | 195 | 0 | pass |
-| `brm_region_filter` | 248 | 54.3 | 46% | 944.1 / 1249.6 | 147.7 / 69.6 | 270 | 0 | pass |
-| `brm_pu_normalize` | 233 | 51.2 | 43% | 796.9 / 1188.7 | 100.3 / 47.2 | 253 | 0 | pass |
-| `brm_vtx_rx` | 439 | 162.4 | 46% | 1667.6 / 1861.6 | 23.7 / 27.5 | 511 | 0 | pass |
-| `brm_link_rx` | 1,311 | 484.2 | 44% | 625.1 / 1371.5 | 16.0 / 27.3 | 1,403 | 0 | pass |
-| `brm_crosspoint` | 1,182 | 434.5 | 42% | 1476.1 / 1754.0 | 52.1 / 35.8 | 1,220 | 0 | pass |
-| `brm_link_rx.mu` | 1,348 | 496.2 | 45% | 606.0 / 1354.8 | 18.7 / 24.5 | 1,440 | 0 | pass |
-| `brm_tm_slot` | 1,426 | 422.2 | 44% | 1202.3 / 1365.7 | 75.2 / 37.2 | 1,614 | 0 | pass |
-| `brm_csr` | 1,872 | 582.6 | 44% | 1391.6 / 1721.2 | 58.8 / 36.1 | 2,146 | 0 | pass |
-| `brm_link_lane` | 1,752 | 542.9 | 41% | 1345.4 / 1734.8 | 57.1 / 34.6 | 1,790 | 0 | pass |
-| `brm_min_tree` | 3,097 | 950.7 | 43% | 1408.1 / 1744.7 | 51.2 / 35.6 | 3,462 | 0 | pass |
-| `brm_event_seq` | 2,856 | 1034.1 | 42% | 1006.3 / 1288.9 | 45.5 / 32.0 | 2,964 | 0 | pass |
-| `brm_concentrator` | 4,860 | 2587.5 | 22% | 115.1 / 859.6 | 72.4 / 36.5 | 5,568 | 0 | pass |
-| `brm_pu_sum` | 6,063 | 1899.0 | 45% | 1562.3 / 1795.6 | 66.4 / 36.0 | 7,191 | 0 | pass |
-| `brm_tm_collect_lane` | 6,565 | 2584.8 | 45% | 1311.4 / 1697.9 | 13.1 / 19.8 | 7,204 | 0 | pass |
-| `brm_pu_lane` | 6,598 | 2016.1 | 40% | 699.3 / 1398.8 | 62.9 / 35.4 | 6,681 | 0 | pass |
-| `brm_region_out.mu` | 7,408 | 2777.7 | 41% | 1030.2 / 1295.2 | 52.5 / 29.4 | 7,458 | 0 | pass |
-| `brm_sort_layer` | 10,569 | 5251.6 | 18% | 685.5 / 1133.5 | 131.9 / 63.0 | 12,233 | 0 | pass |
-| `brm_ingress.mu` | 7,898 | 2780.6 | 41% | 854.0 / 1479.0 | 47.1 / 39.0 | 7,917 | 0 | pass |
-| `brm_tm_lane` | 11,593 | 9042.9 | 22% | 1449.7 / 1814.2 | 13.7 / 10.8 | 12,821 | 0 | pass |
-| `brm_pf_builder.small` | 12,840 | 7629.1 | 21% | 444.9 / 1231.4 | 48.7 / 29.6 | 13,734 | 0 | pass |
-| `brm_spy.small` | 15,061 | 13006.9 | 41% | 475.3 / 958.2 | 68.1 / 15.4 | 15,901 | 0 | pass |
-| `brm_pu_back` | 20,088 | 8108.1 | 24% | 478.0 / 1284.8 | 24.7 / 24.0 | 23,339 | 0 | pass |
-| `brm_ingress` | 17,644 | 6237.0 | 41% | 778.6 / 1454.4 | 44.8 / 34.4 | 17,582 | 0 | pass |
-| `brm_packer` | 20,459 | 7201.4 | 42% | 1004.8 / 1496.1 | 71.4 / 32.0 | 21,413 | 0 | pass |
-| `brm_pipe_load` | 38,403 | 16971.6 | 30% | 605.6 / 1249.4 | 77.1 / 34.4 | 44,648 | 0 | pass |
-| `brm_region_out.clu` | 32,515 | 11857.2 | 41% | 381.7 / 1293.6 | 50.8 / 22.1 | 32,660 | 0 | pass |
-| `brm_trunc_store` | 35,337 | 24481.3 | 21% | 202.8 / 1311.9 | 18.0 / 18.4 | 35,319 | 0 | pass |
+The table of every unit, with its cells, core area, utilization, setup and
+hold at both corners, routed nets and DRC count, is in Timing and layout
+(Place and route, Results). `brm_trunc_store`, `brm_region_out.mu`,
+`brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` were laid
+out on this tree. The RTL of every other unit has changed since its layout
+only in comments, local names and the declaration of a function as
+automatic.
 
 ## Known issues
 
