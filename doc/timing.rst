@@ -877,16 +877,16 @@ peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
    * - ``tm_collector`` unit test (``make gate-units``)
      - ``brm_tm_collector`` with its six lanes, 33,588 cells
      - pass, 7 cases, 385 events, 21 substituted
-     - 56 s and 494 MB, under 1 s
+     - 51 s and 494 MB, under 1 s
    * - ``tm_distributor`` unit test (``make gate-units``)
      - ``brm_tm_distributor``, 101,622 cells
      - pass, 9 cases, 436 event starts, 99,554 steered words
-     - 252 s and 2,111 MB, 1 s
+     - 141 s and 2,111 MB, under 1 s
    * - ``csr`` unit test (``make gate-units``)
      - ``brm_csr``, 1,638 cells
      - pass, 8,455 transfers (1,808 with PSLVERR), 70 commits, chip counter
        saturation skipped
-     - 46 s and 395 MB, under 1 s
+     - 30 s and 247 MB, 1 s
    * - ``chip_units`` reset from X (``make xstart``)
      - distributor, collector and CSR from the ``top`` part
      - pass, 865 control bits known
