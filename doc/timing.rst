@@ -467,10 +467,11 @@ part, and the rest of the instance from the instance part with
 The ``top`` part instantiates the boxed instance with parameters, which the
 OpenSTA reader does not take, so each chip-level unit is first cut out of it
 by ``syn/extract_netlist.py``. Paths between the regionizer and the rest of
-the instance are timed in neither run (see Boundary of the regionizer). The
-whole instance is timed only when ``SYNTH_FULL_STA`` names ``brm_instance``
-(see Whole instance), and the report prints a ``SKIP`` line for it
-otherwise.
+the instance are timed in neither of these runs (see Boundary of the
+regionizer), and both are timed together in the run of the whole instance.
+That run needs about 17 GB, so it is made only when ``SYNTH_FULL_STA`` names
+``brm_instance`` and ``SYNTH_FULL_MEMORY_GB`` is raised (see Whole instance).
+The report prints a ``SKIP`` line for it otherwise.
 
 On this tree every run met timing:
 
@@ -493,6 +494,11 @@ On this tree every run met timing:
      - ``u_sorter/sort5_reg[46]`` to ``sort4_reg[269]`` in ``g_pipe[0]``
      - 0
      - 9.2 GB
+   * - ``brm_instance`` whole
+     - 858.5
+     - the regionizer's worst path above
+     - 0
+     - 16.5 GB
    * - ``brm_tm_distributor``
      - 957.1
      - ``g_slot[0].u_slot/locked_reg`` to ``u_tm_error_pulses/pending_reg[2]``
@@ -709,11 +715,14 @@ builds, and its timing on the buffer tree that layout builds from the port.
 Whole instance
 ~~~~~~~~~~~~~~
 
-The whole instance has not been timed as one netlist, because OpenSTA does
-not fit it in the memory we have. Within the default 10 GB it stopped after
-83 s at 10,224 MB. With ``SYNTH_FULL_MEMORY_GB=20`` it linked the netlist and
-read the constraints, and the machine ran out of memory at 11,478 MB before
-a path was written.
+The whole instance is timed as one netlist by ``syn/sta_full.sh`` on
+``build/synth_full/brm_instance.v`` with ``SYNTH_FULL_MEMORY_GB=20``, which
+is the timing step of ``make synth-full`` with ``SYNTH_FULL_STA=brm_instance``.
+On this tree it took 5.5 minutes and 16.5 GB on an otherwise idle machine
+and read 4,940,203 cells. Its worst path is that of the regionizer alone
+(858.5 ps), and no endpoint is under 200 ps, so no path across the
+regionizer boundary is slower than the paths inside it. Within the default
+10 GB, OpenSTA stops before it has linked the netlist.
 
 Gate-level runs
 ---------------

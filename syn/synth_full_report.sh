@@ -54,8 +54,9 @@ fi
 
 # Each timing run reads the netlist of its own part, because OpenSTA keeps
 # every module of the file it reads. The rest of the instance is timed with
-# the regionizer as a black box. The whole instance does not fit in 10 GB, so
-# it is timed only when SYNTH_FULL_STA names brm_instance.
+# the regionizer as a black box. The whole instance needs about 17 GB, so it
+# is timed only when SYNTH_FULL_STA names brm_instance, with
+# SYNTH_FULL_MEMORY_GB raised to match.
 timed=()
 # The top part instantiates the boxed instance with parameters, which
 # OpenSTA does not read, so each chip-level unit is cut out of it first.
@@ -74,7 +75,7 @@ if [ -f "$build/brm_instance.v" ] && [ -n "$instance" ] && [ -n "$regionizer" ];
   if [[ " ${SYNTH_FULL_STA:-} " == *" brm_instance "* ]]; then
     timed+=("$build/brm_instance.v brm_instance")
   else
-    echo "SKIP sta brm_instance: the whole instance is timed only when SYNTH_FULL_STA names it, because it does not fit in 10 GB" \
+    echo "SKIP sta brm_instance: the whole instance needs about 17 GB and is timed only when SYNTH_FULL_STA names it" \
       | tee -a "$summary"
   fi
 fi

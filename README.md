@@ -134,7 +134,7 @@ on.
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
 | Mutants killed | 30 drawn | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 45 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on this tree | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the regionizer, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the whole instance as one netlist (with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20`) and for the regionizer alone, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from this tree in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of this tree (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on this tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
@@ -169,7 +169,6 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| The whole instance is not timed as one netlist | OpenSTA runs out of memory on it, so the regionizer is timed alone and the rest of the instance with the regionizer as a black box. Every path between them starts or ends at a flop on the boundary, which `make synth-full` checks, so each side is timed whole in one of the two runs (Timing and layout, Whole instance and Boundary of the regionizer). |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
 | The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. |
