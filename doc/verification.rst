@@ -196,6 +196,12 @@ took 1,141 s and spent 5,041 s of user and 390 s of system time, and it
 passed 42 of 42 tests, 7 lint and 2 elaboration checks, the coverage check,
 63 killed and 5 proved equivalent mutants and 23 proof tasks.
 
+That run proved the five equivalent mutants with the earlier Yosys
+equivalence passes, in about 90 s. Their eqy proofs have not been timed in a
+CI run. Run by hand, at most two at a time on a machine shared with other
+runs, they took 330 s for row 13, 365 s for row 40 and between 65 and 91 s for each of
+the other three.
+
 The two-core figure comes from an earlier tree, before the interrupt edge
 cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
 cases, and it has not been measured again. Its largest costs were the
@@ -357,10 +363,48 @@ builds also skip Verilator's DFG optimization, which takes the regionizer from
 60 to 44 CPU-seconds of Verilator time.
 
 A mutant that its test does not fail survives. A survivor needs a new test,
-or a proof in ``dv/mutants/equiv.sh`` (Yosys ``equiv_make``, ``equiv_simple``
-and ``equiv_induct``) that it is equivalent to the original, listed with its
+or a proof by eqy that it is equivalent to the original, listed with its
 reason in ``dv/mutants/equivalent.txt``. ``dv/mutants/waivers.txt`` lists at
 most two waived rows, each with its reason.
+
+``dv/mutants/equiv.sh ID`` writes the mutated copy of the row's module and an
+eqy configuration into ``build/mutants/equiv-ID``. The gold design is the
+module in ``rtl/`` and the gate design is the copy. Both are read with
+``-Irtl``, take their submodules from ``rtl/`` and are flattened. Nets of the
+same name are matched and become cut points, and the bits of one net are
+proved together (``join *``), because eqy's default of one partition per
+driving cell gives about 12,000 partitions on ``brm_pf_builder``. Every
+partition is proved by eqy's sby strategy with smtbmc and yices, as a base
+case and a k-induction step, both 4 cycles deep. Gold registers start
+undefined and gate registers start at any value, and an undefined gold bit
+matches any gate bit. Only a closed induction step passes, so a proof holds
+for every cycle.
+
+A mutant that changes an internal wire only for values that never reach the
+ports fails the named match. The script then hides every internal name and
+proves the module again with only the ports matched. Row 54, for example,
+makes a compare-exchange swap equal keys, which changes its ``swap`` wire but
+neither output. The script prints one line, which ``make mutants`` reads
+through the ``proof-ID`` target (``proved ID`` or ``unproved ID``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``PASS equiv ID (module)``
+     - Proved with the named match
+   * - ``PASS equiv ID (module, at the ports)``
+     - Proved with only the ports matched
+   * - ``FAIL equiv ID (module)``
+     - Neither proof passed, exit status 1
+
+An eqy error, an undecided induction and a run past 30 minutes all print
+``FAIL``. Note that the induction at the ports closes only when a register
+difference reaches a port within 4 cycles, so a survivor in a deeper pipeline
+needs a larger depth in the script. We use the sby strategy rather than eqy's sat strategy, because the
+sat strategy constrains the gate's ``$anyinit`` registers to be both defined
+and undefined in its base case, which then holds vacuously.
 
 Rows whose test is an instance or chip test (``dv/top_tests.txt``) are on
 ``brm_instance`` and ``brm_top``. Each of them needs a whole instance or chip
