@@ -23,8 +23,8 @@ PY
 
 # Both sides are flattened, with submodules read from rtl/. Every matched net
 # is a cut point, and the bits of one net are proved together, because eqy's
-# default of one partition per driving cell gives 12,000 partitions on
-# brm_pf_builder.
+# default of one partition per driving cell is far too slow on the sorter and
+# the particle-flow builder.
 write_config() {
   local name=$1 hide=$2 side source
   {
