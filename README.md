@@ -87,7 +87,7 @@ written by `rtl/brm_pu_tables.py`.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-GNU make, ccache and Python 3 with NumPy. Layout and the gate-level runs also
+eqy, GNU make, ccache and Python 3 with NumPy. Layout and the gate-level runs also
 need OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`) and Icarus Verilog. CI
 runs `.ci/run` on a clean clone, which installs what is missing and then runs
 
@@ -132,7 +132,7 @@ on.
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 23 tasks of 7 harnesses proved unbounded. Deliberate test bugs on copies failed the proofs of every harness, and five properties had no test bug run (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
-| Mutants killed | 30 drawn | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 45 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on this tree | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the whole instance as one netlist (with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20`) and for the regionizer alone, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from this tree in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of this tree (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
