@@ -191,31 +191,35 @@ repeats this check.
 Run time
 --------
 
-The CI time in the measured results of the README was taken on a clean
-clone with an empty ``HOME``, on six cores (``taskset -c 0-5``). That run
-took 1,141 s and spent 5,041 s of user and 390 s of system time, and it
-passed 42 of 42 tests, 7 lint and 2 elaboration checks, the coverage check,
-63 killed and 5 proved equivalent mutants and 23 proof tasks.
+The CI times in the measured results of the README were taken on clean
+clones with an empty ``HOME``.
 
-<<<<<<< HEAD
-The two-core figure was measured on an earlier tree, without the interrupt
-edge cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
-cases, and has not been measured on this tree. Its largest costs were the
-=======
-That run proved the five equivalent mutants with the earlier Yosys
-equivalence passes, in about 90 s. Their eqy proofs have not been timed in a
-CI run. Run by hand, at most two at a time on a machine shared with other
-runs, they took 330 s for row 13, 365 s for row 40 and between 65 and 91 s for each of
-the other three.
+.. list-table::
+   :header-rows: 1
 
-The two-core figure comes from an earlier tree, before the interrupt edge
-cases of ``chip_soft_apb_reset`` and the regionizer's single-type overrun
-cases, and it has not been measured again. Its largest costs were the
->>>>>>> mutant-eqy
-top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput run
-and the two accuracy runs), the instance and chip testbench builds (about 30
-CPU-minutes together) and the mutants (about 33 CPU-minutes with their
-builds).
+   * - Cores
+     - Wall
+     - User and system
+     - Tree
+   * - six (``taskset -c 0-5``)
+     - SIXWALL
+     - SIXCPU
+     - this tree
+   * - two (``taskset -c 0-1``)
+     - 2,947 s
+     - 5,310 s and 376 s
+     - this tree before the testbench style edits and the eqy proofs
+
+Both runs passed 42 of 42 tests, 7 lint and 2 elaboration checks, the
+coverage check, 63 killed and 5 proved equivalent mutants and 23 proof
+tasks. The two-core run proved the five equivalent mutants with the Yosys
+equivalence passes that ``dv/mutants/equiv.sh`` used before eqy, in about
+90 s. Run by hand, at most two at a time on a shared machine, their eqy
+proofs took 330 s for row 13, 365 s for row 40 and 65 to 91 s for each of the
+other three. The largest costs of a run are the top-level test runs (about
+45 CPU-minutes, with the 3,200-event throughput run and the two accuracy
+runs), the instance and chip testbench builds (about 30 CPU-minutes
+together) and the mutants (about 33 CPU-minutes with their builds).
 
 Random draws
 ------------
