@@ -216,10 +216,11 @@ tasks. The two-core run proved the five equivalent mutants with the Yosys
 equivalence passes that ``dv/mutants/equiv.sh`` used before eqy, in about
 90 s. Run by hand, at most two at a time on a shared machine, their eqy
 proofs took 330 s for row 13, 365 s for row 40 and 65 to 91 s for each of the
-other three. The largest costs of a run are the top-level test runs (about
-45 CPU-minutes, with the 3,200-event throughput run and the two accuracy
-runs), the instance and chip testbench builds (about 30 CPU-minutes
-together) and the mutants (about 33 CPU-minutes with their builds).
+other three. On an earlier tree the largest costs of a run were the
+top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput
+run and the two accuracy runs), the instance and chip testbench builds
+(about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes with
+their builds).
 
 Random draws
 ------------

@@ -122,7 +122,7 @@ on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 for every event of the 11 chip modes (214 to 1,712 events per run) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 for every event of the 17 chip test runs (43 to 1,712 events per run), errored, substituted and played events included. Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive random events at full link occupancy, one event every 60 cycles, no stalls and no loss other than counted truncation | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
 | Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
@@ -171,7 +171,9 @@ hangs the block.
 |---|---|
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
-| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. |
+| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. They last ran on the tree before the collector lanes, whose `brm_instance.v` and `brm_top.v` are those of this tree. |
+| `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on this tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
+| The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
 | `.ci/run` takes more than half an hour on two cores | The last two-core run was made on an earlier tree, before the longer `chip_soft_apb_reset` runs, and took more than twice the half hour. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
