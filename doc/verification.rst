@@ -202,8 +202,8 @@ clones with an empty ``HOME``.
      - User and system
      - Tree
    * - six (``taskset -c 0-5``)
-     - SIXWALL
-     - SIXCPU
+     - 1,388 s
+     - 5,841 s and 651 s
      - this tree
    * - two (``taskset -c 0-1``)
      - 2,947 s
