@@ -2,7 +2,8 @@ Broome-PFC interface
 ====================
 
 The chip top ``brm_top`` takes six input lanes of 21 links, sends six output
-lanes of six candidate streams and is configured over APB4. Inside it,
+lanes of six candidate streams and one jet stream each, and is configured over
+APB4. Inside it,
 instance ``i`` (a ``brm_instance``) serves time-multiplex slot ``i`` and sends
 on output lane ``i``, and the instance-level testbench drives one instance
 through its own ports. What is seen at these ports, together with the rules in
@@ -71,6 +72,18 @@ Chip ports
      - out
      - 6 x 6 x 48
      - Event id and flags, ``[(6*s+p)*48 +: 48]``
+   * - ``m_axis_jet_tdata``
+     - out
+     - 6 x 64
+     - Jet stream of output lane ``s`` at ``[64*s +: 64]``
+   * - ``m_axis_jet_tvalid``, ``m_axis_jet_tlast``
+     - out
+     - 6
+     - Bit ``s``
+   * - ``m_axis_jet_tuser``
+     - out
+     - 6 x 48
+     - Event id and jet flags, ``[48*s +: 48]``
    * - ``s_apb_paddr``
      - in
      - 16
@@ -311,6 +324,85 @@ in an event that the collector cuts short (see Collector checks):
    * - 47:42
      - Zero
 
+Jet streams
+-----------
+
+Every output lane ``s`` has a jet stream that carries 16 seeded-cone jets per
+event, found on the 288 candidates of the lane's six streams as they leave
+the output ports. The jets of an event depend only on those 288 words, the
+flags in their TUSER and the jet configuration of the event's epoch. The
+algorithm is given in section Jet finder of the Broome-PFC specification.
+
+Each event leaves as 16 consecutive beats with TLAST on the 16th. Jet beat 0
+leaves 425 cycles after the grid point of the event at the input ports and
+beat 15 leaves 440 cycles after it, the same for every event, flagged,
+substituted and cut-short events included. TVALID is high on these beats
+only, and there is no TREADY. Jets leave in the order they were found, and
+the beats after the last jet found are null words. Output events of a lane are
+at least 60 cycles apart, so jet events never overlap.
+
+Jet word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Jet pT, LSB 0.25 GeV, 65535 when saturated
+   * - 26:16
+     - Jet axis eta, signed, -1024 or 1023 when saturated
+   * - 37:27
+     - Jet axis phi, signed, -720 to 719
+   * - 46:38
+     - Number of constituents, 1 to 288
+   * - 47
+     - Saturated, the pT or the eta field was clamped
+   * - 63:48
+     - Zero
+
+A null jet is an all-zero word. A jet that was found is never all zero,
+because it has at least one constituent.
+
+Jet TUSER is the same on all 16 beats of an event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Event id, as on candidate beat 0 of stream 0
+   * - 41:32
+     - OR of candidate TUSER bits 41:32 over every beat of every stream of
+       the event
+   * - 42
+     - Jet overflow, a candidate at or above JET_SEED was left unused after
+       the 16th jet
+   * - 47:43
+     - Zero
+
+An event whose candidate beats carry bit 32 on any beat of any stream sends
+16 null jets, with bit 42 clear. This covers every event that the instance
+flags and every event that the collector substitutes or cuts short, so the
+jets of such an event never depend on which of its words were real.
+
+The jet configuration of an event is JET_SEED and JET_CONE of the instance's
+active configuration bank of the event's epoch parity, TUSER bit 41 of its
+candidate beat 0, read in the cycle in which that beat leaves. Every event
+therefore uses the jet configuration of its own epoch, as its candidates use
+the rest of it. A bank is rewritten at the earliest 304 cycles after the copy
+into the other bank, when every event of its epoch has sent its beat 0. The
+one exception is a drain that a soft reset ends early, and the event of the
+older epoch that the reset cuts short at its first beat then carries bit 32.
+
+The jet lanes belong to the chip ``rst_n``, in the same cycles as the
+collector (see Reset timing). Jets of an event whose candidate beat 0 left
+before the reset are lost, and the first jets after it are those of the first
+event whose candidate beat 0 leaves after the release. An instance soft reset
+does not touch the jet lane, which goes on with the null events that the
+collector sends in place of the instance's.
+
 Event ids and the distributor
 -----------------------------
 
@@ -345,9 +437,10 @@ Resets
    * - Reset
      - Effect
    * - ``rst_n``
-     - Distributor, collector and every instance datapath, counter and soft
-       reset bit. Output TVALID is low from the first clock edge at which it
-       is sampled low, so an event in its output window is cut short. Every
+     - Distributor, collector, jet lanes and every instance datapath, counter
+       and soft reset bit. Output TVALID of the candidate and jet streams is
+       low from the first clock edge at which it is sampled low, so an event
+       in its output window is cut short, and jets in flight are lost. Every
        slot unlocks. Events in flight are lost without output. TREADY is low while
        it is asserted. Shadow and active configuration keep their values.
    * - ``s_apb_presetn``
@@ -382,7 +475,8 @@ cycles:
      - Block
      - In reset
    * - Chip ``rst_n``
-     - Distributor, collector, chip counters, SOFT_RESET and CNT_CLEAR
+     - Distributor, collector, jet lanes, chip counters, SOFT_RESET and
+       CNT_CLEAR
      - ``X`` to ``Y - 1``
    * - Chip ``rst_n``
      - Every instance datapath and its counters
@@ -570,7 +664,8 @@ Chip registers:
    * - 0x000C
      - CNT_CLEAR
      - WO
-     - Bit ``i``: clear instance ``i`` counters. Bit 8: clear chip counters.
+     - Bit ``i``: clear instance ``i`` counters. Bit 8: clear chip counters,
+       JET_OVERFLOW included.
    * - 0x0010
      - IRQ_STATUS
      - RW1C
@@ -597,6 +692,10 @@ Chip registers:
      - DISCARDED
      - RO
      - Words discarded outside every event window
+   * - 0x0028 + 4 x ``s``
+     - JET_OVERFLOW ``s`` (``s`` = 0 to 5)
+     - RO
+     - Events of output lane ``s`` sent with the jet overflow bit
 
 Configuration registers are shadowed, written to all six instances and read
 back from instance 0. Writes while COMMIT reads 1 are held with wait states
@@ -644,6 +743,16 @@ there. Fields read back as written, and bits above a field read zero.
      - RES_THR ``n`` (``n`` = 0 to 15)
      - 13:0, residual threshold for bin ``n``
      - ``8 + 4 x n``
+   * - 0x0180
+     - JET_SEED
+     - 19:0, seed threshold of the jet finder, LSB 1/256 GeV as the
+       candidate's weighted pT
+     - 1280 (5 GeV)
+   * - 0x0184
+     - JET_CONE
+     - 15:0, squared jet cone radius in eta-phi units, a candidate joins when
+       ``deta^2 + dphi^2 <= JET_CONE``
+     - 8403 (dR below 0.4)
    * - 0x0200 + 0x80 x ``B`` + 4 x ``t``
      - PU_WEIGHT ``B``, ``t`` (``t`` = 0 to 31)
      - 15:0, weight of band ``B`` at ``alpha = PU_ALPHA0 + t / 2``, 32768 is 1.0
@@ -750,6 +859,9 @@ before its beat 0 leaves.
      - 1 per order error, seen on a beat that leaves (or would leave) in
        cycle ``c``
      - ``c + 1``
+   * - JET_OVERFLOW
+     - 1 per event whose jet beats carry bit 42
+     - ``G + 426``, the cycle after jet beat 0
 
 TRUNC also counts the objects that reach a force-closed region after its
 close. They arrive through the elastic part of the regionizer, so their cycle
@@ -808,7 +920,7 @@ the bits it names from cycle ``A + 1``. A bit that is set again in cycle
 ``A + 1`` stays set, because a new event wins over the clear. A write to
 IRQ_MASK takes effect from cycle ``A + 1`` as well.
 
-The bits follow the strobes, not the counter values. CNT_CLEAR does not change
+JET_OVERFLOW sets no IRQ_STATUS bit. The bits follow the strobes, not the counter values. CNT_CLEAR does not change
 IRQ_STATUS, and a saturated counter still sets its bit. A count that a reset
 removes in the cycle in which it would land (the first cycle in which the
 counter reads zero after ``rst_n`` or a soft reset) still sets its bit, and
@@ -1093,6 +1205,11 @@ earliest header been on the grid point, so T0 equals the start cycle minus
      - out
      - 1
      - Pulse per event sent with the error flag
+   * - ``m_jet_cfg0``, ``m_jet_cfg1``
+     - out
+     - 36 each
+     - JET_CONE (bits 35:20) and JET_SEED (bits 19:0) of the active
+       configuration bank of epoch parity 0 and 1
 
 At the instance ports the header window runs from cycle 0 to 7 after T0 and
 the event window from 0 to 31, and the 48 output beats leave in cycles 248 to

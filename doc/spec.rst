@@ -281,6 +281,82 @@ non-zero. The sorter ranks eligible candidates by weighted pT, ties to the
 lower candidate index, and sends the first 16. A flagged event (TUSER bit 32)
 sends only null words.
 
+Jet finder
+~~~~~~~~~~
+
+The jet lane of output lane ``s`` finds up to 16 seeded-cone jets on the 288
+candidates that the lane's six streams send for one event. We number the
+candidates ``c = 48 p + t`` for stream ``p`` and beat ``t``, so region
+``r = 3 p + b`` holds candidates ``16 r`` to ``16 r + 15`` in beat order. A
+candidate takes part when its weighted pT is non-zero, and we write ``pt``,
+``eta`` and ``phi`` for the weighted pT, eta and phi fields of its word. Null
+words never take part. Distances between two candidates are
+
+- ``deta = eta_c - eta_s``
+- ``dphi = phi_c - phi_s``, brought into -720 to 719 by adding or subtracting
+  1440
+
+and a candidate lies inside the cone of seed ``s`` when
+``deta^2 + dphi^2 <= JET_CONE``.
+
+The jets are found in 16 steps, ``k = 0`` to 15, and a candidate that takes
+part is free until it joins a jet. At each step:
+
+1. The head of region ``r`` is its first free candidate in beat order. The
+   seed is the head with the highest pT, ties to the lower region. Because
+   the sorter sends each region in descending pT, the seed is the free
+   candidate with the highest pT.
+2. When no region has a head, or the seed's pT is below JET_SEED, jet ``k`` and
+   every later jet are null.
+3. Otherwise every free candidate inside the cone of the seed joins jet ``k``,
+   the seed included, and is no longer free.
+
+After step 15 the jet overflow bit is set when a head with pT at or above
+JET_SEED is left. An event with bit 32 in the TUSER of any candidate beat
+finds no seed at all, so it sends 16 null jets and never sets the overflow
+bit.
+
+For jet ``k`` with seed ``s``, the sums run over its constituents, with
+``deta`` and ``dphi`` taken against the seed as above:
+
+- ``P = sum(pt)``, at most 29 bits
+- ``E = sum(pt x deta)`` and ``F = sum(pt x dphi)``, signed, at most 38 bits
+- ``N``, the number of constituents
+
+A constituent lies inside the cone, and JET_CONE has 16 bits, so ``deta`` and
+``dphi`` stay within -255 to 255. The axis offset is ``E / P`` and ``F / P``,
+and we take the reciprocal of ``P`` from a table of 512 entries instead of
+dividing. Let ``e`` be the bit position of the leading one of ``P`` and ``m``
+the nine bits below it, filled with zeros below bit 0, so that
+``m = floor(P x 2^9 / 2^e) - 512``. The table holds
+``RECIP[m] = round(2^29 / (1025 + 2 m))``, the reciprocal at the middle of the
+interval, which runs from 523,776 down to 262,272. Then
+
+- ``offset_eta = floor((E x RECIP[m] + 2^(18 + e)) / 2^(19 + e))``, and
+  ``offset_phi`` the same from ``F``
+- jet eta is ``eta_s + offset_eta``, clamped to -1024 to 1023
+- jet phi is ``phi_s + offset_phi``, brought into -720 to 719 by adding or
+  subtracting 1440
+- jet pT is ``floor(P / 64)``, clamped to 65535
+
+and the saturated bit is set when the pT or the eta was clamped.
+
+For example, take a seed of pT 10240 (40 GeV) at eta 100 and phi 715, and a
+free candidate of pT 7680 at eta 90 and phi -705, with the default JET_CONE of
+8403. The candidate has ``deta = -10`` and ``dphi = 20`` across the phi wrap,
+so it joins. ``P = 17920``, ``E = -76800`` and ``F = 153600``. The leading one
+of ``P`` is bit 14, ``m = 48`` and ``RECIP[48] = 478921``. The offsets are -4
+(-4.29 exactly) and 9 (8.57 exactly), so the jet has pT 280 (70 GeV), eta 96,
+phi ``715 + 9 - 1440 = -716`` and two constituents.
+
+The reciprocal error of the table is below 2^-10 of the offset, well under
+the rounding step for the offsets that a 0.4 cone gives. A double-precision
+model of the same steps, with the same integer cone test and the exact
+weighted mean, finds the same constituents and the same pT for every jet, and
+its axis agrees with the fixed-point one within one unit of eta and of phi for
+at least 99 % of the jets above 20 GeV. The jet lane test measures this
+agreement on its random events.
+
 Event flags
 ~~~~~~~~~~~
 
@@ -762,6 +838,107 @@ copies and the beat count follow from the link count. Fewer links are used
 only to lay the unit out at reduced size, and ``brm_spy.small`` has 5 links on
 two macros, with TVALID in word 10, TLAST in word 11, words 12 to 15 zero after
 a capture and PSLVERR for a SPY_DATA access to word 16 or above.
+
+Jet lane
+~~~~~~~~
+
+``brm_top`` holds six ``brm_jet_lane`` units after the collector. Lane ``s``
+reads the collector's output registers of lane ``s`` and the jet
+configuration exported by instance ``s``, and drives ``m_axis_jet_*[s]`` and a
+one-cycle overflow event to the CSR block. Everything in the lane runs on a
+fixed schedule counted from ``J``, the cycle in which candidate beat 0 of the
+event is at the lane's input, which is ``G + 253`` for grid point ``G``. An
+event is recognized by the TVALID of stream 0 after a cycle without it or
+after a TLAST, and the six streams are beat-aligned, so the lane follows
+stream 0 for beats and TLAST and reads all six for data and flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Work
+   * - ``J``
+     - capture
+     - Beat 0. The event takes the next bank, its id from stream 0 and the
+       jet configuration of the parity in TUSER bit 41.
+   * - ``J`` to ``J + 47``
+     - capture
+     - One row of six candidates per beat is shifted into the bank, and the
+       TUSER flags of every beat are ORed.
+   * - ``J + 49``
+     - capture, cone
+     - The bank is complete and frozen. The cone unit takes the event's
+       context and finds the region heads of the full bank.
+   * - ``J + 50``
+     - cone
+     - 18-way maximum, seed of step 0
+   * - ``J + 51 + 3k`` to ``J + 53 + 3k``
+     - cone
+     - Jet step ``k``: distances to the seed, then squares, cone compare,
+       join and the new region heads, then the 18-way maximum that gives
+       the seed of step ``k + 1``
+   * - ``J + 98``
+     - cone
+     - The maximum after step 15 decides the overflow bit
+   * - ``J + 99``
+     - cone, capture, sum
+     - The 16 seeds and the event's context go to the sum unit, and the bank
+       starts to shift its rows out, one row of six candidates per cycle, to
+       ``J + 146``
+   * - ``J + 156``
+     - sum
+     - The 16 sums are copied in parallel to the output unit
+   * - ``J + 172`` to ``J + 187``
+     - output
+     - Jet beats 0 to 15. The overflow event goes to the CSR block with
+       beat 0.
+
+Capture. ``brm_jet_capture`` holds two banks of 288 candidates, and events
+take them in turn. A candidate keeps its weighted pT (20 bits), eta, phi, a
+free bit and its jet index (4 bits). A null word is stored as not free. Each
+bank is a shift register of 48 rows of six, so row ``t`` of stream ``p`` sits
+in a fixed place once the capture is complete, and the 288 cone lanes see
+every candidate at once. A bank holds its event from capture through the
+cone steps to the sum feed. Events are at least 60 cycles apart, so a bank is
+captured into again at least 120 cycles after its previous capture began, by
+which time its sum feed has run for at least 21 cycles. The new rows then
+enter at the head as the old ones leave at the tail, and both use the one
+shift per cycle. A bank is in exactly one of four states, idle, capture,
+cone or sum, and a bank in the sum state that starts a capture goes to the
+capture state while its remaining old rows shift out. Each bank keeps its
+own event id, flags, JET_SEED and JET_CONE, because up to three events are in
+a lane at once.
+
+Cone. ``brm_jet_cone`` has 288 lanes that read the bank in its cone steps
+through one 2:1 select per field. A lane computes ``deta`` and the wrapped
+``dphi`` to the seed, and a candidate with either above 255 in magnitude is
+outside every cone, so the squares need only eight bits. The step's joins are
+written back to the bank as cleared free bits and the jet index ``k``. Each
+region's head is a priority pick over its 16 free bits, which is enough
+because the region arrives in descending pT. The 18-way maximum of the head
+pT values, ties to the lower region, is a tree of five levels. A flagged
+event is given no seed. The 16 seeds (found bit, eta, phi) leave with the
+event to the sum, so the next event's cone steps never overwrite a seed that
+a sum still reads.
+
+Sum. ``brm_jet_sum`` takes the six candidates of a feed row per cycle. Each of
+its six lanes picks its candidate's seed by jet index from the event's own
+seed list, forms ``deta`` and ``dphi`` again, and the products ``pt x deta``
+and ``pt x dphi`` (12 multipliers of 20 by 9 bits). Every jet adds the
+contributions of the lanes whose index names it. The sums, counts, seeds and
+context are copied in parallel to the output unit at ``J + 156``, before the
+next event's feed can begin at ``J + 159``.
+
+Output. ``brm_jet_out`` takes one jet per cycle through the leading-one
+detect, the reciprocal table (``rtl/brm_jet_recip.vh``, written by
+``rtl/brm_jet_recip.py``), the two offset products, the clamp, the phi wrap
+and the word format, and sends the 16 beats from ``J + 172``. An event holds
+the output unit for 32 cycles at most, well within the 60-cycle spacing.
+
+The lane follows the chip ``rst_n`` as the collector does. Every control
+flop is reset, and the banks, seeds and sums are data registers, loaded
+before they are read.
 
 Chip level
 ~~~~~~~~~~

@@ -175,7 +175,10 @@
 `define BRM_CFG_PU_RMIN     359:340
 `define BRM_CFG_ALPHA0_LSB  360
 `define BRM_CFG_WT_LSB      420
-`define BRM_CFG_W           1956
+`define BRM_CFG_JET_SEED    1975:1956
+`define BRM_CFG_JET_CONE    1991:1976
+`define BRM_CFG_JET_LSB     1956
+`define BRM_CFG_W           1992
 
 // Vertex association and pile-up weights
 `define BRM_DZ_BIN_STEP     184
@@ -196,6 +199,8 @@
 `define BRM_DEF_DZ3         10'd20
 `define BRM_DEF_PU_R0       20'd4728
 `define BRM_DEF_PU_RMIN     20'd5
+`define BRM_DEF_JET_SEED    20'd1280
+`define BRM_DEF_JET_CONE    16'd8403
 
 // Latency split, chip ports to instance and back
 `define BRM_LATENCY         300
@@ -228,6 +233,49 @@
 `define BRM_T_OUT_LAST      295
 `define BRM_OUT_BEATS       48
 `define BRM_OUT_RING        4
+
+// Jet finder. A jet lane reads the 288 candidates of one output lane, six
+// streams of 48 beats, as 18 regions of 16 candidates each.
+`define BRM_JET_N           16
+`define BRM_JET_BEATS       48
+`define BRM_JET_N_CAND      288
+`define BRM_JET_REGION_SIZE 16
+`define BRM_JET_N_REGIONS   18
+`define BRM_JET_INDEX_W     4
+`define BRM_JET_CAND_PT_W   20
+`define BRM_JET_SEED_W      20
+`define BRM_JET_CONE_W      16
+`define BRM_JET_DIST_MAX    255
+`define BRM_JET_DIST_W      9
+`define BRM_JET_PT_SUM_W    29
+`define BRM_JET_MOM_W       38
+`define BRM_JET_COUNT_W     9
+`define BRM_JET_RECIP_BITS  9
+`define BRM_JET_RECIP_W     19
+`define BRM_JET_PT_SHIFT    6
+`define BRM_JET_PT_W        16
+
+// Jet configuration as exported by an instance: {JET_CONE, JET_SEED}
+`define BRM_JET_CFG_W       36
+`define BRM_JET_CFG_SEED    19:0
+`define BRM_JET_CFG_CONE    35:20
+
+// Jet word
+`define BRM_JET_WPT         15:0
+`define BRM_JET_WETA        26:16
+`define BRM_JET_WPHI        37:27
+`define BRM_JET_WCOUNT      46:38
+`define BRM_JET_WSAT        47
+
+// Jet TUSER flag above the candidate flags, bit 42 of TUSER
+`define BRM_FLAG_JET_OVERFLOW 10
+`define BRM_JET_FLAGS_W     10
+
+// Jet schedule, cycles from the cycle in which candidate beat 0 of the event
+// is at the jet lane's input (the chip's output ports)
+`define BRM_JET_T_OUT_FIRST 172
+`define BRM_JET_T_OUT_LAST  187
+`define BRM_JET_LATENCY     440
 
 // Commit drain, cycles an event of the old epoch can stay in flight
 `define BRM_COMMIT_DRAIN    304
