@@ -28,6 +28,8 @@ module brm_inst_regs (
     output wire                                    cfg_epoch,
     output wire [                  `BRM_CFG_W-1:0] cfg_bank0,
     output wire [                  `BRM_CFG_W-1:0] cfg_bank1,
+    output wire [              `BRM_JET_CFG_W-1:0] cfg_jet0,
+    output wire [              `BRM_JET_CFG_W-1:0] cfg_jet1,
     input  wire                                    ev_event,
     input  wire                                    ev_flagged,
     input  wire                                    ev_overrun,
@@ -77,7 +79,9 @@ module brm_inst_regs (
   localparam FIELD_ALPHA = FIELD_RMIN + 1;
   localparam FIELD_RES = FIELD_ALPHA + N_ALPHA;
   localparam FIELD_WEIGHT = FIELD_RES + `BRM_N_RES;
-  localparam N_FIELDS = FIELD_WEIGHT + N_WEIGHT;
+  localparam FIELD_JET_SEED = FIELD_WEIGHT + N_WEIGHT;
+  localparam FIELD_JET_CONE = FIELD_JET_SEED + 1;
+  localparam N_FIELDS = FIELD_JET_CONE + 1;
 
   // Word address of the first register of each kind
   localparam integer WORD_LINK_CONE = 32'sh100 / 4;
@@ -87,6 +91,8 @@ module brm_inst_regs (
   localparam integer WORD_PU_ALPHA0 = 32'sh130 / 4;
   localparam integer WORD_RES_THR = 32'sh140 / 4;
   localparam integer WORD_PU_WEIGHT = 32'sh200 / 4;
+  localparam integer WORD_JET_SEED = 32'sh180 / 4;
+  localparam integer WORD_JET_CONE = 32'sh184 / 4;
 
   // Field table: bank position, width and word address of field f
   function integer field_lsb;
@@ -98,7 +104,9 @@ module brm_inst_regs (
       else if (f == FIELD_RMIN) field_lsb = `BRM_CFG_DZ_LSB + `BRM_DZ_W * `BRM_N_DZ + `BRM_CONE_W;
       else if (f < FIELD_RES) field_lsb = `BRM_CFG_ALPHA0_LSB + `BRM_ALPHA_W * (f - FIELD_ALPHA);
       else if (f < FIELD_WEIGHT) field_lsb = `BRM_CFG_RES_LSB + RES_W * (f - FIELD_RES);
-      else field_lsb = `BRM_CFG_WT_LSB + `BRM_PU_WT_W * (f - FIELD_WEIGHT);
+      else if (f < FIELD_JET_SEED) field_lsb = `BRM_CFG_WT_LSB + `BRM_PU_WT_W * (f - FIELD_WEIGHT);
+      else if (f == FIELD_JET_SEED) field_lsb = `BRM_CFG_JET_LSB;
+      else field_lsb = `BRM_CFG_JET_LSB + `BRM_JET_SEED_W;
     end
   endfunction
 
@@ -111,7 +119,9 @@ module brm_inst_regs (
       else if (f < FIELD_ALPHA) field_width = `BRM_CONE_W;
       else if (f < FIELD_RES) field_width = `BRM_ALPHA_W;
       else if (f < FIELD_WEIGHT) field_width = RES_W;
-      else field_width = `BRM_PU_WT_W;
+      else if (f < FIELD_JET_SEED) field_width = `BRM_PU_WT_W;
+      else if (f == FIELD_JET_SEED) field_width = `BRM_JET_SEED_W;
+      else field_width = `BRM_JET_CONE_W;
     end
   endfunction
 
@@ -124,7 +134,9 @@ module brm_inst_regs (
       else if (f == FIELD_RMIN) field_word = WORD_PU_RMIN;
       else if (f < FIELD_RES) field_word = WORD_PU_ALPHA0 + f - FIELD_ALPHA;
       else if (f < FIELD_WEIGHT) field_word = WORD_RES_THR + f - FIELD_RES;
-      else field_word = WORD_PU_WEIGHT + f - FIELD_WEIGHT;
+      else if (f < FIELD_JET_SEED) field_word = WORD_PU_WEIGHT + f - FIELD_WEIGHT;
+      else if (f == FIELD_JET_SEED) field_word = WORD_JET_SEED;
+      else field_word = WORD_JET_CONE;
     end
   endfunction
 
@@ -160,6 +172,8 @@ module brm_inst_regs (
   assign config_default[`BRM_CFG_PU_RMIN] = `BRM_DEF_PU_RMIN;
   assign config_default[`BRM_CFG_ALPHA0_LSB+:N_ALPHA*`BRM_ALPHA_W] = `BRM_DEF_PU_ALPHA0;
   assign config_default[`BRM_CFG_WT_LSB+:N_WEIGHT*`BRM_PU_WT_W] = `BRM_DEF_PU_WEIGHT;
+  assign config_default[`BRM_CFG_JET_SEED] = `BRM_DEF_JET_SEED;
+  assign config_default[`BRM_CFG_JET_CONE] = `BRM_DEF_JET_CONE;
 
   genvar res;
   generate
@@ -265,6 +279,8 @@ module brm_inst_regs (
   assign cfg_epoch    = epoch_reg;
   assign cfg_bank0    = bank0_reg;
   assign cfg_bank1    = bank1_reg;
+  assign cfg_jet0     = {bank0_reg[`BRM_CFG_JET_CONE], bank0_reg[`BRM_CFG_JET_SEED]};
+  assign cfg_jet1     = {bank1_reg[`BRM_CFG_JET_CONE], bank1_reg[`BRM_CFG_JET_SEED]};
 
   // Counters
   wire [             31:0] events_count;

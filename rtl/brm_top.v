@@ -3,7 +3,8 @@
 // Broome-PFC chip top. The distributor steers each slot's events from any of
 // the six input lanes to the instance of that slot, the collector returns each
 // instance's events on its own output lane at fixed latency, and the CSR block
-// serves APB and the instances' shadow configuration.
+// serves APB and the instances' shadow configuration. A jet lane per output
+// lane finds the jets of the candidates as they leave the chip.
 module brm_top (
     input wire clk,
     input wire rst_n,
@@ -20,6 +21,12 @@ module brm_top (
     output wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tvalid,
     output wire [             `BRM_N_INST*`BRM_N_STREAMS-1:0] m_axis_cand_tlast,
     output wire [`BRM_N_INST*`BRM_N_STREAMS*`BRM_TUSER_W-1:0] m_axis_cand_tuser,
+
+    // Jet streams, lane s at index s
+    output wire [ `BRM_N_INST*`BRM_DATA_W-1:0] m_axis_jet_tdata,
+    output wire [             `BRM_N_INST-1:0] m_axis_jet_tvalid,
+    output wire [             `BRM_N_INST-1:0] m_axis_jet_tlast,
+    output wire [`BRM_N_INST*`BRM_TUSER_W-1:0] m_axis_jet_tuser,
 
     // APB4 slave
     input  wire [15:0] s_apb_paddr,
@@ -41,6 +48,7 @@ module brm_top (
   localparam DATA_W = `BRM_DATA_W;
   localparam N_STREAMS = `BRM_N_STREAMS;
   localparam TUSER_W = `BRM_TUSER_W;
+  localparam JET_CFG_W = `BRM_JET_CFG_W;
 
   // Distributor to instances
   wire [   N_INST*N_LINKS*DATA_W-1:0] link_tdata;
@@ -77,6 +85,11 @@ module brm_top (
   wire [                  N_INST-1:0] soft_reset;
   wire [                  N_INST-1:0] cnt_clear;
   wire [                  N_INST-1:0] inst_flagged;
+
+  // Jet configuration and overflow strobes
+  wire [        N_INST*JET_CFG_W-1:0] jet_cfg0;
+  wire [        N_INST*JET_CFG_W-1:0] jet_cfg1;
+  wire [                  N_INST-1:0] ev_jet_overflow;
 
   // Resets
   wire [                  N_INST-1:0] inst_rst_n;
@@ -149,7 +162,9 @@ module brm_top (
           .cfg_commit_req    (commit_req),
           .m_commit_ack      (commit_ack[inst]),
           .cnt_clear         (cnt_clear[inst]),
-          .m_flagged_event   (inst_flagged[inst])
+          .m_flagged_event   (inst_flagged[inst]),
+          .m_jet_cfg0        (jet_cfg0[inst*JET_CFG_W+:JET_CFG_W]),
+          .m_jet_cfg1        (jet_cfg1[inst*JET_CFG_W+:JET_CFG_W])
       );
     end
   endgenerate
@@ -172,6 +187,32 @@ module brm_top (
       .ev_subst          (ev_subst),
       .ev_order_error    (ev_order_error)
   );
+
+  // Jet lanes. They read the output ports, so substituted and cut-short events
+  // reach them as they leave, and they take rst_n unregistered, as the
+  // collector does.
+  genvar lane;
+  generate
+    for (lane = 0; lane < N_INST; lane = lane + 1) begin : g_jet
+      localparam STREAM_BASE = lane * N_STREAMS;
+
+      brm_jet_lane u_jet_lane (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .s_cand_tdata     (m_axis_cand_tdata[STREAM_BASE*DATA_W+:N_STREAMS*DATA_W]),
+          .s_cand_tvalid    (m_axis_cand_tvalid[STREAM_BASE+:N_STREAMS]),
+          .s_cand_tlast     (m_axis_cand_tlast[STREAM_BASE+:N_STREAMS]),
+          .s_cand_tuser     (m_axis_cand_tuser[STREAM_BASE*TUSER_W+:N_STREAMS*TUSER_W]),
+          .s_jet_cfg0       (jet_cfg0[lane*JET_CFG_W+:JET_CFG_W]),
+          .s_jet_cfg1       (jet_cfg1[lane*JET_CFG_W+:JET_CFG_W]),
+          .m_axis_jet_tdata (m_axis_jet_tdata[lane*DATA_W+:DATA_W]),
+          .m_axis_jet_tvalid(m_axis_jet_tvalid[lane]),
+          .m_axis_jet_tlast (m_axis_jet_tlast[lane]),
+          .m_axis_jet_tuser (m_axis_jet_tuser[lane*TUSER_W+:TUSER_W]),
+          .ev_jet_overflow  (ev_jet_overflow[lane])
+      );
+    end
+  endgenerate
 
   // Control and status
   brm_csr u_csr (
@@ -205,7 +246,8 @@ module brm_top (
       .ev_tm_error    (ev_tm_error),
       .ev_subst       (ev_subst),
       .ev_order_error (ev_order_error),
-      .ev_discard_cnt (ev_discard_cnt)
+      .ev_discard_cnt (ev_discard_cnt),
+      .ev_jet_overflow(ev_jet_overflow)
   );
 
 endmodule

@@ -15,13 +15,14 @@
 #define BRM_SUBSTITUTED         0x001Cu
 #define BRM_ORDER_ERRORS        0x0020u
 #define BRM_DISCARDED           0x0024u
+#define BRM_JET_OVERFLOW(s)     (0x0028u + 4u * (uint32_t)(s))
 
 #define BRM_ID_VALUE            0x42524D31u
 
 /* COMMIT: write 1 to commit the shadow configuration, reads 1 while pending */
 #define BRM_COMMIT_GO           (1u << 0)
 
-/* SOFT_RESET and CNT_CLEAR: bit i is instance i */
+/* SOFT_RESET and CNT_CLEAR: bit i is instance i. CNT_CLEAR_CHIP clears the chip counters, JET_OVERFLOW included. */
 #define BRM_INST_BIT(i)         (1u << (i))
 #define BRM_CNT_CLEAR_CHIP      (1u << 8)
 
@@ -73,6 +74,15 @@
 #define BRM_PU_R0_DEFAULT       4728u
 #define BRM_PU_RMIN_DEFAULT     5u
 #define BRM_PU_ALPHA0_DEFAULT   0x000F736Du
+
+/* Jet finder seed threshold and squared cone */
+#define BRM_JET_SEED            0x0180u
+#define BRM_JET_CONE            0x0184u
+
+#define BRM_JET_SEED_MASK       0x000FFFFFu
+#define BRM_JET_CONE_MASK       0x0000FFFFu
+#define BRM_JET_SEED_DEFAULT    1280u
+#define BRM_JET_CONE_DEFAULT    8403u
 
 /* Instance registers, i = 0 to 5 */
 #define BRM_N_INST              6u

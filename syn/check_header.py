@@ -32,15 +32,17 @@ OBJECT_MACROS = """
     BRM_SPY_STATE_MASK BRM_SPY_STATE_IDLE BRM_SPY_STATE_CAP_ARMED BRM_SPY_STATE_CAPTURING
     BRM_SPY_STATE_CAP_FILL BRM_SPY_STATE_PLAY_PREP BRM_SPY_STATE_PLAY_ARMED BRM_SPY_STATE_PLAYING
     BRM_SPY_STATE_CLEARING BRM_SPY_DONE BRM_SPY_ROWS BRM_SPY_WINDOW_ROWS BRM_SPY_ROW_WORDS
-    BRM_SPY_WORD_TVALID BRM_SPY_WORD_TLAST
+    BRM_SPY_WORD_TVALID BRM_SPY_WORD_TLAST BRM_JET_SEED BRM_JET_CONE BRM_JET_SEED_MASK
+    BRM_JET_CONE_MASK BRM_JET_SEED_DEFAULT BRM_JET_CONE_DEFAULT
 """.split()
 
 INSTANCE_REGISTERS = ["EVENTS", "FLAGGED", "OVERRUNS", "STATUS", "SPY_CTRL", "SPY_STATUS",
                       "SPY_RECORDED_ID", "SPY_PLAY_LEFT", "SPY_DISCARDED", "SPY_ADDR", "SPY_DATA"]
 CHIP_REGISTERS = ["ID", "COMMIT", "SOFT_RESET", "CNT_CLEAR", "IRQ_STATUS", "IRQ_MASK", "TM_ERRORS",
                   "SUBSTITUTED", "ORDER_ERRORS", "DISCARDED"]
+LANE_REGISTERS = ["JET_OVERFLOW"]
 CONFIG_REGISTERS = ["LINK_CONE", "MUON_CONE", "EP_WINDOW", "DZ_CUT", "PU_R0", "PU_RMIN",
-                    "PU_ALPHA0", "RES_THR", "PU_WEIGHT"]
+                    "PU_ALPHA0", "RES_THR", "PU_WEIGHT", "JET_SEED", "JET_CONE"]
 
 # Header names of the bits that the document describes in words
 IRQ_BITS = {"BRM_IRQ_TM_ERROR": "time-multiplex error", "BRM_IRQ_ORDER_ERROR": "order error",
@@ -58,11 +60,13 @@ SPY_COMMANDS = {"BRM_SPY_CAPTURE": "CAPTURE", "BRM_SPY_CLEAR": "CLEAR", "BRM_SPY
 CONFIG_MASKS = {"LINK_CONE": "BRM_CONE_MASK", "MUON_CONE": "BRM_CONE_MASK",
                 "DZ_CUT": "BRM_DZ_CUT_MASK", "PU_R0": "BRM_PU_DIST_MASK",
                 "PU_RMIN": "BRM_PU_DIST_MASK", "PU_ALPHA0": "BRM_PU_ALPHA0_MASK",
-                "RES_THR": "BRM_RES_THR_MASK", "PU_WEIGHT": "BRM_PU_WEIGHT_MASK"}
+                "RES_THR": "BRM_RES_THR_MASK", "PU_WEIGHT": "BRM_PU_WEIGHT_MASK",
+                "JET_SEED": "BRM_JET_SEED_MASK", "JET_CONE": "BRM_JET_CONE_MASK"}
 CONFIG_DEFAULTS = {"LINK_CONE": "BRM_LINK_CONE_DEFAULT", "MUON_CONE": "BRM_MUON_CONE_DEFAULT",
                    "EP_WINDOW": "BRM_EP_WINDOW_DEFAULT", "DZ_CUT": "BRM_DZ_CUT_DEFAULT",
                    "PU_R0": "BRM_PU_R0_DEFAULT", "PU_RMIN": "BRM_PU_RMIN_DEFAULT",
-                   "PU_ALPHA0": "BRM_PU_ALPHA0_DEFAULT", "RES_THR": "BRM_RES_THR_DEFAULT"}
+                   "PU_ALPHA0": "BRM_PU_ALPHA0_DEFAULT", "RES_THR": "BRM_RES_THR_DEFAULT",
+                   "JET_SEED": "BRM_JET_SEED_DEFAULT", "JET_CONE": "BRM_JET_CONE_DEFAULT"}
 
 # Beat that the bench drives on every link, see dv/header/tb_header.sv
 def beat_low(link):
@@ -197,6 +201,7 @@ def macro_ranges(defines):
     ranges = {name: [] for name in OBJECT_MACROS}
     ranges.update({
         "BRM_INST_BIT": [inst], "BRM_IRQ_INST_FLAGGED": [inst], "BRM_INST_BASE": [inst],
+        "BRM_JET_OVERFLOW": [inst],
         "BRM_RES_THR": [thresholds], "BRM_RES_THR_DEFAULT": [thresholds],
         "BRM_DZ_CUT": [cuts], "BRM_DZ_CUT_DEFAULT": [cuts],
         "BRM_PU_ALPHA0": [bands], "BRM_PU_WEIGHT": [bands, weights],
@@ -398,15 +403,22 @@ def main():
 
     # Chip registers in the document
     tables = list_tables(DOC.read_text())
-    chip = {row[1]: row for row in find_table(tables, ["Address", "Name", "Access", "Fields"])}
+    chip = {register_name(row[1])[0]: row for row in find_table(tables, ["Address", "Name", "Access", "Fields"])}
     config_rows = find_table(tables, ["Address", "Name", "Fields", "Default"])
     instance = {row[1]: row for row in find_table(tables, ["Offset", "Name", "Fields"])}
     documented = list(chip) + [register_name(row[1])[0] for row in config_rows] + list(instance)
     for name in documented:
-        if name not in CHIP_REGISTERS + CONFIG_REGISTERS + INSTANCE_REGISTERS + ["LINK_ERR", "TRUNC"]:
+        if name not in CHIP_REGISTERS + LANE_REGISTERS + CONFIG_REGISTERS + INSTANCE_REGISTERS + ["LINK_ERR", "TRUNC"]:
             check.fail(f"interface document: register {name} is not known to the header check")
     for name in CHIP_REGISTERS:
         check.expect(f"BRM_{name}", at(f"BRM_{name}"), int(chip[name][0], 16), "document")
+    for name in LANE_REGISTERS:
+        _, variables, limits = register_name(chip[name][1])
+        check.agree(f"{name} lane count (BRM_N_INST)", n_inst, limits[variables[0]][1])
+        for point in combinations(variables, limits):
+            lane = point[variables[0]]
+            check.expect(f"BRM_{name}({lane})", at(f"BRM_{name}", lane), evaluate(chip[name][0], point),
+                         "document")
     check.expect("BRM_ID_VALUE", at("BRM_ID_VALUE"), int(chip["ID"][3], 16), "document")
     commit_bits = bits_in(chip["COMMIT"][3])
     check.expect("BRM_COMMIT_GO", at("BRM_COMMIT_GO"),
@@ -418,7 +430,8 @@ def main():
         check.expect(f"BRM_INST_BIT({i})", at("BRM_INST_BIT", i), 1 << i, "document (bit i)")
     clear_bits = bits_in(chip["CNT_CLEAR"][3])
     check.expect("BRM_CNT_CLEAR_CHIP", at("BRM_CNT_CLEAR_CHIP"),
-                 1 << int(next(b for b, words in clear_bits.items() if words == "clear chip counters")),
+                 1 << int(next(b for b, words in clear_bits.items()
+                               if words.startswith("clear chip counters"))),
                  "document")
     irq_bits = bits_in(chip["IRQ_STATUS"][3])
     all_irq = 0
@@ -467,6 +480,7 @@ def main():
         key = CONFIG_DEFAULTS[name]
         if default == "from the weight function":
             continue
+        default = re.sub(r" \([^)]*\)$", "", default)
         for point in combinations(variables, limits):
             index = tuple(point[variable] for variable in variables)
             if re.fullmatch(r"\d+(, \d+)+", default):
@@ -584,7 +598,7 @@ def main():
     # RTL: decode and reset value of every word address
     plan = Plan()
     names = {}
-    registers = [f"BRM_{name}" for name in CHIP_REGISTERS + CONFIG_REGISTERS] + \
+    registers = [f"BRM_{name}" for name in CHIP_REGISTERS + LANE_REGISTERS + CONFIG_REGISTERS] + \
         [f"BRM_INST_{name}" for name in INSTANCE_REGISTERS + ["LINK_ERR", "TRUNC"]]
     for name in registers:
         if macros[name][0] is None:
@@ -653,6 +667,7 @@ def main():
         for kind in TYPES:
             strobes.append(("drop", (i, 3 * region + layout[kind]),
                             f"BRM_INST_TRUNC({i}, {region}, {kind})", None))
+    strobes += [("jet_overflow", (s,), f"BRM_JET_OVERFLOW({s})", None) for s in range(n_inst)]
     for command, arguments, counter, irq in strobes:
         address = counter_address(counter, value)
         plan.do(command, *arguments)
@@ -663,6 +678,7 @@ def main():
             plan.read(irq_status, irq, bit)
             plan.write(irq_status, bit, irq)
             plan.read(irq_status, irq, 0)
+    plan.read(irq_status, "BRM_JET_OVERFLOW sets no IRQ_STATUS bit", 0)
 
     # RTL: commit and the instance status bits
     plan.do("reset")
@@ -695,15 +711,20 @@ def main():
     for i in range(n_inst):
         plan.do("event", i)
     plan.do("tm_error")
+    for s in range(n_inst):
+        plan.do("jet_overflow", s)
     for i in range(n_inst):
         plan.write(at("BRM_CNT_CLEAR"), at("BRM_INST_BIT", i), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR")
         plan.do("wait", 4)
         for j in range(n_inst):
             plan.read(at("BRM_INST_EVENTS", j), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", int(j > i))
         plan.read(at("BRM_TM_ERRORS"), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", 1)
+        plan.read(at("BRM_JET_OVERFLOW", i), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", 1)
     plan.write(at("BRM_CNT_CLEAR"), at("BRM_CNT_CLEAR_CHIP"), "BRM_CNT_CLEAR_CHIP")
     plan.do("wait", 4)
     plan.read(at("BRM_TM_ERRORS"), "BRM_CNT_CLEAR_CHIP", 0)
+    for s in range(n_inst):
+        plan.read(at("BRM_JET_OVERFLOW", s), f"BRM_CNT_CLEAR_CHIP on BRM_JET_OVERFLOW({s})", 0)
 
     # RTL: spy commands, states and row layout
     plan.do("reset")

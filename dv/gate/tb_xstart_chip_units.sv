@@ -123,7 +123,8 @@ module tb_xstart_chip_units;
       .ev_tm_error    (tm_error),
       .ev_subst       (subst),
       .ev_order_error (order_error),
-      .ev_discard_cnt (discard_cnt)
+      .ev_discard_cnt (discard_cnt),
+      .ev_jet_overflow('0)
   );
 
   // Control outputs: every TVALID, TLAST and TREADY, the TUSER flags

@@ -53,6 +53,7 @@ module tb_header;
   logic                      subst = 1'b0;
   logic                      order_error = 1'b0;
   logic [               6:0] discard_cnt = '0;
+  logic [        N_INST-1:0] jet_overflow = '0;
   logic [        N_INST-1:0] flagged = '0;
   logic [        N_INST-1:0] event_start = '0;
   logic [        N_INST-1:0] overrun = '0;
@@ -110,7 +111,8 @@ module tb_header;
       .ev_tm_error    (tm_error),
       .ev_subst       (subst),
       .ev_order_error (order_error),
-      .ev_discard_cnt (discard_cnt)
+      .ev_discard_cnt (discard_cnt),
+      .ev_jet_overflow(jet_overflow)
   );
 
   // Instance registers and spy, with the reset copies and bus split of brm_instance
@@ -197,6 +199,8 @@ module tb_header;
         .cfg_epoch      (epoch),
         .cfg_bank0      (bank0),
         .cfg_bank1      (bank1),
+        .cfg_jet0       (),
+        .cfg_jet1       (),
         .ev_event       (event_start[i]),
         .ev_flagged     (flagged[i]),
         .ev_overrun     (overrun[i]),
@@ -239,16 +243,17 @@ module tb_header;
 
   task automatic strobe_end();
     @(negedge clk);
-    tm_error    = 1'b0;
-    subst       = 1'b0;
-    order_error = 1'b0;
-    discard_cnt = '0;
-    flagged     = '0;
-    event_start = '0;
-    overrun     = '0;
-    link_valid  = '0;
-    drops_valid = '0;
-    evt_valid   = '0;
+    tm_error     = 1'b0;
+    subst        = 1'b0;
+    order_error  = 1'b0;
+    discard_cnt  = '0;
+    jet_overflow = '0;
+    flagged      = '0;
+    event_start  = '0;
+    overrun      = '0;
+    link_valid   = '0;
+    drops_valid  = '0;
+    evt_valid    = '0;
     for (int i = 0; i < N_INST; i++) begin
       link_crc[i]     = '0;
       link_framing[i] = '0;
@@ -313,6 +318,7 @@ module tb_header;
         "subst": subst = 1'b1;
         "order_error": order_error = 1'b1;
         "discard": discard_cnt = 7'd1;
+        "jet_overflow": jet_overflow[first] = 1'b1;
         "flagged": flagged[first] = 1'b1;
         "event": event_start[first] = 1'b1;
         "overrun": overrun[first] = 1'b1;

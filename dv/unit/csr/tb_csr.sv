@@ -23,10 +23,13 @@ module tb_csr;
   localparam logic [15:0] A_SUBSTITUTED = 16'h001C;
   localparam logic [15:0] A_ORDER_ERRORS = 16'h0020;
   localparam logic [15:0] A_DISCARDED = 16'h0024;
+  localparam logic [15:0] A_JET_OVERFLOW = 16'h0028;
   localparam logic [15:0] A_LINK_CONE = 16'h0100;
   localparam logic [15:0] A_MUON_CONE = 16'h0104;
   localparam logic [15:0] A_EP_WINDOW = 16'h0108;
   localparam logic [15:0] A_RES_THR = 16'h0140;
+  localparam logic [15:0] A_JET_SEED = 16'h0180;
+  localparam logic [15:0] A_JET_CONE = 16'h0184;
   localparam logic [11:0] L_EVENTS = 12'h800;
   localparam logic [11:0] L_FLAGGED = 12'h804;
   localparam logic [11:0] L_OVERRUNS = 12'h808;
@@ -45,6 +48,11 @@ module tb_csr;
   localparam int DZ_BITS = 10;
   localparam int PU_BITS = 20;
   localparam int WT_BITS = 16;
+  localparam int SEED_BITS = 20;
+  localparam int JET_CONE_BITS = 16;
+  localparam int JET_CFG_W = `BRM_JET_CFG_W;
+  localparam int SEED_DEFAULT = 1280;
+  localparam int JET_CONE_DEFAULT = 8403;
   localparam int DZ_DEFAULT[N_DZ] = '{12, 14, 16, 20};
   localparam int R0_DEFAULT = 4728;
   localparam int RMIN_DEFAULT = 5;
@@ -85,11 +93,14 @@ module tb_csr;
   logic                              ev_subst;
   logic                              ev_order_error;
   logic [                       6:0] ev_discard_cnt;
+  logic [                N_INST-1:0] ev_jet_overflow;
   logic [                N_INST-1:0] ev_event;
   logic [                N_INST-1:0] ev_overrun;
   wire  [                N_INST-1:0] epoch;
   wire  [                 CFG_W-1:0] bank0                       [N_INST];
   wire  [                 CFG_W-1:0] bank1                       [N_INST];
+  wire  [             JET_CFG_W-1:0] jet0                        [N_INST];
+  wire  [             JET_CFG_W-1:0] jet1                        [N_INST];
   wire  [N_DROP_CNT*`BRM_LATE_W-1:0] no_late_drops = '0;
   logic [                N_INST-1:0] inst_rst_n_reg;
   wire  [             N_INST*32-1:0] bus_rdata;
@@ -127,7 +138,8 @@ module tb_csr;
       .ev_tm_error    (ev_tm_error),
       .ev_subst       (ev_subst),
       .ev_order_error (ev_order_error),
-      .ev_discard_cnt (ev_discard_cnt)
+      .ev_discard_cnt (ev_discard_cnt),
+      .ev_jet_overflow(ev_jet_overflow)
   );
 
   // Instance resets as the chip top builds them
@@ -181,6 +193,8 @@ module tb_csr;
         .cfg_epoch      (epoch[i]),
         .cfg_bank0      (bank0[i]),
         .cfg_bank1      (bank1[i]),
+        .cfg_jet0       (jet0[i]),
+        .cfg_jet1       (jet1[i]),
         .ev_event       (ev_event[i]),
         .ev_flagged     (ev_inst_flagged[i]),
         .ev_overrun     (ev_overrun[i]),
@@ -206,6 +220,7 @@ module tb_csr;
   longint              model_events     [N_INST];
   longint              model_flagged    [N_INST];
   longint              model_overruns   [N_INST];
+  longint              model_jet        [N_INST];
   logic   [N_INST-1:0] model_epoch;
   logic   [ CFG_W-1:0] model_active     [N_INST];
   int                  transfers;
@@ -216,7 +231,7 @@ module tb_csr;
   always @(posedge clk) cycle <= cycle + 1;
 
   // The configuration helpers are kept out of line, because the tasks that call
-  // them are inlined at every call site and the bank image is 1956 bits wide.
+  // them are inlined at every call site and the bank image is 1992 bits wide.
 
   // Bank position and width of the configuration register at a byte address, width 0 if none
   function automatic int cfg_field(logic [15:0] a, output int lsb);
@@ -251,6 +266,14 @@ module tb_csr;
     if (a >= 16'h0140 && a <= 16'h017C) begin
       lsb = `BRM_CFG_RES_LSB + RES_BITS * ((a - 16'h0140) / 4);
       return RES_BITS;
+    end
+    if (a == A_JET_SEED) begin
+      lsb = `BRM_CFG_JET_LSB;
+      return SEED_BITS;
+    end
+    if (a == A_JET_CONE) begin
+      lsb = `BRM_CFG_JET_LSB + SEED_BITS;
+      return JET_CONE_BITS;
     end
     if (a >= 16'h0200 && a <= 16'h037C) begin
       lsb = `BRM_CFG_WT_LSB + WT_BITS * ((a - 16'h0200) / 4);
@@ -305,6 +328,8 @@ module tb_csr;
     for (int n = 0; n < N_DZ; n++) v = with_field(v, 16'h0110 + 16'(4 * n), DZ_DEFAULT[n]);
     v = with_field(v, 16'h0120, R0_DEFAULT);
     v = with_field(v, 16'h0124, RMIN_DEFAULT);
+    v = with_field(v, A_JET_SEED, SEED_DEFAULT);
+    v = with_field(v, A_JET_CONE, JET_CONE_DEFAULT);
     for (int b = 0; b < N_BANDS; b++) begin
       v = with_field(v, 16'h0130 + 16'(4 * b), 32'(alpha0));
       for (int t = 0; t < N_WT; t++)
@@ -320,6 +345,14 @@ module tb_csr;
 
   function automatic logic [CFG_W-1:0] shadow_vec();
     return shadow_bank;
+  endfunction
+
+  // Jet configuration word of a bank, {JET_CONE, JET_SEED}
+  function automatic logic [JET_CFG_W-1:0] jet_word(logic [CFG_W-1:0] bank);
+    /*verilator no_inline_task*/
+    logic [31:0] seed = field_of(bank, A_JET_SEED);
+    logic [31:0] cone = field_of(bank, A_JET_CONE);
+    return {cone[JET_CONE_BITS-1:0], seed[SEED_BITS-1:0]};
   endfunction
 
   function automatic logic [31:0] config_read(logic [15:0] a);
@@ -355,6 +388,7 @@ module tb_csr;
   task automatic model_datapath_reset();
     model_soft = '0;
     foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
+    foreach (model_jet[i]) model_jet[i] = 0;
     for (int i = 0; i < N_INST; i++) begin
       model_events[i]   = 0;
       model_flagged[i]  = 0;
@@ -383,7 +417,7 @@ module tb_csr;
     int   lsb;
     err  = 1'b0;
     data = 32'd0;
-    if (page == 0 && group == 0 && aligned && word <= 9) begin
+    if (page == 0 && group == 0 && aligned && word <= 9 + N_INST) begin
       if (!rst_n && (word == 2 || word == 3 || word >= 6)) err = 1'b1;
       else
         case (word)
@@ -393,6 +427,7 @@ module tb_csr;
           4: data = {20'd0, model_status};
           5: data = {20'd0, model_mask};
           6, 7, 8, 9: data = 32'(model_chip_counts[word-6]);
+          10, 11, 12, 13, 14, 15: data = 32'(model_jet[word-10]);
           default: data = 32'd0;
         endcase
     end else if (cfg_field(a, lsb) != 0) begin
@@ -430,7 +465,10 @@ module tb_csr;
             model_flagged[i]  = 0;
             model_overruns[i] = 0;
           end
-          if (s[1] && d[8]) foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
+          if (s[1] && d[8]) begin
+            foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
+            foreach (model_jet[i]) model_jet[i] = 0;
+          end
         end
         4: model_status = model_status & ~merge(32'd0, d, s, 32'hF3F);
         5: model_mask = merge({20'd0, model_mask}, d, s, 32'hF3F);
@@ -582,7 +620,7 @@ module tb_csr;
   // One-cycle event pulses on the chip and instance inputs
   task automatic pulse(logic [N_INST-1:0] events, logic [N_INST-1:0] flagged,
                        logic [N_INST-1:0] overrun, logic tm, logic subst, logic order,
-                       logic [6:0] discard);
+                       logic [6:0] discard, logic [N_INST-1:0] jet = '0);
     ev_event = events;
     ev_inst_flagged = flagged;
     ev_overrun = overrun;
@@ -590,9 +628,11 @@ module tb_csr;
     ev_subst = subst;
     ev_order_error = order;
     ev_discard_cnt = discard;
+    ev_jet_overflow = jet;
     @(negedge clk);
     {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
     ev_discard_cnt = '0;
+    ev_jet_overflow = '0;
     if (presetn) begin
       model_status[N_INST-1:0] |= flagged;
       if (tm) model_status[8] = 1'b1;
@@ -604,6 +644,7 @@ module tb_csr;
       model_chip_counts[1] = sat_add(model_chip_counts[1], subst);
       model_chip_counts[2] = sat_add(model_chip_counts[2], order);
       model_chip_counts[3] = sat_add(model_chip_counts[3], discard);
+      for (int s = 0; s < N_INST; s++) model_jet[s] = sat_add(model_jet[s], jet[s]);
       for (int i = 0; i < N_INST; i++)
       if (!model_soft[i]) begin
         model_events[i]   = sat_add(model_events[i], events[i]);
@@ -616,7 +657,8 @@ module tb_csr;
   task automatic random_pulses(int n);
     repeat (n)
       pulse(6'($urandom), 6'($urandom % 3 == 0 ? $urandom : 0), 6'($urandom), $urandom % 5 == 0,
-            $urandom % 7 == 0, $urandom % 9 == 0, 7'($urandom % 4 == 0 ? $urandom : 0));
+            $urandom % 7 == 0, $urandom % 9 == 0, 7'($urandom % 4 == 0 ? $urandom : 0),
+            6'($urandom % 3 == 0 ? $urandom : 0));
   endtask
 
   task automatic idle(int n);
@@ -653,6 +695,7 @@ module tb_csr;
   endtask
 
   task automatic check_active();
+    logic [JET_CFG_W-1:0] jet_expect;
     for (int i = 0; i < N_INST; i++) begin
       if (epoch[i] !== model_epoch[i] || (epoch[i] ? bank1[i] : bank0[i]) !== model_active[i])
         $fatal(
@@ -664,11 +707,20 @@ module tb_csr;
             epoch[i],
             epoch[i] ? bank1[i] : bank0[i]
         );
+      jet_expect = jet_word(model_active[i]);
+      if ((epoch[i] ? jet1[i] : jet0[i]) !== jet_expect)
+        $fatal(
+            1,
+            "instance %0d jet config: expected %h, observed %h",
+            i,
+            jet_expect,
+            epoch[i] ? jet1[i] : jet0[i]
+        );
     end
   endtask
 
   task automatic read_everything();
-    for (int w = 0; w <= 9; w++) rd(16'(4 * w));
+    for (int w = 0; w <= 9 + N_INST; w++) rd(16'(4 * w));
     for (int w = 0; w < 192; w++) rd(16'h0100 + 16'(4 * w));
     for (int i = 0; i < N_INST; i++)
       for (int w = 0; w < 4; w++) rd(inst_addr(i, 12'h800 + 12'(4 * w)));
@@ -701,6 +753,7 @@ module tb_csr;
     pprot = '0;
     {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
     ev_discard_cnt = '0;
+    ev_jet_overflow = '0;
     default_bank = make_default_bank();
     model_apb_reset();
     model_datapath_reset();
@@ -763,6 +816,34 @@ module tb_csr;
     rd(A_IRQ_STATUS);
     wr(A_IRQ_STATUS, 32'hFFFF_FFFF, 4'h2);
     rd(A_IRQ_STATUS);
+
+    // Jet registers: read back through the field masks and byte strobes
+    rd(A_JET_SEED);
+    rd(A_JET_CONE);
+    wr(A_JET_SEED, 32'hFFFF_FFFF);
+    rd(A_JET_SEED);
+    wr(A_JET_CONE, 32'hFFFF_FFFF);
+    rd(A_JET_CONE);
+    wr(A_JET_SEED, 32'h0003_0201, 4'h5);
+    rd(A_JET_SEED);
+    wr(A_JET_CONE, 32'h0000_2000, 4'h2);
+    rd(A_JET_CONE);
+
+    // Jet overflow counters count without an interrupt and ignore writes
+    wr(A_IRQ_STATUS, 32'h0000_0FFF);
+    for (int s = 0; s < N_INST; s++) begin
+      repeat (s + 1) pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'(1 << s));
+    end
+    pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h3F);
+    for (int s = 0; s < N_INST; s++) begin
+      rd(A_JET_OVERFLOW + 16'(4 * s));
+      wr(A_JET_OVERFLOW + 16'(4 * s), 32'h0);
+    end
+    rd(A_IRQ_STATUS);
+    if (irq !== 1'b0) $fatal(1, "jet overflow raised irq");
+    jet_read_timing(0);
+    jet_read_timing(5);
+    jet_clear_timing();
 
     // Soft reset of one instance, which refuses while the others answer
     wr(A_SOFT_RESET, 32'h0000_0004);
@@ -871,6 +952,7 @@ module tb_csr;
     idle(2);
     model_datapath_reset();
     rd(A_TM_ERRORS);
+    rd(A_JET_OVERFLOW + 16'd12);
     rd(A_SOFT_RESET);
     wr(A_SOFT_RESET, 32'h1);
     rd(inst_addr(0, L_EVENTS));
@@ -955,6 +1037,8 @@ module tb_csr;
     model_chip_counts[3] = 64'hFFFF_FF00;
     u_csr.u_tm_errors.count_reg = 32'hFFFF_FFFE;
     model_chip_counts[0] = 64'hFFFF_FFFE;
+    u_csr.g_jet_overflow[4].u_count.count_reg = 32'hFFFF_FFFD;
+    model_jet[4] = 64'hFFFF_FFFD;
 `else
     // Synthesis renames the counter flops, so a netlist run counts from
     // where the test left the chip counters and skips the saturation check.
@@ -962,18 +1046,22 @@ module tb_csr;
 `endif
     g_inst[1].u_regs.u_flagged.count_reg = 32'hFFFF_FFFF;
     model_flagged[1] = COUNT_MAX;
-    repeat (4) pulse(6'h3F, 6'h02, 6'h00, 1'b1, 1'b0, 1'b0, 7'd127);
+    repeat (4) pulse(6'h3F, 6'h02, 6'h00, 1'b1, 1'b0, 1'b0, 7'd127, 6'h10);
     rd(A_DISCARDED);
     rd(A_TM_ERRORS);
+    rd(A_JET_OVERFLOW + 16'd16);
     rd(inst_addr(1, L_FLAGGED));
 `ifndef BRM_GATE
-    if (model_chip_counts[3] != COUNT_MAX || model_chip_counts[0] != COUNT_MAX)
+    if (model_chip_counts[3] != COUNT_MAX || model_chip_counts[0] != COUNT_MAX ||
+        model_jet[4] != COUNT_MAX)
       $fatal(1, "counter model did not saturate");
 `endif
     wr(A_CNT_CLEAR, 32'h0000_0100, 4'h1);
     rd(A_DISCARDED);
+    rd(A_JET_OVERFLOW + 16'd16);
     wr(A_CNT_CLEAR, 32'h0000_0102, 4'h3);
     rd(A_DISCARDED);
+    rd(A_JET_OVERFLOW + 16'd16);
     rd(A_TM_ERRORS);
     rd(inst_addr(1, L_FLAGGED));
     rd(inst_addr(0, L_EVENTS));
@@ -1029,6 +1117,72 @@ module tb_csr;
     $finish;
   end
 
+  // A chip counter read returns the count held in its first access cycle, so
+  // a pulse in the setup cycle is seen and one in the access cycle is not
+  task automatic jet_read_timing(int lane);
+    logic   [15:0] a = A_JET_OVERFLOW + 16'(4 * lane);
+    longint        old_count = model_jet[lane];
+    longint        seen = sat_add(old_count, 1);
+    int            waits = 0;
+    psel                  = 1'b1;
+    penable               = 1'b0;
+    paddr                 = a;
+    pwrite                = 1'b0;
+    pstrb                 = 4'h0;
+    ev_jet_overflow[lane] = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    ev_jet_overflow[lane] = 1'b0;
+    while (!pready) begin
+      @(negedge clk);
+      if (++waits > 2000) $fatal(1, "JET_OVERFLOW read never completed");
+    end
+    if (pslverr || prdata !== 32'(seen))
+      $fatal(
+          1,
+          "JET_OVERFLOW %0d: expected %0d with a pulse in the setup cycle, read %0d err %0d",
+          lane,
+          seen,
+          prdata,
+          pslverr
+      );
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    transfers++;
+    model_jet[lane] = sat_add(old_count, 2);
+    rd(a);
+  endtask
+
+  // CNT_CLEAR with its access phase in cycle A: a count landing in A + 2 is
+  // cleared, one landing in A + 3 is kept
+  task automatic jet_clear_timing();
+    pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h3F);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = A_CNT_CLEAR;
+    pwrite  = 1'b1;
+    pwdata  = 32'h0000_0100;
+    pstrb   = 4'h2;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    if (!pready || pslverr) $fatal(1, "CNT_CLEAR did not complete in one wait state");
+    ev_jet_overflow = 6'b000001;
+    @(negedge clk);
+    psel            = 1'b0;
+    penable         = 1'b0;
+    ev_jet_overflow = 6'b000010;
+    @(negedge clk);
+    ev_jet_overflow = '0;
+    transfers++;
+    foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
+    foreach (model_jet[i]) model_jet[i] = 0;
+    model_jet[1] = 1;
+    for (int s = 0; s < N_INST; s++) rd(A_JET_OVERFLOW + 16'(4 * s));
+  endtask
+
   task automatic model_datapath_reset_inst(int i);
     model_events[i]   = 0;
     model_flagged[i]  = 0;
@@ -1037,7 +1191,7 @@ module tb_csr;
 
   function automatic logic [15:0] random_addr();
     case ($urandom % 6)
-      0: return 16'(4 * ($urandom % 12));
+      0: return 16'(4 * ($urandom % 18));
       1: return random_config_addr();
       2: return inst_addr($urandom % 6, 12'h800 + 12'(4 * ($urandom % 6)));
       3: return inst_addr($urandom % 6, 12'h900 + 12'(4 * ($urandom % 64)));
@@ -1047,13 +1201,13 @@ module tb_csr;
   endfunction
 
   logic [15:0] unmapped[] = '{
-      16'h0028,
+      16'h0040,
       16'h00FC,
       16'h0002,
       16'h0101,
       16'h010C,
       16'h013C,
-      16'h0180,
+      16'h0188,
       16'h01FC,
       16'h0119,
       16'h0128,

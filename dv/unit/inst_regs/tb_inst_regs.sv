@@ -25,11 +25,16 @@ module tb_inst_regs;
   localparam int DZ_BITS = 10;
   localparam int PU_BITS = 20;
   localparam int WT_BITS = 16;
+  localparam int SEED_BITS = 20;
+  localparam int JET_CONE_BITS = 16;
+  localparam int JET_CFG_W = `BRM_JET_CFG_W;
 
   // Defaults of the vertex cuts and the weight function
   localparam int DZ_DEFAULT[N_DZ] = '{12, 14, 16, 20};
   localparam int R0_DEFAULT = 4728;
   localparam int RMIN_DEFAULT = 5;
+  localparam int SEED_DEFAULT = 1280;
+  localparam int JET_CONE_DEFAULT = 8403;
   localparam real WT_MEDIAN = 5.9;
   localparam real WT_RMS[3] = '{4.0, 4.5, 4.1};
 
@@ -53,6 +58,8 @@ module tb_inst_regs;
   wire                          epoch;
   wire  [            CFG_W-1:0] bank0;
   wire  [            CFG_W-1:0] bank1;
+  wire  [        JET_CFG_W-1:0] jet0;
+  wire  [        JET_CFG_W-1:0] jet1;
   logic                         ev_event;
   logic                         ev_flagged;
   logic                         ev_overrun;
@@ -82,6 +89,8 @@ module tb_inst_regs;
       .cfg_epoch      (epoch),
       .cfg_bank0      (bank0),
       .cfg_bank1      (bank1),
+      .cfg_jet0       (jet0),
+      .cfg_jet1       (jet1),
       .ev_event       (ev_event),
       .ev_flagged     (ev_flagged),
       .ev_overrun     (ev_overrun),
@@ -122,7 +131,7 @@ module tb_inst_regs;
   endfunction
 
   // The configuration helpers are kept out of line, because the tasks that call
-  // them are inlined at every call site and the bank image is 1956 bits wide.
+  // them are inlined at every call site and the bank image is 1992 bits wide.
 
   // Bank position and width of the configuration register at a byte address, width 0 if none
   function automatic int cfg_field(logic [11:0] a, output int lsb);
@@ -157,6 +166,14 @@ module tb_inst_regs;
     if (a >= 12'h140 && a <= 12'h17C) begin
       lsb = `BRM_CFG_RES_LSB + RES_BITS * ((a - 12'h140) / 4);
       return RES_BITS;
+    end
+    if (a == 12'h180) begin
+      lsb = `BRM_CFG_JET_LSB;
+      return SEED_BITS;
+    end
+    if (a == 12'h184) begin
+      lsb = `BRM_CFG_JET_LSB + SEED_BITS;
+      return JET_CONE_BITS;
     end
     if (a >= 12'h200 && a <= 12'h37C) begin
       lsb = `BRM_CFG_WT_LSB + WT_BITS * ((a - 12'h200) / 4);
@@ -211,6 +228,8 @@ module tb_inst_regs;
     for (int n = 0; n < N_DZ; n++) v = with_field(v, 12'h110 + 12'(4 * n), DZ_DEFAULT[n]);
     v = with_field(v, 12'h120, R0_DEFAULT);
     v = with_field(v, 12'h124, RMIN_DEFAULT);
+    v = with_field(v, 12'h180, SEED_DEFAULT);
+    v = with_field(v, 12'h184, JET_CONE_DEFAULT);
     for (int b = 0; b < N_BANDS; b++) begin
       v = with_field(v, 12'h130 + 12'(4 * b), 32'(alpha0));
       for (int t = 0; t < N_WT; t++)
@@ -235,6 +254,14 @@ module tb_inst_regs;
   task automatic shadow_defaults();
     shadow_bank = default_bank;
   endtask
+
+  // Jet configuration word of a bank, {JET_CONE, JET_SEED}
+  function automatic logic [JET_CFG_W-1:0] jet_word(logic [CFG_W-1:0] bank);
+    /*verilator no_inline_task*/
+    logic [31:0] seed = field_of(bank, 12'h180);
+    logic [31:0] cone = field_of(bank, 12'h184);
+    return {cone[JET_CONE_BITS-1:0], seed[SEED_BITS-1:0]};
+  endfunction
 
   function automatic logic [31:0] config_read(logic [11:0] a);
     return field_of(shadow_bank, a);
@@ -279,10 +306,11 @@ module tb_inst_regs;
 
   // One clock edge: model the edge from the inputs now applied, then check
   task automatic step();
-    logic             read_now;
-    logic [     31:0] read_expect;
-    logic [CFG_W-1:0] shadow_before;
-    logic             copy;
+    logic                 read_now;
+    logic [         31:0] read_expect;
+    logic [    CFG_W-1:0] shadow_before;
+    logic                 copy;
+    logic [JET_CFG_W-1:0] jet_expect    [2];
 
     read_now = reg_rd;
     read_expect = model_read(reg_addr);
@@ -371,6 +399,18 @@ module tb_inst_regs;
             epoch,
             bank0,
             bank1
+        );
+      jet_expect[0] = jet_word(model_bank[0]);
+      jet_expect[1] = jet_word(model_bank[1]);
+      if (jet0 !== jet_expect[0] || jet1 !== jet_expect[1])
+        $fatal(
+            1,
+            "cycle %0d jet config: expected %h %h, observed %h %h",
+            cycle,
+            jet_expect[0],
+            jet_expect[1],
+            jet0,
+            jet1
         );
     end
     if (commit_ack !== (model_ack && commit_req))
@@ -629,6 +669,33 @@ module tb_inst_regs;
     step();
     read_word(12'h800);
     read_word(12'hA1C);
+
+    // Jet registers: field widths, byte strobes, then a commit into the other
+    // bank while the active one keeps its jet word
+    write_word(12'h180, 32'hFFFF_FFFF, 4'hF);
+    read_word(12'h180);
+    if (reg_rdata !== 32'h000F_FFFF) $fatal(1, "JET_SEED reads %h after all ones", reg_rdata);
+    write_word(12'h184, 32'hFFFF_FFFF, 4'hF);
+    read_word(12'h184);
+    if (reg_rdata !== 32'h0000_FFFF) $fatal(1, "JET_CONE reads %h after all ones", reg_rdata);
+    write_word(12'h180, 32'h00AB_CDEF, 4'h5);
+    write_word(12'h184, 32'h1234_5678, 4'h2);
+    read_word(12'h180);
+    if (reg_rdata !== 32'h000B_FFEF) $fatal(1, "JET_SEED byte strobes: read %h", reg_rdata);
+    read_word(12'h184);
+    if (reg_rdata !== 32'h0000_56FF) $fatal(1, "JET_CONE byte strobes: read %h", reg_rdata);
+    bank_saved = epoch ? bank1 : bank0;
+    commit_and_wait(wait_cycles);
+    if ((epoch ? jet1 : jet0) !== {16'h56FF, 20'hB_FFEF})
+      $fatal(1, "jet word of the new bank: %h", epoch ? jet1 : jet0);
+    if ((epoch ? jet0 : jet1) !== jet_word(bank_saved))
+      $fatal(1, "jet word of the old bank changed to %h", epoch ? jet0 : jet1);
+    write_word(12'h180, 32'd300, 4'hF);
+    write_word(12'h184, 32'd900, 4'hF);
+    idle(DRAIN);
+    commit_and_wait(wait_cycles);
+    if ((epoch ? jet1 : jet0) !== {16'd900, 20'd300} || (epoch ? jet0 : jet1) !== {16'h56FF, 20'hB_FFEF})
+      $fatal(1, "jet words after the second commit: %h %h", jet0, jet1);
 
     // Random traffic with resets and commits
     for (int i = 0; i < 40000; i++) begin
