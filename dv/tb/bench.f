@@ -21,6 +21,11 @@ dv/checkers/brm_packer_chk.sv
 dv/checkers/brm_inst_regs_chk.sv
 dv/checkers/brm_pu_monitor.sv
 dv/checkers/brm_spy_chk.sv
+dv/checkers/brm_jet_capture_chk.sv
+dv/checkers/brm_jet_cone_chk.sv
+dv/checkers/brm_jet_sum_chk.sv
+dv/checkers/brm_jet_out_chk.sv
+dv/tb/brm_jet_pkg.sv
 dv/tb/brm_tb_pkg.sv
 dv/tb/brm_chip_pkg.sv
 dv/tb/tb_instance.sv

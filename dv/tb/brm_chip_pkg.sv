@@ -18,6 +18,13 @@ package brm_chip_pkg;
   localparam int TuserPlayback = `BRM_ID_W + `BRM_FLAG_PLAYBACK;
   localparam int DistStages = `BRM_D_IN;
 
+  // Jet streams
+  localparam int JetBeats = `BRM_JET_N;
+  localparam int JetCands = `BRM_JET_N_CAND;
+  localparam int JetFirstBeat = `BRM_JET_T_OUT_FIRST;
+  localparam int JetLatency = `BRM_JET_LATENCY;
+  localparam int TuserJetOverflow = `BRM_ID_W + `BRM_FLAG_JET_OVERFLOW;
+
   // Chip registers
   localparam bit [15:0] RegId = 16'h0000;
   localparam bit [15:0] RegCommit = 16'h0004;
@@ -29,10 +36,14 @@ package brm_chip_pkg;
   localparam bit [15:0] RegSubstituted = 16'h001C;
   localparam bit [15:0] RegOrderErrors = 16'h0020;
   localparam bit [15:0] RegDiscarded = 16'h0024;
+  localparam bit [15:0] RegJetOverflow = 16'h0028;
   localparam bit [15:0] RegLinkCone = 16'h0100;
   localparam bit [15:0] RegMuonCone = 16'h0104;
   localparam bit [15:0] RegEpWindow = 16'h0108;
   localparam bit [15:0] RegResThr = 16'h0140;
+  localparam bit [15:0] RegJetSeed = 16'h0180;
+  localparam bit [15:0] RegJetCone = 16'h0184;
+  localparam bit [31:0] CntClearChip = 32'h0000_0100;
   localparam bit [31:0] ChipId = 32'h4252_4D31;
 
   // Instance registers, offsets inside the instance page
@@ -78,6 +89,10 @@ package brm_chip_pkg;
 
   function automatic bit [15:0] inst_reg(int inst, bit [11:0] offset);
     return 16'(16'h1000 * (inst + 1)) + 16'(offset);
+  endfunction
+
+  function automatic bit [15:0] jet_overflow_reg(int lane);
+    return RegJetOverflow + 16'(4 * lane);
   endfunction
 
   function automatic bit [11:0] link_err_reg(int link, int kind);
@@ -162,6 +177,18 @@ package brm_chip_pkg;
     longint zero_from[$];
     int reset_source[$];
 
+    // CNT_CLEAR: every increment that lands in this cycle or earlier reads zero from it
+    longint clear_at[$];
+
+    function void clear(longint cycle);
+      clear_at.push_back(cycle);
+    endfunction
+
+    function bit cleared(longint landing, longint cycle);
+      foreach (clear_at[i]) if (landing <= clear_at[i] && clear_at[i] <= cycle) return 1;
+      return 0;
+    endfunction
+
     function void add(int counter, longint cycle, longint from, longint n);
       if (n == 0) return;
       at[counter].push_back(cycle);
@@ -207,7 +234,8 @@ package brm_chip_pkg;
       v = 0;
       if (!at.exists(counter)) return 0;
       foreach (at[counter][i])
-      if (at[counter][i] <= cycle && kept(since[counter][i], cycle)) v += amount[counter][i];
+      if (at[counter][i] <= cycle && kept(since[counter][i], cycle) && !cleared(at[counter][i], cycle))
+        v += amount[counter][i];
       return (v > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : v;
     endfunction
   endclass
@@ -560,6 +588,19 @@ package brm_chip_pkg;
     endfunction
   endclass
 
+  // JET_CONE and JET_SEED as one word, as the instance exports a bank
+  typedef struct packed {
+    bit [15:0] cone;
+    bit [19:0] seed;
+  } jet_cfg_t;
+
+  function automatic jet_cfg_t jet_defaults();
+    jet_cfg_t c;
+    c.seed = `BRM_DEF_JET_SEED;
+    c.cone = `BRM_DEF_JET_CONE;
+    return c;
+  endfunction
+
   // One event expected on an output lane
   class brm_chip_expect;
     brm_event ev;
@@ -606,6 +647,8 @@ package brm_chip_pkg;
     // Configuration epochs, index = commits acknowledged
     brm_cfg shadow;
     brm_cfg epoch_cfg[$];
+    jet_cfg_t jet_shadow;
+    jet_cfg_t jet_epoch[$];
     brm_epoch_tracker epochs[NLanes];
     int acks;
     bit commit_pending;
@@ -669,6 +712,8 @@ package brm_chip_pkg;
       model = new();
       shadow = new();
       epoch_cfg.push_back(shadow.copy());
+      jet_shadow = jet_defaults();
+      jet_epoch.push_back(jet_shadow);
       parity0 = 0;
       latency_min = 1 << 30;
       latency_max = -1;
@@ -777,10 +822,49 @@ package brm_chip_pkg;
 
     function void on_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
       if (addr[15:12] == 4'h0 && brm_cfg::is_cfg_addr(addr[11:0])) shadow.write(addr[11:0], data, strb);
+      if (addr == RegJetSeed || addr == RegJetCone) jet_write(addr, data, strb);
+    endfunction
+
+    local function void jet_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] value;
+      value = jet_read(addr);
+      for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+      if (addr == RegJetSeed) jet_shadow.seed = value[19:0];
+      else jet_shadow.cone = value[15:0];
+    endfunction
+
+    function bit [31:0] jet_read(bit [15:0] addr);
+      return (addr == RegJetSeed) ? 32'(jet_shadow.seed) : 32'(jet_shadow.cone);
+    endfunction
+
+    // CNT_CLEAR with its access phase in this cycle. The counters it names
+    // read zero two cycles later.
+    function void on_cnt_clear(longint access, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] bits;
+      for (int b = 0; b < 4; b++) bits[8*b+:8] = strb[b] ? data[8*b+:8] : 8'h0;
+      for (int s = 0; s < NLanes; s++) if (bits[s]) counts[s].clear(access + 2);
+      if (bits[8]) chip_counts.clear(access + 2);
+    endfunction
+
+    // Configuration held by the lane's bank of one parity in a cycle, as an
+    // index of epoch_cfg. A bank is written at the end of its copy cycle. The
+    // bank that no copy has reached yet holds the defaults (-1).
+    function int jet_bank(int lane, bit parity, longint cycle);
+      int found;
+      found = -1;
+      for (int n = 0; n < epochs[lane].size(); n++)
+        if (((parity0 ^ n) & 1) == int'(parity) && (n == 0 || epochs[lane].copy_at(n) < cycle))
+          found = epochs[lane].cfg_index[n];
+      return found;
+    endfunction
+
+    function jet_cfg_t jet_cfg_of(int index);
+      return (index < 0) ? jet_defaults() : jet_epoch[index];
     endfunction
 
     function void on_commit_req(longint cycle);
       epoch_cfg.push_back(shadow.copy());
+      jet_epoch.push_back(jet_shadow);
       commit_pending = 1;
       commit_written = 0;
     endfunction
@@ -822,11 +906,15 @@ package brm_chip_pkg;
       int dropped;
       irq.presetn_fall(cycle);
       shadow.set_defaults();
+      jet_shadow = jet_defaults();
       for (int s = 0; s < NLanes; s++) if (soft_active[s]) soft_end(s, cycle + 1);
       if (commit_pending) begin
         dropped = 0;
         if (commit_written) for (int s = 0; s < NLanes; s++) dropped += epochs[s].abandon(cycle);
-        if (!commit_written || dropped == NLanes) void'(epoch_cfg.pop_back());
+        if (!commit_written || dropped == NLanes) begin
+          void'(epoch_cfg.pop_back());
+          void'(jet_epoch.pop_back());
+        end
       end
       commit_pending = 0;
       commit_written = 0;
@@ -1248,6 +1336,295 @@ package brm_chip_pkg;
           if (!irq.status(s, landing - 1)) hits[offset+1]++;
         end
       end
+    endfunction
+  endclass
+
+  // Jets expected of one event, from its candidates as they left
+  class brm_jet_expect;
+    int lane;
+    bit [31:0] id;
+    longint grid;
+    longint first;
+    int cfg_index;
+    jet_cfg_t cfg;
+    bit [63:0] jets[JetBeats];
+    bit [47:0] tuser;
+    bit failed;
+  endclass
+
+  // Jet stream of every output lane against the jet model. It reads the
+  // lane's candidate streams at the chip ports, takes the grid point and the
+  // configuration banks from the chip scoreboard and adds JET_OVERFLOW counts
+  // to its chip counter log.
+  class brm_jet_scoreboard;
+    localparam int MaxPrinted = 40;
+
+    brm_chip_scoreboard chip;
+
+    // Event being collected on each lane
+    bit collecting[NLanes];
+    int cand_beat[NLanes];
+    longint cand_first[NLanes];
+    longint grid[NLanes];
+    int own_index[NLanes];
+    bit [31:0] id[NLanes];
+    bit parity[NLanes];
+    bit [9:0] flags[NLanes];
+    bit [63:0] cand[NLanes][JetCands];
+
+    brm_jet_expect pending[NLanes][$];
+    bit watch[NLanes][bit [31:0]];
+    brm_jet_expect watched[NLanes][bit [31:0]];
+
+    // Results
+    int events;
+    int lane_events[NLanes];
+    int events_with_jets;
+    int jets_found;
+    int events_flagged;
+    int lane_subst[NLanes];
+    int lane_overflow[NLanes];
+    int events_overflow;
+    int events_sensitive;
+    int cfg_events[bit [35:0]];
+    int cfg_with_jets[bit [35:0]];
+    int events_lost;
+    longint latency_min;
+    longint latency_max;
+    int errors;
+    int failed_events;
+    int printed;
+
+    function new(brm_chip_scoreboard scoreboard);
+      chip = scoreboard;
+      latency_min = 1 << 30;
+      latency_max = -1;
+    endfunction
+
+    local function void mismatch(int lane, longint cycle, brm_jet_expect e, string what);
+      errors++;
+      if (e != null && !e.failed) begin
+        e.failed = 1;
+        failed_events++;
+      end
+      if (printed >= MaxPrinted) return;
+      printed++;
+      if (e == null) $display("JET MISMATCH lane %0d cycle %0d: %s", lane, cycle, what);
+      else
+        $display("JET MISMATCH lane %0d event %08h (grid point %0d, jet beat 0 due at %0d, JET_SEED %0d JET_CONE %0d) cycle %0d: %s",
+                 lane, e.id, e.grid, e.first, e.cfg.seed, e.cfg.cone, cycle, what);
+      if (printed == MaxPrinted) $display("JET MISMATCH: further mismatches are counted only");
+    endfunction
+
+    // Unflagged events that used a configuration
+    function int used_cfg(int seed, int cone);
+      jet_cfg_t c;
+      c.seed = 20'(seed);
+      c.cone = 16'(cone);
+      return cfg_events.exists(c) ? cfg_events[c] : 0;
+    endfunction
+
+    function void print_configurations();
+      foreach (cfg_events[c])
+        $display("jet configuration JET_SEED %0d JET_CONE %0d: %0d unflagged events, %0d of them with jets",
+                 c[19:0], c[35:20], cfg_events[c], cfg_with_jets.exists(c) ? cfg_with_jets[c] : 0);
+    endfunction
+
+    function void watch_event(int lane, bit [31:0] event_id);
+      watch[lane][event_id] = 1;
+    endfunction
+
+    function bit idle();
+      for (int s = 0; s < NLanes; s++) if (collecting[s] || pending[s].size() != 0) return 0;
+      return 1;
+    endfunction
+
+    // rst_n: the event being collected and every jet event in flight are lost
+    function void on_rst();
+      for (int s = 0; s < NLanes; s++) begin
+        events_lost += pending[s].size() + int'(collecting[s]);
+        pending[s].delete();
+        collecting[s] = 0;
+      end
+    endfunction
+
+    // Jet beat 0 of the earliest event with the overflow bit that is due at
+    // or after a cycle, or -1
+    function longint next_overflow(longint from, output int lane);
+      longint found;
+      found = -1;
+      lane  = -1;
+      for (int s = 0; s < NLanes; s++)
+      foreach (pending[s][i])
+      if (pending[s][i].tuser[TuserJetOverflow] && pending[s][i].first >= from &&
+          (found < 0 || pending[s][i].first < found)) begin
+        found = pending[s][i].first;
+        lane  = s;
+      end
+      return found;
+    endfunction
+
+    // Jet beat 0 of the earliest event in flight due at or after a cycle, or -1
+    function longint next_jets(longint from, output int lane);
+      longint found;
+      found = -1;
+      lane  = -1;
+      for (int s = 0; s < NLanes; s++)
+      foreach (pending[s][i])
+      if (pending[s][i].first >= from && (found < 0 || pending[s][i].first < found)) begin
+        found = pending[s][i].first;
+        lane  = s;
+      end
+      return found;
+    endfunction
+
+    // One cycle of every lane, after the chip scoreboard has seen its candidates
+    function void sample_all(longint cycle, bit rst_n_last, bit [OutStreams*64-1:0] cand_tdata,
+                             bit [OutStreams-1:0] cand_tvalid, bit [OutStreams*48-1:0] cand_tuser,
+                             bit [NLanes*64-1:0] tdata, bit [NLanes-1:0] tvalid, bit [NLanes-1:0] tlast,
+                             bit [NLanes*48-1:0] tuser);
+      for (int s = 0; s < NLanes; s++)
+      sample(s, cycle, rst_n_last, cand_tdata[NStreams*64*s+:NStreams*64], cand_tvalid[NStreams*s+:NStreams],
+             cand_tuser[NStreams*48*s+:NStreams*48], tdata[64*s+:64], tvalid[s], tlast[s], tuser[48*s+:48]);
+    endfunction
+
+    function void sample(int lane, longint cycle, bit rst_n_last, bit [NStreams*64-1:0] cand_tdata,
+                         bit [NStreams-1:0] cand_tvalid, bit [NStreams*48-1:0] cand_tuser,
+                         bit [63:0] tdata, bit tvalid, bit tlast, bit [47:0] tuser);
+      if (!rst_n_last) begin
+        if (tvalid) mismatch(lane, cycle, null, "jet TVALID high, rst_n low in the cycle before");
+        return;
+      end
+      collect(lane, cycle, cand_tdata, cand_tvalid, cand_tuser);
+      check(lane, cycle, tdata, tvalid, tlast, tuser);
+    endfunction
+
+    local function void collect(int lane, longint cycle, bit [NStreams*64-1:0] tdata,
+                                bit [NStreams-1:0] tvalid, bit [NStreams*48-1:0] tuser);
+      brm_chip_expect x;
+      if (!collecting[lane]) begin
+        if (!tvalid[0]) return;
+        x = chip.current[lane];
+        collecting[lane] = 1;
+        cand_beat[lane] = 0;
+        cand_first[lane] = cycle;
+        grid[lane] = (x != null) ? x.grid : -1;
+        own_index[lane] = (x != null && chip.expected[lane] != null) ? chip.last_epoch[lane] : -1;
+        id[lane] = tuser[`BRM_TUSER_ID];
+        parity[lane] = tuser[TuserEpoch];
+        flags[lane] = '0;
+      end else if (!tvalid[0]) begin
+        mismatch(lane, cycle, null, $sformatf("candidate stream 0 stopped after beat %0d", cand_beat[lane] - 1));
+        collecting[lane] = 0;
+        return;
+      end
+
+      for (int p = 0; p < NStreams; p++) begin
+        cand[lane][OutBeats*p+cand_beat[lane]] = tdata[64*p+:64];
+        flags[lane] |= tuser[48*p+`BRM_ID_W+:`BRM_JET_FLAGS_W];
+      end
+      cand_beat[lane]++;
+      if (cand_beat[lane] == OutBeats) begin
+        predict(lane);
+        collecting[lane] = 0;
+      end
+    endfunction
+
+    local function void predict(int lane);
+      brm_jet_expect e;
+      jet_cfg_t other;
+      bit [63:0] words[JetCands];
+      bit [63:0] other_jets[JetBeats];
+      bit [47:0] other_tuser;
+      bit differs;
+      e = new();
+      e.lane = lane;
+      e.id = id[lane];
+      e.grid = grid[lane];
+      e.first = cand_first[lane] + JetFirstBeat;
+      e.cfg_index = chip.jet_bank(lane, parity[lane], cand_first[lane]);
+      e.cfg = chip.jet_cfg_of(e.cfg_index);
+      words = cand[lane];
+      brm_jet_pkg::brm_jet_model::find(words, id[lane], flags[lane], e.cfg.seed, e.cfg.cone, e.jets, e.tuser);
+      pending[lane].push_back(e);
+      if (!flags[lane][`BRM_FLAG_ERROR]) begin
+        cfg_events[e.cfg]++;
+        if (e.jets[0] != 0) cfg_with_jets[e.cfg]++;
+      end
+
+      // A delivered event finds its own epoch in the bank of its parity
+      if (!flags[lane][`BRM_FLAG_ERROR] && own_index[lane] >= 0 && e.cfg_index != own_index[lane])
+        mismatch(lane, cand_first[lane], e, $sformatf(
+                 "bank of parity %0d holds configuration %0d at candidate beat 0, the event's epoch has %0d",
+                 parity[lane], e.cfg_index, own_index[lane]));
+
+      // Events whose jets the other bank would change
+      other = chip.jet_cfg_of(chip.jet_bank(lane, !parity[lane], cand_first[lane]));
+      if (flags[lane][`BRM_FLAG_ERROR] || other == e.cfg) return;
+      brm_jet_pkg::brm_jet_model::find(words, id[lane], flags[lane], other.seed, other.cone, other_jets,
+                                       other_tuser);
+      differs = (other_tuser != e.tuser);
+      for (int k = 0; k < JetBeats; k++) if (other_jets[k] != e.jets[k]) differs = 1;
+      if (differs) events_sensitive++;
+    endfunction
+
+    local function void check(int lane, longint cycle, bit [63:0] tdata, bit tvalid, bit tlast,
+                              bit [47:0] tuser);
+      brm_jet_expect e;
+      int k;
+      e = (pending[lane].size() != 0) ? pending[lane][0] : null;
+      if (e == null || cycle < e.first) begin
+        if (tvalid)
+          mismatch(lane, cycle, null, $sformatf("jet beat with no jet event due, TDATA %016h TUSER %012h%s",
+                   tdata, tuser, (e == null) ? "" : $sformatf(", next event %08h due at %0d", e.id, e.first)));
+        return;
+      end
+
+      k = int'(cycle - e.first);
+      if (!tvalid) begin
+        mismatch(lane, cycle, e, $sformatf("jet beat %0d missing, expected TDATA %016h TUSER %012h", k,
+                 e.jets[k], e.tuser));
+      end else begin
+        if (tdata != e.jets[k])
+          mismatch(lane, cycle, e, $sformatf("jet beat %0d TDATA: expected %016h observed %016h", k,
+                   e.jets[k], tdata));
+        if (tuser != e.tuser)
+          mismatch(lane, cycle, e, $sformatf("jet beat %0d TUSER: expected %012h observed %012h", k,
+                   e.tuser, tuser));
+        if (tlast != (k == JetBeats - 1))
+          mismatch(lane, cycle, e, $sformatf("jet beat %0d TLAST %0d", k, tlast));
+      end
+      if (k == 0)
+        chip.chip_counts.add(int'(jet_overflow_reg(lane)), cycle + 1, cycle, longint'(e.tuser[TuserJetOverflow]));
+      if (k == JetBeats - 1) finish(lane, cycle, e);
+    endfunction
+
+    local function void finish(int lane, longint cycle, brm_jet_expect e);
+      int found;
+      void'(pending[lane].pop_front());
+      events++;
+      lane_events[lane]++;
+      found = 0;
+      for (int k = 0; k < JetBeats; k++) if (e.jets[k] != 0) found++;
+      jets_found += found;
+      if (found != 0) events_with_jets++;
+      if (e.tuser[TuserError]) begin
+        events_flagged++;
+        if (found != 0 || e.tuser[TuserJetOverflow])
+          mismatch(lane, cycle, e, "model: a flagged event with jets or the overflow bit");
+      end
+      if (e.tuser[TuserSubst]) lane_subst[lane]++;
+      if (e.tuser[TuserJetOverflow]) begin
+        lane_overflow[lane]++;
+        events_overflow++;
+      end
+      if (e.grid >= 0) begin
+        if (cycle - e.grid != JetLatency)
+          mismatch(lane, cycle, e, $sformatf("jet beat 15 at grid + %0d, expected + %0d", cycle - e.grid, JetLatency));
+        if (cycle - e.grid < latency_min) latency_min = cycle - e.grid;
+        if (cycle - e.grid > latency_max) latency_max = cycle - e.grid;
+      end
+      if (watch[lane].exists(e.id)) watched[lane][e.id] = e;
     endfunction
   endclass
 

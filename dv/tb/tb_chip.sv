@@ -18,6 +18,10 @@ module tb_chip;
   wire  [   OutStreams-1:0] m_axis_cand_tvalid;
   wire  [   OutStreams-1:0] m_axis_cand_tlast;
   wire  [OutStreams*48-1:0] m_axis_cand_tuser;
+  wire  [    NLanes*64-1:0] m_axis_jet_tdata;
+  wire  [       NLanes-1:0] m_axis_jet_tvalid;
+  wire  [       NLanes-1:0] m_axis_jet_tlast;
+  wire  [    NLanes*48-1:0] m_axis_jet_tuser;
   logic [             15:0] s_apb_paddr;
   logic                     s_apb_psel;
   logic                     s_apb_penable;
@@ -42,6 +46,10 @@ module tb_chip;
       .m_axis_cand_tvalid(m_axis_cand_tvalid),
       .m_axis_cand_tlast (m_axis_cand_tlast),
       .m_axis_cand_tuser (m_axis_cand_tuser),
+      .m_axis_jet_tdata  (m_axis_jet_tdata),
+      .m_axis_jet_tvalid (m_axis_jet_tvalid),
+      .m_axis_jet_tlast  (m_axis_jet_tlast),
+      .m_axis_jet_tuser  (m_axis_jet_tuser),
       .s_apb_paddr       (s_apb_paddr),
       .s_apb_psel        (s_apb_psel),
       .s_apb_penable     (s_apb_penable),
@@ -66,6 +74,7 @@ module tb_chip;
   brm_apb_driver      apb;
   brm_lane_driver     lanes;
   brm_chip_scoreboard sb;
+  brm_jet_scoreboard  jets;
 
   bit                 stage_rst_n;
   bit                 stage_presetn;
@@ -159,6 +168,18 @@ module tb_chip;
     end
   endtask
 
+  // Jet streams, sampled once tick has checked the cycle's candidates. This
+  // runs outside tick because Verilator inlines every call of tick, and the
+  // sampling would be copied into each.
+  always @(negedge clk) begin
+    #2;
+    if (jets != null) begin
+      jets.sample_all(cycle, rst_n_last, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tuser,
+                      m_axis_jet_tdata, m_axis_jet_tvalid, m_axis_jet_tlast, m_axis_jet_tuser);
+      if (!rst_n && rst_n_last) jets.on_rst();
+    end
+  end
+
   task automatic ticks(int n);
     repeat (n) tick();
   endtask
@@ -217,6 +238,7 @@ module tb_chip;
     if (write && !slverr && s_apb_presetn) sb.on_write(addr, wdata, strb);
     if (write && !slverr && s_apb_presetn && addr == RegCommit && wdata[0])
       sb.on_commit_write(apb.end_cycle);
+    if (write && !slverr && s_apb_presetn && addr == RegCntClear) sb.on_cnt_clear(apb.setup_cycle + 1, wdata, strb);
 
     // Interrupt registers, by the first cycle of the access phase
     if (!slverr && s_apb_presetn && addr == RegIrqStatus) begin
@@ -356,7 +378,7 @@ module tb_chip;
   endtask
 
   task automatic drain();
-    while (!(lanes.idle() && sb.idle())) tick();
+    while (!(lanes.idle() && sb.idle() && jets.idle())) tick();
     ticks(20);
   endtask
 
@@ -2017,6 +2039,262 @@ module tb_chip;
     edge_cases_required = 1;
   endtask
 
+  // Mode 15: jet configuration epochs, resets and JET_OVERFLOW under traffic
+
+  // The lane's next event that still leaves whole, with beat 0 due at or after a cycle
+  function automatic brm_chip_expect next_event(int lane, longint from);
+    foreach (sb.queue[lane][i])
+    if (!sb.queue[lane][i].must_subst && sb.queue[lane][i].cut_cycle < 0 && sb.queue[lane][i].due() >= from)
+      return sb.queue[lane][i];
+    return null;
+  endfunction
+
+  // Shadow write with its transfer ending on a given beat of an event of the lane
+  task automatic write_in_event(int lane, int beat, bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    brm_chip_expect x;
+    x = null;
+    while (x == null) begin
+      x = next_event(lane, cycle + 4 + write_waits - beat);
+      if (x == null) tick();
+    end
+    if (x.due() + beat < cycle + 2 + write_waits) $fatal(1, "write for beat %0d of lane %0d too late", beat, lane);
+    while (cycle < x.due() + beat - 2 - write_waits) tick();
+    apb_write(addr, data, strb);
+  endtask
+
+  // Jet beat 0 of the next event with the overflow bit, at least lead cycles ahead
+  task automatic wait_overflow(int lead, output longint first, output int lane);
+    longint t0;
+    t0 = cycle;
+    first = jets.next_overflow(cycle + lead, lane);
+    while (first < 0) begin
+      if (cycle - t0 > 40 * EventPeriod) $fatal(1, "no event with the jet overflow bit in %0d cycles", cycle - t0);
+      tick();
+      first = jets.next_overflow(cycle + lead, lane);
+    end
+  endtask
+
+  task automatic check_jet_registers(string when);
+    apb_check(RegJetSeed, sb.jet_read(RegJetSeed), '1, {"JET_SEED ", when});
+    apb_check(RegJetCone, sb.jet_read(RegJetCone), '1, {"JET_CONE ", when});
+  endtask
+
+  task automatic run_jet();
+    int seeds[$];
+    int cones[$];
+    int lane;
+    int soft_lane;
+    int cut_lane;
+    int subst_before;
+    int lost_before;
+    int events_before[NLanes];
+    int lengths[$];
+    int length;
+    int position;
+    longint after;
+    longint grid;
+    longint first;
+    longint landing;
+    longint access;
+    longint low;
+    longint rewrite;
+    bit [31:0] expected;
+    bit [31:0] cut_id;
+    brm_chip_expect x;
+    brm_jet_expect cut_jets;
+    seeds = '{400, 2000, 400, 2000, 1280, 400};
+    cones = '{20000, 2000, 2000, 20000, 8403, 2000};
+    start_traffic(n_events);
+    ticks(400);
+
+    // Defaults and field widths
+    apb_check(RegJetSeed, 32'(`BRM_DEF_JET_SEED), '1, "JET_SEED default");
+    apb_check(RegJetCone, 32'(`BRM_DEF_JET_CONE), '1, "JET_CONE default");
+    apb_write(RegJetSeed, 32'hFFFF_FFFF);
+    apb_write(RegJetCone, 32'hFFFF_FFFF);
+    check_jet_registers("after writing all ones");
+
+    // Commit rounds. The shadow writes end on a beat of an event of the
+    // round's lane, and the copy lands at an event start or inside the jet
+    // lane's work on an event.
+    foreach (seeds[n]) begin
+      lane = n % NLanes;
+      write_in_event(lane, $urandom_range(OutBeats - 1, 0), RegJetSeed, seeds[n]);
+      if (n % 2 == 1) begin
+        write_in_event(lane, $urandom_range(OutBeats - 1, 0), RegJetCone, cones[n] & 32'hFF, 4'h1);
+        apb_write(RegJetCone, cones[n] & 32'hFF00, 4'h2);
+      end else begin
+        apb_write(RegJetCone, cones[n]);
+      end
+      check_jet_registers($sformatf("in commit round %0d", n));
+
+      after = cycle + 20;
+      if (sb.copy_done() + `BRM_COMMIT_DRAIN > after) after = sb.copy_done() + `BRM_COMMIT_DRAIN;
+      if (n % 2 == 0) begin
+        grid = next_grid(lane, after);
+        commit(0, grid + DistStages - 1 - (n / 2) % 2);
+      end else begin
+        x = null;
+        while (x == null) begin
+          x = next_event(lane, ((after > cycle + 10) ? after : cycle + 10) - 29);
+          if (x == null) tick();
+        end
+        commit(0, x.due() + 29);
+      end
+
+      // A second COMMIT inside the drain, with a JET_CONE write that waits for it
+      if (n == 1 || n == 3) begin
+        apb_write(RegJetSeed, 32'd600);
+        sb.on_commit_req(cycle);
+        apb_write(RegCommit, 32'h1);
+        apb_check(RegCommit, 32'h1, 32'h1, "COMMIT inside the drain");
+        apb_write(RegJetCone, 32'd5000);
+        if (apb.waits == 0) $fatal(1, "JET_CONE write during a pending COMMIT got no wait states");
+        sb.on_commit_ack();
+        commits_done++;
+        apb_check(RegCommit, 32'h0, 32'h1, "COMMIT after the held JET_CONE write");
+        check_status("after the held JET_CONE write");
+        check_jet_registers("after the held write");
+      end
+      ticks($urandom_range(400, 150));
+    end
+
+    // JET_OVERFLOW next to its landings, in the cycle before and on it
+    for (int s = 0; s < NLanes; s++) check_chip_counter(jet_overflow_reg(s), $sformatf("JET_OVERFLOW %0d", s));
+    for (int n = 0; n < 4; n++) begin
+      wait_overflow(10, first, lane);
+      landing = first + 1;
+      counter_read_at(-1, jet_overflow_reg(lane), landing - 1 + n % 2, $sformatf(
+                      "JET_OVERFLOW %0d, count due in cycle %0d", lane, landing));
+    end
+
+    // CNT_CLEAR bit 8, then once with its zero cycle on a landing, which
+    // clears the count, and once a cycle before it, which keeps it
+    apb_write(RegCntClear, CntClearChip);
+    for (int s = 0; s < NLanes; s++)
+      check_chip_counter(jet_overflow_reg(s), $sformatf("JET_OVERFLOW %0d after CNT_CLEAR", s));
+    for (int n = 0; n < 2; n++) begin
+      wait_overflow(10 + write_waits, first, lane);
+      landing = first + 1;
+      access = landing - 2 - n;
+      apb_write_at(access + write_waits, RegCntClear, CntClearChip);
+      if (apb.setup_cycle + 1 != access)
+        $fatal(1, "CNT_CLEAR access phase at %0d, planned %0d", apb.setup_cycle + 1, access);
+      counter_read_at(-1, jet_overflow_reg(lane), landing + 2, $sformatf(
+                      "JET_OVERFLOW %0d after CNT_CLEAR at %0d from its landing", lane, access + 2 - landing));
+      expected = sb.chip_counter(jet_overflow_reg(lane), landing + 2);
+      if (expected != 32'(n)) $fatal(1, "model JET_OVERFLOW %0d after CNT_CLEAR case %0d", expected, n);
+    end
+
+    // rst_n during the jet beats of an event, released outside every header window
+    lost_before = jets.events_lost;
+    first = jets.next_jets(cycle + 12, lane);
+    while (first < 0) begin
+      tick();
+      first = jets.next_jets(cycle + 12, lane);
+    end
+    low = first + $urandom_range(JetBeats - 2, 1);
+    for (int n = 2; n <= SlotSpacing + 2; n++) if (clean_release(low + n)) lengths.push_back(n);
+    length = lengths[$urandom_range(lengths.size() - 1, 0)];
+    $display("jet test: rst_n low from %0d for %0d cycles, jet beat %0d of lane %0d", low, length, low - first,
+             lane);
+    rst_pulse(low, length);
+    if (jets.events_lost == lost_before) $fatal(1, "rst_n met no jet event in flight");
+    for (int s = 0; s < NLanes; s++) events_before[s] = jets.lane_events[s];
+    for (int s = 0; s < NLanes; s++) while (jets.lane_events[s] < events_before[s] + 3) tick();
+    for (int s = 0; s < NLanes; s++)
+      check_chip_counter(jet_overflow_reg(s), $sformatf("JET_OVERFLOW %0d after rst_n", s));
+    check_jet_registers("after rst_n");
+
+    // Soft reset of one instance: its lane goes on with null events
+    soft_lane = 1;
+    subst_before = jets.lane_subst[soft_lane];
+    soft_reset(soft_lane, 1);
+    ticks(200);
+    soft_reset(soft_lane, 0);
+    sb.require_clean(soft_lane, cycle, 5);
+
+    // A COMMIT pending on a drain that a soft reset ends early. The first
+    // COMMIT copies in the start cycle of an event of the lane, so the event
+    // keeps the old epoch. The soft reset then cuts it after beat 0, and the
+    // second COMMIT rewrites the old epoch's bank in the cycle before that beat.
+    cut_lane = 3;
+    apb_write(RegJetSeed, 32'd400);
+    apb_write(RegJetCone, 32'd20000);
+    after = cycle + 20;
+    if (sb.copy_done() + `BRM_COMMIT_DRAIN > after) after = sb.copy_done() + `BRM_COMMIT_DRAIN;
+    grid = next_grid(cut_lane, after);
+    commit(0, grid + DistStages - 1);
+    x = null;
+    foreach (sb.queue[cut_lane][i]) if (sb.queue[cut_lane][i].grid == grid) x = sb.queue[cut_lane][i];
+    if (x == null) $fatal(1, "no event at grid point %0d of lane %0d", grid, cut_lane);
+    position = sb.epochs[cut_lane].position(grid + DistStages);
+    if (sb.epochs[cut_lane].copy_at(position + 1) != grid + DistStages)
+      $fatal(1, "first COMMIT copied at %0d, planned %0d", sb.epochs[cut_lane].copy_at(position + 1), grid + DistStages);
+    apb_write(RegJetSeed, 32'd2000);
+    apb_write(RegJetCone, 32'd2000);
+    sb.on_commit_req(cycle);
+    apb_write(RegCommit, 32'h1);
+    apb_check(RegCommit, 32'h1, 32'h1, "COMMIT pending on the drain");
+    apb_write_at(x.due() - 4 + write_waits, RegSoftReset, 32'(1 << cut_lane));
+    sb.soft_begin(cut_lane, access_next());
+    if (x.cut_cycle != x.due() + 1)
+      $fatal(1, "soft reset cuts event %08h at cycle %0d, its beat 1 is at %0d", x.ev.start_id, x.cut_cycle, x.due() + 1);
+    rewrite = sb.epochs[cut_lane].copy_at(position + 2);
+    if (sb.epochs[cut_lane].size() != position + 3 || rewrite != x.due() - 1)
+      $fatal(1, "second COMMIT copied by instance %0d at %0d, beat 0 of the cut event at %0d", cut_lane, rewrite,
+             x.due());
+    cut_id = x.ev.start_id;
+    jets.watch_event(cut_lane, cut_id);
+    $display("jet test: lane %0d event %08h of epoch %0d cut after beat 0 at %0d, its bank rewritten in cycle %0d",
+             cut_lane, cut_id, position, x.due(), rewrite);
+    wait_commit_clear(1);
+    sb.on_commit_ack();
+    commits_done++;
+    ticks(150);
+    soft_reset(cut_lane, 0);
+    sb.require_clean(cut_lane, cycle, 5);
+    check_jet_registers("after the soft resets");
+
+    while (sb.clean_left[soft_lane] > 0 || sb.clean_seen[soft_lane] < 5 || sb.clean_left[cut_lane] > 0 ||
+           sb.clean_seen[cut_lane] < 5)
+      tick();
+    ticks(EventPeriod * $urandom_range(3, 1) + $urandom_range(EventPeriod - 1, 0));
+    apb_write(RegCntClear, CntClearChip);
+    lanes.events_left = 0;
+    drain();
+
+    check_edge_reads();
+    check_instance_counters(1);
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
+    check_chip_counter(RegOrderErrors, "ORDER_ERRORS");
+    check_chip_counter(RegTmErrors, "TM_ERRORS");
+
+    // What the test must have met
+    if (!jets.watched[cut_lane].exists(cut_id)) $fatal(1, "jets of the cut event %08h were never checked", cut_id);
+    cut_jets = jets.watched[cut_lane][cut_id];
+    if (!cut_jets.tuser[TuserError] || !cut_jets.tuser[TuserSubst] || cut_jets.cfg_index != sb.epochs[cut_lane].cfg_index[position + 2])
+      $fatal(1, "cut event %08h: jet TUSER %012h, bank configuration %0d", cut_id, cut_jets.tuser, cut_jets.cfg_index);
+    if (jets.lane_subst[soft_lane] == subst_before) $fatal(1, "no substituted jet event on lane %0d", soft_lane);
+    if (jets.events_sensitive == 0) $fatal(1, "no event whose jets depend on its epoch");
+    if (jets.events_overflow == 0) $fatal(1, "no event with the jet overflow bit");
+    if (sb.parity_seen[0] == 0 || sb.parity_seen[1] == 0)
+      $fatal(1, "events saw only one epoch parity (%0d/%0d)", sb.parity_seen[0], sb.parity_seen[1]);
+    foreach (seeds[n])
+      if (jets.used_cfg(seeds[n], cones[n]) == 0)
+        $fatal(1, "no unflagged event used JET_SEED %0d JET_CONE %0d", seeds[n], cones[n]);
+    jets.print_configurations();
+  endtask
+
+  // JET_OVERFLOW of every lane once the last jets have left
+  task automatic check_jet_overflow();
+    while (!jets.idle()) tick();
+    for (int s = 0; s < NLanes; s++)
+      check_chip_counter(jet_overflow_reg(s), $sformatf("JET_OVERFLOW %0d at the end", s));
+    $display("jet overflow events per lane: %0d %0d %0d %0d %0d %0d", jets.lane_overflow[0], jets.lane_overflow[1],
+             jets.lane_overflow[2], jets.lane_overflow[3], jets.lane_overflow[4], jets.lane_overflow[5]);
+  endtask
+
   // IRQ_STATUS reads and the irq pin against the model, once the drain has
   // shown every count, then the interrupt edges that the test met
   task automatic check_irq();
@@ -2075,6 +2353,7 @@ module tb_chip;
     apb = new();
     lanes = new(pileup, full);
     sb = new();
+    jets = new(sb);
     cycle = 0;
     rst_n = 0;
     s_apb_presetn = 0;
@@ -2114,12 +2393,18 @@ module tb_chip;
       "chip_irq_rst", "chip_irq_rst_short": run_irq_rst(mode == "chip_irq_rst_short");
       "chip_order_errors": run_order_errors();
       "chip_irq_tm": run_irq_tm();
+      "chip_jet": run_jet();
       default: $fatal(1, "unknown test %s", test);
     endcase
+    check_jet_overflow();
     check_irq();
+    if (jets.errors != 0)
+      finding($sformatf("%0d jet stream mismatches in %0d events, the first ones listed above", jets.errors,
+                        jets.failed_events));
     if (findings != 0) $fatal(1, "%0d checks failed, listed above", findings);
 
     if (sb.events_out == 0) $fatal(1, "no event was checked");
+    if (jets.events == 0) $fatal(1, "no jet event was checked");
     $display("latency at the chip ports: %0d..%0d cycles from the grid point to beat 47",
              sb.latency_min, sb.latency_max);
     $display("events per lane: %0d %0d %0d %0d %0d %0d, flagged %0d, substituted %0d, truncated %0d, epoch parity 0/1 %0d/%0d",
@@ -2131,8 +2416,11 @@ module tb_chip;
     if (sb.soft_sets != 0)
       $display("soft resets %0d, %0d of them in the four cycles before a delivered beat 47, %0d of those with counts of that event",
                sb.soft_sets, sb.soft_sets_late, sb.soft_sets_late_counted);
-    $display("TEST PASSED %s: %0d events checked on %0d lanes, latency %0d..%0d, %0d register checks, %0d cycles",
-             test, sb.events_out, NLanes, sb.latency_min, sb.latency_max, reg_checks, cycle);
+    $display("latency of the jet streams: %0d..%0d cycles from the grid point to jet beat 15, %0d jet events lost to rst_n",
+             jets.latency_min, jets.latency_max, jets.events_lost);
+    $display("TEST PASSED %s: %0d events checked on %0d lanes, latency %0d..%0d, %0d jet events checked (%0d with jets, %0d flagged, %0d with overflow, %0d depend on their epoch), %0d register checks, %0d cycles",
+             test, sb.events_out, NLanes, sb.latency_min, sb.latency_max, jets.events, jets.events_with_jets,
+             jets.events_flagged, jets.events_overflow, jets.events_sensitive, reg_checks, cycle);
     $finish;
   end
 
