@@ -163,8 +163,19 @@ module brm_jet_cone #(
                   ((&diff[DIFF_W-1:MAG_W]) & (|diff[MAG_W-1:0]));
   endfunction
 
-  function [MARGIN_W-1:0] square_term(input bit_value, input integer weight);
-    square_term = {{(MARGIN_W - 1) {1'b0}}, bit_value} << weight;
+  // Sum of x_i at 2^2i and x_i x_j at 2^(i+j+1) for i < j, which is x^2
+  function [MARGIN_W-1:0] square_terms(input [MAG_W-1:0] x);
+    integer i;
+    integer j;
+    begin
+      square_terms = {MARGIN_W{1'b0}};
+      for (i = 0; i < MAG_W; i = i + 1) begin
+        square_terms = square_terms + ({{(MARGIN_W - 1) {1'b0}}, x[i]} << (2 * i));
+        for (j = i + 1; j < MAG_W; j = j + 1) begin
+          square_terms = square_terms + ({{(MARGIN_W - 1) {1'b0}}, x[i] & x[j]} << (i + j + 1));
+        end
+      end
+    end
   endfunction
 
   genvar c;
@@ -187,8 +198,9 @@ module brm_jet_cone #(
       wire up_near = ($signed(phi_diff) >= -WRAP_HIGH) && ($signed(phi_diff) <= -WRAP_LOW);
       wire down_near = ($signed(phi_diff) >= WRAP_LOW) && ($signed(phi_diff) <= WRAP_HIGH);
 
-      // Only the low bits of the wrapped difference are kept, so the turn of
-      // 1440 is added modulo 2^9. At most one of the three phi ranges holds.
+      // Of phi_diff and phi_diff +- 1440 at most one is within the clip, and
+      // it is the wrapped difference whenever that one is near. We keep only
+      // its low 9 bits, so the turn is added modulo 2^9.
       wire [MAG_W:0] phi_turn = up_near ? TURN_UP : (down_near ? TURN_DOWN : {(MAG_W + 1) {1'b0}});
       wire [MAG_W:0] phi_wrap = phi_diff[MAG_W:0] + phi_turn;
       wire [MAG_W-1:0] eta_mag = eta_diff[MAG_W] ? -eta_diff[MAG_W-1:0] : eta_diff[MAG_W-1:0];
@@ -204,25 +216,12 @@ module brm_jet_cone #(
         outside_reg <= ~(eta_near & (phi_near | up_near | down_near));
       end
 
-      // Cone test. The squares go in as their symmetric partial products
-      // (x_i at 2^2i, x_i x_j at 2^(i+j+1)) in one sum with the bound, which
-      // synthesis builds as a single carry-save tree instead of two
-      // multipliers and an adder.
-      reg [MARGIN_W-1:0] margin;
-      integer i;
-      integer j;
-
-      always @(*) begin
-        margin = cone_bound_reg;
-        for (i = 0; i < MAG_W; i = i + 1) begin
-          margin = margin + square_term(eta_mag_reg[i], 2 * i) + square_term(phi_mag_reg[i], 2 * i);
-          for (j = i + 1; j < MAG_W; j = j + 1) begin
-            margin = margin + square_term(eta_mag_reg[i] & eta_mag_reg[j], i + j + 1) +
-                square_term(phi_mag_reg[i] & phi_mag_reg[j], i + j + 1);
-          end
-        end
-      end
-
+      // Cone test. The squares go in as their symmetric partial products,
+      // so synthesis builds one carry-save tree for the whole sum instead of
+      // two multipliers and an adder.
+      wire [MARGIN_W-1:0] eta_square = square_terms(eta_mag_reg);
+      wire [MARGIN_W-1:0] phi_square = square_terms(phi_mag_reg);
+      wire [MARGIN_W-1:0] margin = eta_square + phi_square + cone_bound_reg;
       wire in_cone = margin[MARGIN_W-1] & ~outside_reg;
 
       assign joined[c] = s_cone_free[c] & in_cone & join_enable_reg;
