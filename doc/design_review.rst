@@ -169,3 +169,72 @@ column names the test or run that exercises the case.
        asserted.
      - ``csr``, ``inst_regs``, ``inst_reset`` (``presetn`` alone and all
        resets together).
+
+Jet finder
+----------
+
+The jet finder was reviewed in the same way before its RTL was written, by
+working back-to-back events, event spacings, the fallback budget and a
+commit next to a soft reset through the lane schedule. Each case failed on
+the plan as it then stood, and the RTL carries the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - With back-to-back events of 14 or more seeds each, the cone steps of
+       event E+1 wrote their seeds over a shared seed table while the sum of
+       E still read seeds by index, and the sum of E+1 cleared the
+       accumulators before the last jets of E were read out. An event lives
+       about 190 cycles in a lane, so three are in flight at once.
+     - medium
+     - The 16 seeds travel with the event from the cone unit to the sum and
+       the output unit, the sums are copied in parallel to the output unit,
+       and every stage keeps its own copy of the event id, flags, JET_SEED
+       and JET_CONE.
+     - ``jet_lane`` part ``random`` (3,000 consecutive events at 60-cycle
+       spacing, most with 14 or more seeds placed differently from the event
+       before, every jet word checked against the model).
+   * - J2
+     - The fallback of two cone units at six cycles per step needs 96 cone
+       cycles, 48 sum cycles and 16 output cycles after the last candidate
+       beat at grid point + 300, which ends at about grid point + 470, past
+       a bound of 460 cycles.
+     - medium
+     - The bound is 480 cycles from the grid point to the last jet beat, and
+       the fallback doubles the sum to 12 candidates per cycle. Three cycles
+       per step close at 2.5 ns, so the fallback is not built and the last
+       jet beat leaves at grid point + 440.
+     - ``make synth`` (slack of ``brm_jet_cone``), and every ``chip_*`` test,
+       which checks the jet latency of every event.
+   * - J3
+     - A capture bank exchanged with the cone bank at each event boundary
+       started the sum of event E only when the capture of E+1 ended. The
+       jets of E were late after a relock at 61-cycle spacing, 60 cycles
+       late when the grid point of E+1 had no event, and never sent for the
+       last event before a pause.
+     - low
+     - Two banks alternate by event. Each holds one event from its capture
+       through the cone steps to the sum feed, and the sum starts at a fixed
+       cycle after the event's first beat. A bank is captured into again at
+       least 120 cycles later, so shift-in and shift-out share one shift.
+     - ``jet_lane`` part ``spacing`` (random spacing of 60 to 200 cycles, one
+       event alone after a pause, a 61-cycle gap), with the latency of every
+       jet event checked.
+   * - J4
+     - A soft reset that ends a drain early lets a second COMMIT rewrite the
+       bank of the older epoch's parity, and an event of the older epoch that
+       the reset cuts short at its first beat then sends its real beat 0 one
+       cycle later. The jet lane would apply the newer JET_SEED and JET_CONE
+       to its six real candidates.
+     - low
+     - An event with the error flag on any candidate beat, which includes
+       every cut-short event, gives 16 null jets with its flags.
+     - ``chip_jet`` (COMMIT pending on a drain and a soft reset that cuts an
+       event short at its first beat, whose jets are null and flagged).

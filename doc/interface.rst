@@ -337,7 +337,7 @@ Each event leaves as 16 consecutive beats with TLAST on the 16th. Jet beat 0
 leaves 425 cycles after the grid point of the event at the input ports and
 beat 15 leaves 440 cycles after it, the same for every event, flagged,
 substituted and cut-short events included. TVALID is high on these beats
-only, and there is no TREADY. Jets leave in the order they were found, and
+only, TDATA and TUSER are zero while it is low, and there is no TREADY. Jets leave in the order they were found, and
 the beats after the last jet found are null words. Output events of a lane are
 at least 60 cycles apart, so jet events never overlap.
 

@@ -940,6 +940,11 @@ The lane follows the chip ``rst_n`` as the collector does. Every control
 flop is reset, and the banks, seeds and sums are data registers, loaded
 before they are read.
 
+The lane has three budgets. The last jet beat must leave no later than 480
+cycles after the grid point (the schedule above gives 440), a jet step takes
+at most three cycles at 2.5 ns, and the lane should stay under 250,000 cells
+after synthesis.
+
 Chip level
 ~~~~~~~~~~
 

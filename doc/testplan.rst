@@ -18,7 +18,7 @@ sees the condition.
 The top-level column is read from each test's own coverage data of ``make
 test``, so it names the tests that hit the row's cover points when they run
 alone. Where a test hits only some of them, the cell says which. "Every test"
-means all 26 tests of ``dv/top_tests.txt``. A cover point that no top-level
+means all 28 tests of ``dv/top_tests.txt``. A cover point that no top-level
 test hits alone is named in the unit column together with the unit tests that
 hit it. ``make coverage`` still counts a point as covered when any test, unit
 or top-level, hits it.
@@ -626,6 +626,71 @@ Each fault runs twice. IRQ_STATUS and ORDER_ERRORS are read around every
 landing, one of them in the landing cycle or the cycle before, and the totals
 of both counters are checked after the drain.
 
+Jet finder
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Feature
+     - Unit tests
+     - Top-level tests
+     - Cover points
+   * - Capture of an event into the bank of its turn, with its id, the OR of
+       its flags and the configuration of its epoch parity, and the next
+       capture into a bank while its rows still leave
+     - ``jet_lane`` parts ``random`` (two configurations, random parity) and
+       ``spacing``
+     - Every ``chip_*`` test, ``chip_jet``
+     - ``c_jet_capture_while_feeding0``, ``c_jet_capture_while_feeding1``,
+       ``c_jet_take_in_sum``, ``c_jet_event_after_pause``
+   * - Seeds from the region heads, ties to the lower region, the seed
+       threshold at JET_SEED - 1 and JET_SEED, steps without a seed, and more
+       than 16 seeds
+     - ``jet_lane`` parts ``random`` and ``corner``
+     - ``chip_jet`` (seed thresholds 400, 1280 and 2000)
+     - ``c_seed_tie``, ``c_step_without_seed``, ``c_overflow``
+   * - Cone test with the phi wrap and the 255 clip, a seed on a four-region
+       corner at the wrap, every candidate in one cone, and JET_CONE at 0 and
+       at 65535
+     - ``jet_lane`` part ``corner``
+     - ``chip_jet`` (cones 2000, 8403 and 20000)
+     - ``c_cone_zero``, ``c_jet_sum_all_lanes_one_jet``,
+       ``c_jet_sum_every_candidate``, ``c_jet_out_every_candidate``
+   * - Sums, reciprocal, axis offset, phi wrap of the axis and saturation of
+       the jet word
+     - ``jet_lane`` part ``corner`` (candidates at the largest pT),
+       ``jet_accuracy``
+     - Every ``chip_*`` test
+     - ``c_jet_sum_pt_clamp``, ``c_jet_out_saturated``,
+       ``c_jet_out_axis_phi_wrap``
+   * - Fixed jet latency at every event spacing, back-to-back events with 16
+       seeds, one event alone after a pause and a 61-cycle gap
+     - ``jet_lane`` parts ``random`` and ``spacing``
+     - Every ``chip_*`` test checks 440 cycles from the grid point to jet
+       beat 15
+     -
+   * - Flagged, substituted and cut-short events give 16 null jets with their
+       flags, and the overflow bit with JET_OVERFLOW
+     - ``jet_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
+       only)
+     - ``chip_jet`` (soft reset, the cut event of review finding J4, counters
+       read next to their landings and cleared by CNT_CLEAR bit 8),
+       ``chip_soft_output``, ``chip_reset``
+     - ``c_jet_out_overflow``
+   * - ``rst_n`` during the jet beats of an event and during the capture of
+       the next
+     - ``jet_lane`` part ``reset``
+     - ``chip_jet``, ``chip_reset``
+     -
+
+The ``jet_lane`` testbench also counts these corners over its events
+(overflow, saturation, a phi wrap, a jet of all 288 candidates, a seed tie, an
+empty and a flagged event, an event of parity 1, and 300 or more events with 14
+or more seeds), and a run of all its parts fails when one of them was never
+met.
+
 Testbenches
 -----------
 
@@ -714,13 +779,23 @@ after their unit cases, which is named in the table.
      - Every output beat, substitutions and order errors per case, with
        missing, late, cut and id-changing streams and resets of one and more
        cycles in mid-event.
+   * - ``jet_lane``
+     - ``brm_jet_lane``
+     - Every jet word, TUSER, TLAST, overflow strobe and the jet latency
+       against the class-based jet model, in four parts: ``random`` (3,200
+       consecutive events at 60-cycle spacing, most with 14 or more seeds),
+       ``spacing`` (random spacing of 60 to 200 cycles, one event alone after
+       a pause and a 61-cycle gap), ``corner`` (the directed cases of the
+       table above) and ``reset``.
 
 The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every
 output word, TUSER and TLAST with the transaction-level model. The instance
 testbench also requires the last beat of every event exactly 295 cycles after
 its T0, and the chip testbench exactly 300 cycles after the grid point at the
-chip ports.
+chip ports. The chip testbench also predicts the 16 jets of every event of
+every lane with the jet model and checks each jet beat, its TUSER and the
+jet beat 15 exactly 440 cycles after the grid point.
 
 .. list-table::
    :header-rows: 1
@@ -751,6 +826,10 @@ chip ports.
      - 2,000 physics events at 20 and at 120 pile-up vertices, judged by the
        NumPy model: 99 % of the neutrals above 2 GeV within 3 % in weighted
        pT, and 99.5 % of the link decisions equal. Every miss is printed.
+   * - ``jet_accuracy``
+     - 2,000 random events of the ``jet_lane`` testbench, judged by the NumPy
+       jet model: every jet's constituent count and pT equal, and the axis
+       within one unit of eta and of phi for 99 % of the jets above 20 GeV
    * - ``chip_random``
      - 360 events over the six lanes, in order per lane with their ids
    * - ``chip_config``
@@ -787,6 +866,11 @@ chip ports.
    * - ``chip_order_errors``
      - Forced faults at the outputs of one instance, with SUBSTITUTED and
        ORDER_ERRORS read next to their landings
+   * - ``chip_jet``
+     - Six COMMITs of JET_SEED and JET_CONE during traffic, each event's jets
+       checked against its own epoch, a held write during a pending COMMIT,
+       JET_OVERFLOW next to its landings and CNT_CLEAR bit 8, ``rst_n`` at a
+       jet beat, a soft reset, and the event of review finding J4
 
 Coverage
 --------

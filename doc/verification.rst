@@ -271,6 +271,16 @@ in one event of sixteen, drawn from the seeded stream, and every track of such
 an event must be tagged primary. The summary of the instance testbench and the
 model's listing count these events.
 
+The jet accuracy test (``jet_accuracy``) runs the jet lane testbench on
+2,000 random events at 60-cycle spacing (``+test=accuracy``). Every jet word is
+checked against the bit-exact model as in the other parts, and the testbench
+writes each event's configuration, candidates and the 16 words the lane sent
+to a dump in the build folder. ``dv/models/brm_jet_model.py`` then finds the
+jets again in double precision with the same seeds, tie-break and integer
+cone test, and compares each jet's constituent count, pT and axis with the
+lane's word. A malformed or empty dump, an unparsed line or a run without
+a jet above 20 GeV fails the test.
+
 In the accuracy runs of this tree, every miss of the weighted-pT target is a
 neutral whose alpha lies less than 0.13 above its band's median. Its weight
 there is below 0.025 and its weighted pT only a few LSBs of 1/256 GeV, so the

@@ -8,7 +8,10 @@ into 18 overlapping eta-phi regions through a 20 x 18 crossbar of credited
 crosspoint buffers, links tracks, clusters and muons into particle-flow
 candidates and weights the neutrals for pile-up. It sends the 16 highest
 weighted-pT candidates per region on six output streams, 300 cycles after the
-event's first input word, and never stalls its links.
+event's first input word, and never stalls its links. A jet lane on each
+output lane finds up to 16 seeded-cone jets in the candidates of every event
+as they leave and sends them on a jet stream, 440 cycles after the event's
+grid point.
 
 ```
   6 input lanes x 21 links (s_axis)
@@ -33,9 +36,17 @@ event's first input word, and never stalls its links.
               |
    +----------v---------+          +---------+
    | brm_tm_collector   |          | brm_csr | <-- APB4, irq
-   +----------+---------+          +---------+
-              |
+   +----------+---------+          +----^----+
+              |                         | jet overflow
   6 output lanes x 6 streams (m_axis, no TREADY)
+              |                         |
+   +----------v-------------------------+-----------------------+
+   | brm_jet_lane (x6): capture (two banks of 288 candidates),   |
+   | cone (288 cone lanes, 18 region heads, 16 steps of 3        |
+   | cycles), sum (6 lanes), out (reciprocal, axis, word)        |
+   +----------+--------------------------------------------------+
+              |
+  6 jet streams x 16 beats per event (m_axis_jet, no TREADY)
 ```
 
 ## Features
@@ -63,6 +74,14 @@ event's first input word, and never stalls its links.
   the fixed latency.
 - APB4 control with shadow configuration and configuration epochs, so that
   every event sees one configuration, and saturating counters.
+- Seeded-cone jet finder on every output lane. Each lane takes the 288
+  candidates of an event as they leave the chip, seeds from the region heads
+  (ties to the lower region), tests 288 candidates per step against the cone
+  with the phi wrap, and sends 16 jets with pT, a pT-weighted axis from a
+  reciprocal table, the constituent count and a saturation bit. An overflow
+  bit and counter report seeds left after the 16th jet, and flagged,
+  substituted and cut-short events give null jets. JET_SEED and JET_CONE are
+  part of the shadowed configuration, so every event uses those of its epoch.
 - Spy and playback memory per instance on six `fakeram7_64x256` macros. It
   captures the 21 links of one event window and plays it back in place of the
   next N live events, with the live id and the playback flag in TUSER. It
@@ -82,7 +101,8 @@ event's first input word, and never stalls its links.
 | Register header | `sw/brm_regs.h` | Register addresses and fields for software |
 
 The constant tables of the weight engine are in `rtl/brm_pu_tables.vh`,
-written by `rtl/brm_pu_tables.py`.
+written by `rtl/brm_pu_tables.py`, and the reciprocal table of the jet axis is
+in `rtl/brm_jet_recip.vh`, written by `rtl/brm_jet_recip.py`.
 
 ## Build and test
 
