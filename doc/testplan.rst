@@ -642,27 +642,31 @@ Jet finder
        capture into a bank while its rows still leave
      - ``jet_lane`` parts ``random`` (two configurations, random parity) and
        ``spacing``
-     - Every ``chip_*`` test, ``chip_jet``
+     - Every ``chip_*`` test. ``jet_accuracy`` hits all but
+       ``c_jet_event_after_pause``.
      - ``c_jet_capture_while_feeding0``, ``c_jet_capture_while_feeding1``,
        ``c_jet_take_in_sum``, ``c_jet_event_after_pause``
    * - Seeds from the region heads, ties to the lower region, the seed
        threshold at JET_SEED - 1 and JET_SEED, steps without a seed, and more
        than 16 seeds
      - ``jet_lane`` parts ``random`` and ``corner``
-     - ``chip_jet`` (seed thresholds 400, 1280 and 2000)
-     - ``c_seed_tie``, ``c_step_without_seed``, ``c_overflow``
+     - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` runs seed
+       thresholds of 400, 1280 and 2000.
+     - ``c_jet_cone_seed_tie``, ``c_jet_cone_step_without_seed``,
+       ``c_jet_cone_overflow``
    * - Cone test with the phi wrap and the 255 clip, a seed on a four-region
        corner at the wrap, every candidate in one cone, and JET_CONE at 0 and
        at 65535
-     - ``jet_lane`` part ``corner``
-     - ``chip_jet`` (cones 2000, 8403 and 20000)
-     - ``c_cone_zero``, ``c_jet_sum_all_lanes_one_jet``,
+     - ``jet_lane`` part ``corner``, the only test that hits these points
+     - ``chip_jet`` runs cones of 2000, 8403 and 20000
+     - ``c_jet_cone_zero``, ``c_jet_sum_all_lanes_one_jet``,
        ``c_jet_sum_every_candidate``, ``c_jet_out_every_candidate``
    * - Sums, reciprocal, axis offset, phi wrap of the axis and saturation of
        the jet word
-     - ``jet_lane`` part ``corner`` (candidates at the largest pT),
-       ``jet_accuracy``
-     - Every ``chip_*`` test
+     - ``jet_lane`` part ``corner`` (candidates at the largest pT), the only
+       test that hits ``c_jet_sum_pt_clamp`` and ``c_jet_out_saturated``
+     - ``jet_accuracy`` and every ``chip_*`` test but ``chip_irq_rst_short``
+       and ``chip_order_errors`` hit ``c_jet_out_axis_phi_wrap``
      - ``c_jet_sum_pt_clamp``, ``c_jet_out_saturated``,
        ``c_jet_out_axis_phi_wrap``
    * - Fixed jet latency at every event spacing, back-to-back events with 16
@@ -675,9 +679,9 @@ Jet finder
        flags, and the overflow bit with JET_OVERFLOW
      - ``jet_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
        only)
-     - ``chip_jet`` (soft reset, the cut event of review finding J4, counters
-       read next to their landings and cleared by CNT_CLEAR bit 8),
-       ``chip_soft_output``, ``chip_reset``
+     - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` adds a soft
+       reset, the cut event of review finding J4, and the counters read next
+       to their landings and cleared by CNT_CLEAR bit 8.
      - ``c_jet_out_overflow``
    * - ``rst_n`` during the jet beats of an event and during the capture of
        the next

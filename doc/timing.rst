@@ -109,7 +109,8 @@ more.
 Results
 ~~~~~~~
 
-The table comes from one full run of ``make synth`` on this tree, with
+The table comes from one full run of ``make synth`` on the release 1.0 tree,
+before the jet finder, with
 ``SYNTH_JOBS=2`` and ``SYNTH_TIMEOUT=7200``, beside a layout run and at a
 load of about 7 to 12 on eight cores. All 45 units passed with no negative
 slack, and the roll-up was complete. Slack is the worst setup slack at the
@@ -315,6 +316,53 @@ collector and CSR block add 121,943 at chip level, so the chip is
 variants are the largest share, at 1,688,922 cells (35% of an instance),
 followed by the weight engines at 1,167,936 cells (24%). The 18
 ``brm_ingress`` copies are counted with the defaults of link 0.
+
+The jet finder added four units and changed two. These six were timed again
+on this tree with ``make synth`` (``syn/synth.sh`` with the unit names). The
+other 43 units are unchanged, except that the configuration bank ports of
+the region pipeline units are 36 bits wider, and none of them reads the new
+jet fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Slack (ps)
+     - Worst path
+   * - ``brm_jet_capture``
+     - 125,676
+     - 1417.7
+     - ``s_feed_start`` to ``m_feed_valid``
+   * - ``brm_jet_cone``
+     - 206,815
+     - 429.4
+     - ``head_reg[384]`` to ``table_phi_reg[75]`` (the 18-way maximum)
+   * - ``brm_jet_sum``
+     - 84,491
+     - 729.4
+     - ``prod_eta_reg[90]`` to the accumulator of jet 10
+   * - ``brm_jet_out``
+     - 25,219
+     - 1120.9
+     - ``recip_reg[16]`` to ``phi_high_reg[45]``
+   * - ``brm_inst_regs``
+     - 61,649
+     - 1259.7
+     - ``ev_drops_valid`` to ``g_drop[43].u_count.count[10]``
+   * - ``brm_csr``
+     - 2,824
+     - 1426.4
+     - ``ev_subst`` to ``u_substituted.count[10]``
+
+A jet lane is the four jet units, 442,201 cells, and the six lanes add
+2,653,206 cells at chip level. Most of a lane is in two places. The two
+candidate banks hold 27,253 flops, and ASAP7 has no flop with an enable, so
+each of them carries its own hold multiplexer. Each of the 288 cone lanes has
+two differences, the phi wrap, two 8-bit squares and the cone compare, about
+700 cells a lane. The squares are summed from their symmetric partial
+products in one carry-save tree with the cone bound, because two plain
+multipliers and an adder make the cone unit 275,923 cells.
 
 These are pre-placement figures. Nets have pin load only and clocks are
 ideal, so the slacks are optimistic, and hold is not checked here. The units

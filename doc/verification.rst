@@ -201,18 +201,26 @@ clones with an empty ``HOME``.
      - Wall
      - User and system
      - Tree
+   * - eight
+     - 1,271 s
+     - 7,546 s and 732 s
+     - this tree
    * - six (``taskset -c 0-5``)
      - 1,388 s
      - 5,841 s and 651 s
-     - this tree
+     - release 1.0
    * - two (``taskset -c 0-1``)
      - 2,947 s
      - 5,310 s and 376 s
-     - this tree before the testbench style edits and the eqy proofs
+     - release 1.0 before the testbench style edits and the eqy proofs
 
-Both runs passed 42 of 42 tests, 7 lint and 2 elaboration checks, the
-coverage check, 63 killed and 5 proved equivalent mutants and 23 proof
-tasks. The two-core run proved the five equivalent mutants with the Yosys
+The run on this tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
+the coverage check, 71 killed and 5 proved equivalent mutants and 23 proof
+tasks. The two runs on release 1.0 passed 42 of 42 tests, 63 killed and 5
+proved equivalent mutants and the same checks and proofs. The run on this
+tree used 8,278 CPU-seconds against 6,492 for release 1.0 on six cores. The
+jet finder adds the jet lane test, the jet accuracy run, eight mutants that
+each rebuild the lane testbench, and six jet lanes to the chip testbench. The two-core run proved the five equivalent mutants with the Yosys
 equivalence passes that ``dv/mutants/equiv.sh`` used before eqy, in about
 90 s. Run by hand, at most two at a time on a shared machine, their eqy
 proofs took 330 s for row 13, 365 s for row 40 and 65 to 91 s for each of the
@@ -349,8 +357,9 @@ old text and the new text. ``dv/mutants/draw.sh`` draws the lines with
 ``shuf`` and picks each fault from a fixed list of operators. A line that
 already has a row is not drawn again, because the same operator would give the
 same fault, so in ``brm_counter`` and ``brm_min_tree`` no line is left to
-draw. Rows are only added, and a row leaves the table only if its line is
-gone or it does not build. ``make mutants`` fails on such a row until it has
+draw. Rows are only added, a row's line number follows its line when an edit
+above it moves it, and a row leaves the table only if its line is gone or it
+does not build. ``make mutants`` fails on such a row until it has
 left. Six rows have left the table, and ids 71 to 78 are not used:
 
 .. list-table::

@@ -148,16 +148,16 @@ module brm_jet_cone_chk #(
                    (m_seed_found == '0) && !m_seed_overflow);
 
   // Cover points
-  c_seed_tie :
+  c_jet_cone_seed_tie :
   cover property (disable iff (!rst_n) seed_phase && head_tie(head, seed_min));
 
-  c_overflow :
+  c_jet_cone_overflow :
   cover property (disable iff (!rst_n) m_seed_valid && m_seed_overflow);
 
-  c_step_without_seed :
+  c_jet_cone_step_without_seed :
   cover property (disable iff (!rst_n) m_join_valid && !found && !flagged_reg);
 
-  c_cone_zero :
+  c_jet_cone_zero :
   cover property (disable iff (!rst_n) m_join_valid && found && (cone_reg == '0));
 
 endmodule

@@ -136,29 +136,36 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 
 ## Measured results
 
-This tree is release 1.0. Every figure was measured on it unless its row
-says otherwise, and the layout table says which tree each unit was laid out
-on.
+This tree is release 1.0 with the jet finder added. The rows of `make test`,
+`make coverage`, `make formal`, `make mutants` and `.ci/run`, and the jet rows,
+were measured on it. The full-size synthesis, gate-level, start-from-X and
+layout rows were measured on the release 1.0 tree, before the jet finder, and
+say so. The layout table says which tree each unit was laid out on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 for every event of the 17 chip test runs (43 to 1,712 events per run), errored, substituted and played events included. Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 for every event of the 18 chip test runs (43 to 1,712 events per run), errored, substituted and played events included. Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive random events at full link occupancy, one event every 60 cycles, no stalls and no loss other than counted truncation | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
 | Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
+| Jet latency, grid point to the 16th jet beat | the same for every event and no later than 480 cycles (Broome-PFC specification, Jet lane) | 440 for each of the 11,248 jet events of the 18 chip test runs, and jet beat 0 exactly 172 cycles after candidate beat 0 for each of the 3,447 events of the lane test | `make test` (`chip_*`, `jet_lane`) |
+| Jet lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,200 consecutive events at 60-cycle spacing (1,787 with 14 or more seeds) and 184 at spacings of 60 to 200 cycles, with one event alone after a pause and a 61-cycle gap, every jet word matched | `make test` (`jet_lane`) |
+| Jets agreeing with a double-precision NumPy seeded-cone model | every jet's constituents and pT equal, and the axis within one unit of eta and phi for 99 % of jets above 20 GeV | count and pT equal on all 21,362 jets of 2,000 events, axis within one unit for 100.00 % of 14,440 jets above 20 GeV, largest error 0.52 units | `make test` (`jet_accuracy`) |
+| Jet step | at most three cycles at 2.5 ns | three cycles, slack 429.4 ps on `brm_jet_cone` | `make synth` |
+| Cells per jet lane | under 250,000 (Broome-PFC specification, Jet lane) | 442,201: `brm_jet_capture` 125,676, `brm_jet_cone` 206,815, `brm_jet_sum` 84,491, `brm_jet_out` 25,219. Missed, see Known issues | `make synth` |
 | Neutrals above 2 GeV with weighted pT within 3 % of a double-precision NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 23 tasks of 7 harnesses proved unbounded. Deliberate test bugs on copies failed the proofs of every harness, and five properties had no test bug run (Test plan, Formal proofs) | `make formal` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.7 % (760 of 762 points), branches 99.4 % (1,322 of 1,330), 68 points excluded, `brm_instance.v` 2 of 2 branches, all 84 cover points hit | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 72 rows (ids 1 to 70 and 79 to 86, six retired with their lines). Of the 68 unit-level rows, 63 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`). Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 45 units, worst 314.6 ps (`brm_concentrator`, port to port), measured on this tree | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the whole instance as one netlist (with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20`) and for the regionizer alone, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from this tree in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of this tree (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on this tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (827 of 829 points), branches 99.5 % (1,450 of 1,458), 77 points excluded, `brm_instance.v` 2 of 2 branches, all 99 cover points hit | `make coverage` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 80 rows (ids 1 to 70 and 79 to 94, six retired with their lines). Of the 76 unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `jet_lane`. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 49 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port). The four jet units and the changed `brm_csr` and `brm_inst_regs` were timed on this tree, worst 429.4 ps (`brm_jet_cone`) (Timing and layout, Results) | `make synth` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On the release 1.0 tree, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the whole instance as one netlist (with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20`) and for the regionizer alone, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from release 1.0 in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells). None of this has run on this tree, whose `brm_inst_regs`, `brm_instance` and `brm_csr` gained the jet registers and ports, the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 23.1 minutes and 108.2 CPU-minutes on six cores, passing. 49.1 minutes and 94.8 CPU-minutes on two cores, passing, on this tree before the testbench style edits and the eqy proofs (Verification flow, Run time) | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 21.2 minutes and 137.9 CPU-minutes on eight cores, passing, on this tree. On two cores it took 49.1 minutes on the release 1.0 tree before the eqy proofs, and it has not been timed on two cores since (Verification flow, Run time) | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -177,24 +184,28 @@ The table of every unit, with its cells, core area, utilization, setup and
 hold at both corners, routed nets and DRC count, is in Timing and layout
 (Place and route, Results). `brm_trunc_store`, `brm_region_out.mu`,
 `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` were laid
-out on this tree. The RTL of every other unit has changed since its layout
-only in comments, local names and the declaration of a function as
-automatic.
+out on the release 1.0 tree. The RTL of every other unit had changed by then
+since its layout only in comments, local names and the declaration of a
+function as automatic. The jet units have not been laid out, and
+`brm_counter`, which stands for `brm_inst_regs`, is unchanged.
 
 ## Known issues
 
-The tree has every feature of the requirements. Each line below is a missed or unmeasured target, a
+The tree has every feature of the requirements, the seeded-cone jet finder included, except four items of their later work: the hadronic tau builder, missing transverse momentum and scalar sums, the displaced-muon path and track timing in vertex association. Each line below is a missed or unmeasured target, a
 check that does not run, or a known weakness. None of them corrupts data or
 hangs the block.
 
 | Item | Reason |
 |---|---|
+| A jet lane has 442,201 cells, over its budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (125,676 cells for `brm_jet_capture`). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,815 cells for `brm_jet_cone`). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
+| The jet finder has not been laid out or run at gate level | The jet units were synthesized and timed unit by unit (`make synth`), but `make pnr`, `make synth-full`, `make gate-units`, `make xstart` and `make formal` do not include them yet. The properties of the cone (a candidate joins at most one jet, steps end in time, no seed for a flagged event) are checked in simulation by `brm_jet_cone_chk` only. |
+| The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `jet_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
-| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. They last ran on the tree before the collector lanes, whose `brm_instance.v` and `brm_top.v` are those of this tree. |
+| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. They last ran on the tree before the collector lanes. `brm_instance.v` and `brm_top.v` have changed since only in the jet ports and lanes, and the rows' lines are unchanged apart from their numbers. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on this tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 49.1 minutes on two cores on this tree before the eqy proofs, which add about 15 CPU-minutes. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
+| `.ci/run` takes more than half an hour on two cores | It took 49.1 minutes on two cores on the release 1.0 tree before the eqy proofs, which add about 15 CPU-minutes. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
