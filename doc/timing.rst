@@ -9,7 +9,9 @@ own (``make synth``), synthesize the whole chip with its hierarchy kept and
 time it in large parts (``make synth-full``), simulate netlists of the largest
 parts (``make gate``, ``make xstart``) and lay out every unit up to 40,000
 cells, and the larger ones through their parts (``make pnr``). None of these
-targets runs in CI.
+targets runs in CI. The jet finder was added after release 1.0, and only its
+units and the two register units it changed have been synthesized again
+(Synthesis, Results). Every other figure below was measured on release 1.0.
 
 Synthesis
 ---------
@@ -475,7 +477,7 @@ default), and each part has a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours).
 ``syn/synth_full_report.sh`` then counts the cells, lists the largest
 fanouts, checks the regionizer boundary and runs the timing.
 
-On this tree the three parts took 706 s (instance), 538 s (regionizer) and
+On release 1.0 the three parts took 706 s (instance), 538 s (regionizer) and
 84 s (top), with a peak of 2.9 GB over all processes, and the target passed.
 
 Cell count
@@ -486,9 +488,9 @@ them by the copies of that module under the top, so the wiring flops of the
 containers are counted too. Each macro counts as one cell. The per-module
 counts are in ``build/synth_full/cells.txt``.
 
-On this tree the chip has 29,768,085 cells and one instance 4,938,537, of
+On release 1.0 the chip has 29,768,085 cells and one instance 4,938,537, of
 which 586,967 are flops. That is 146,129 cells (3.0%) per instance more than
-the roll-up of ``make synth`` on this tree (see Synthesis, Results).
+the roll-up of ``make synth`` on release 1.0 (see Synthesis, Results).
 On the design before the register copies, where the chip came to 29,120,730
 cells and one instance to 4,831,021, the difference was about 2.5%, most of it
 in the weight engines (83,616 more cells per instance) and the linkers (14,070
@@ -521,7 +523,7 @@ That run needs about 17 GB, so it is made only when ``SYNTH_FULL_STA`` names
 ``brm_instance`` and ``SYNTH_FULL_MEMORY_GB`` is raised (see Whole instance).
 The report prints a ``SKIP`` line for it otherwise.
 
-On this tree every run met timing:
+On release 1.0 every run met timing:
 
 .. list-table::
    :header-rows: 1
@@ -766,7 +768,7 @@ Whole instance
 The whole instance is timed as one netlist by ``syn/sta_full.sh`` on
 ``build/synth_full/brm_instance.v`` with ``SYNTH_FULL_MEMORY_GB=20``, which
 is the timing step of ``make synth-full`` with ``SYNTH_FULL_STA=brm_instance``.
-On this tree it took 5.5 minutes and 16.5 GB on an otherwise idle machine
+On release 1.0 it took 5.5 minutes and 16.5 GB on an otherwise idle machine
 and read 4,940,203 cells. Its worst path is that of the regionizer alone
 (858.5 ps), and no endpoint is under 200 ps, so no path across the
 regionizer boundary is slower than the paths inside it. Within the default
@@ -901,7 +903,7 @@ events of close markers on every link, closes the regions 30 cycles after
 the markers and pops their banks 10 cycles later, so that every region
 output completes, hands over and pops a bank, and each report strobe must be
 followed by known report fields. This netlist is synthesized with its
-hierarchy and one module per parameter set (622 s on this tree), because a
+hierarchy and one module per parameter set (622 s on release 1.0), because a
 flat synthesis does not get through ABC within an hour.
 
 Each bench was checked against a copy that never asserts its resets. On the
@@ -914,12 +916,12 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The unit tests of the chip-level units and the four start-from-X benches ran
-on the netlists of ``make synth-full`` on this tree (``make gate-units`` and
+on the netlists of ``make synth-full`` on release 1.0 (``make gate-units`` and
 ``make xstart``). The two ``inst_random`` rows ran on netlists from the
 instance and regionizer parts of the tree before the collector lanes, whose
-instance RTL is that of this tree apart from comments. The
+instance RTL is that of release 1.0 apart from comments. The
 ``inst_muon`` row ran on the regionizer netlist of the tree of commit 83265a1,
-before the store's bundle register, and has not been run on this tree's
+before the store's bundle register, and has not been run on release 1.0's
 netlist. Build and run figures are wall time and, where the row gives it, the
 peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
 ``GATE_MEMORY_GB`` at 9.
@@ -1387,7 +1389,7 @@ of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_trunc_store``,
 ``brm_region_out.mu``, ``brm_region_out.clu``, ``brm_tm_collect_lane`` and
-``brm_pipe_load`` were laid out on this tree. The RTL of every other unit
+``brm_pipe_load`` were laid out on release 1.0. The RTL of every other unit
 has changed only in comments, local names and the declaration of a function
 as automatic since its run.
 
@@ -1683,10 +1685,10 @@ as automatic since its run.
      - 0
      - pass
 
-``brm_trunc_store`` passes on this tree at its listed settings, in one run of
+``brm_trunc_store`` passes on release 1.0 at its listed settings, in one run of
 141 minutes within its 10,800 s (see Worst path of the truncating store).
 
-``brm_pipe_load`` passes on this tree at its listed settings. We stopped it
+``brm_pipe_load`` passes on release 1.0 at its listed settings. We stopped it
 after global routing, which took 114 minutes beside other work, and resumed
 it when no other large job was running. Its detailed router took 84 minutes
 with four threads, in eight passes (18,050, 3,964, 3,096, 441, 55, 1, 1 and 0

@@ -162,7 +162,7 @@ say so. The layout table says which tree each unit was laid out on.
 | Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 80 rows (ids 1 to 70 and 79 to 94, six retired with their lines). Of the 76 unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `jet_lane`. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 49 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port). The four jet units and the changed `brm_csr` and `brm_inst_regs` were timed on this tree, worst 429.4 ps (`brm_jet_cone`) (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On the release 1.0 tree, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the whole instance as one netlist (with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20`) and for the regionizer alone, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from release 1.0 in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells). None of this has run on this tree, whose `brm_inst_regs`, `brm_instance` and `brm_csr` gained the jet registers and ports, the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from release 1.0 in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload. None of this has run on this tree, whose `brm_inst_regs`, `brm_instance` and `brm_csr` gained the jet registers and ports (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | aims at half an hour | 21.2 minutes and 137.9 CPU-minutes on eight cores, passing, on this tree. On two cores it took 49.1 minutes on the release 1.0 tree before the eqy proofs, and it has not been timed on two cores since (Verification flow, Run time) | `.ci/run` |
@@ -203,7 +203,7 @@ hangs the block.
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
 | The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. They last ran on the tree before the collector lanes. `brm_instance.v` and `brm_top.v` have changed since only in the jet ports and lanes, and the rows' lines are unchanged apart from their numbers. |
-| `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on this tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
+| `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
 | `.ci/run` takes more than half an hour on two cores | It took 49.1 minutes on two cores on the release 1.0 tree before the eqy proofs, which add about 15 CPU-minutes. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
