@@ -205,6 +205,10 @@ clones with an empty ``HOME``.
      - 1,271 s
      - 7,546 s and 732 s
      - this tree
+   * - two (``taskset -c 0-1``)
+     - 3,831 s
+     - 6,967 s and 598 s
+     - this tree
    * - six (``taskset -c 0-5``)
      - 1,388 s
      - 5,841 s and 651 s
@@ -214,11 +218,11 @@ clones with an empty ``HOME``.
      - 5,310 s and 376 s
      - release 1.0 before the testbench style edits and the eqy proofs
 
-The run on this tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
+Both runs on this tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
 the coverage check, 71 killed and 5 proved equivalent mutants and 23 proof
 tasks. The two runs on release 1.0 passed 42 of 42 tests, 63 killed and 5
 proved equivalent mutants and the same checks and proofs. The run on this
-tree used 8,278 CPU-seconds against 6,492 for release 1.0 on six cores. The
+tree used 8,278 CPU-seconds on eight cores and 7,565 on two, against 6,492 for release 1.0 on six cores. The
 jet finder adds the jet lane test, the jet accuracy run, eight mutants that
 each rebuild the lane testbench, and six jet lanes to the chip testbench. The two-core run proved the five equivalent mutants with the Yosys
 equivalence passes that ``dv/mutants/equiv.sh`` used before eqy, in about

@@ -165,7 +165,7 @@ say so. The layout table says which tree each unit was laid out on.
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from release 1.0 in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload. None of this has run on this tree, whose `brm_inst_regs`, `brm_instance` and `brm_csr` gained the jet registers and ports (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 21.2 minutes and 137.9 CPU-minutes on eight cores, passing, on this tree. On two cores it took 49.1 minutes on the release 1.0 tree before the eqy proofs, and it has not been timed on two cores since (Verification flow, Run time) | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 21.2 minutes and 137.9 CPU-minutes on eight cores, and 63.9 minutes and 126.1 CPU-minutes on two cores (`taskset -c 0-1`), both passing on this tree (Verification flow, Run time) | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -205,7 +205,7 @@ hangs the block.
 | The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. They last ran on the tree before the collector lanes. `brm_instance.v` and `brm_top.v` have changed since only in the jet ports and lanes, and the rows' lines are unchanged apart from their numbers. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 49.1 minutes on two cores on the release 1.0 tree before the eqy proofs, which add about 15 CPU-minutes. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
+| `.ci/run` takes more than half an hour on two cores | It took 63.9 minutes on two cores on this tree, well inside the 120-minute limit of a landing. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
