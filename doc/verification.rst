@@ -221,10 +221,12 @@ clones with an empty ``HOME``.
 Both runs on this tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
 the coverage check, 71 killed and 5 proved equivalent mutants and 23 proof
 tasks. The two runs on release 1.0 passed 42 of 42 tests, 63 killed and 5
-proved equivalent mutants and the same checks and proofs. The run on this
-tree used 8,278 CPU-seconds on eight cores and 7,565 on two, against 6,492 for release 1.0 on six cores. The
-jet finder adds the jet lane test, the jet accuracy run, eight mutants that
-each rebuild the lane testbench, and six jet lanes to the chip testbench. The two-core run proved the five equivalent mutants with the Yosys
+proved equivalent mutants and the same checks and proofs. The runs on this
+tree used 8,278 CPU-seconds on eight cores and 7,565 on two, against 6,492
+for release 1.0 on six cores. The jet finder adds the jet lane test, the jet
+accuracy run, eight mutants that each rebuild the lane testbench, and six jet
+lanes to the chip testbench. The two-core run of release 1.0 proved the five
+equivalent mutants with the Yosys
 equivalence passes that ``dv/mutants/equiv.sh`` used before eqy, in about
 90 s. Run by hand, at most two at a time on a shared machine, their eqy
 proofs took 330 s for row 13, 365 s for row 40 and 65 to 91 s for each of the
