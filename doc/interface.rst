@@ -84,6 +84,18 @@ Chip ports
      - out
      - 6 x 48
      - Event id and jet flags, ``[48*s +: 48]``
+   * - ``m_axis_tau_tdata``
+     - out
+     - 6 x 64
+     - Tau stream of output lane ``s`` at ``[64*s +: 64]``
+   * - ``m_axis_tau_tvalid``, ``m_axis_tau_tlast``
+     - out
+     - 6
+     - Bit ``s``
+   * - ``m_axis_tau_tuser``
+     - out
+     - 6 x 48
+     - Event id and tau flags, ``[48*s +: 48]``
    * - ``s_apb_paddr``
      - in
      - 16
@@ -396,12 +408,92 @@ into the other bank, when every event of its epoch has sent its beat 0. The
 one exception is a drain that a soft reset ends early, and the event of the
 older epoch that the reset cuts short at its first beat then carries bit 32.
 
-The jet lanes belong to the chip ``rst_n``, in the same cycles as the
+The object lanes belong to the chip ``rst_n``, in the same cycles as the
 collector (see Reset timing). Jets of an event whose candidate beat 0 left
 before the reset are lost, and the first jets after it are those of the first
 event whose candidate beat 0 leaves after the release. An instance soft reset
-does not touch the jet lane, which goes on with the null events that the
+does not touch the object lane, which goes on with the null events that the
 collector sends in place of the instance's.
+
+Tau streams
+-----------
+
+Every output lane ``s`` also has a tau stream that carries 8 hadronic taus
+per event, built on the same 288 candidates as the jets. The taus of an event
+depend only on those 288 words, the flags in their TUSER and the tau
+configuration of the event's epoch. The algorithm is given in section Tau
+builder of the Broome-PFC specification.
+
+Each event leaves as 8 consecutive beats with TLAST on the 8th. Tau beat 0
+leaves 363 cycles after the grid point of the event at the input ports and
+beat 7 leaves 370 cycles after it, the same for every event, flagged,
+substituted and cut-short events included. TVALID is high on these beats
+only, TDATA and TUSER are zero while it is low, and there is no TREADY. Taus
+leave in the order they were found, and the beats after the last tau found
+are null words. Output events of a lane are at least 60 cycles apart, so tau
+events never overlap. Note that the tau beats of an event leave before its
+jet beats (from ``G + 425``).
+
+Tau word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Tau pT, the sum of prong and strip pT, LSB 0.25 GeV, 65535 when
+       saturated
+   * - 26:16
+     - Tau eta, the seed's eta, signed
+   * - 37:27
+     - Tau phi, the seed's phi, signed
+   * - 40:38
+     - Decay mode: 0 other, 1 one prong, 2 one prong with neutral pions,
+       3 two prongs, 4 three prongs, 5 three prongs with neutral pions
+   * - 44:41
+     - Number of prongs, 15 when there are 15 or more
+   * - 48:45
+     - Sum of the prong charges, signed, clamped to -8 to 7
+   * - 61:49
+     - Isolation sum, LSB 0.25 GeV, 8191 when larger
+   * - 62
+     - Isolated
+   * - 63
+     - Saturated, the pT field was clamped
+
+A null tau is an all-zero word. A tau that was found is never all zero,
+because it has at least one prong.
+
+Tau TUSER is the same on all 8 beats of an event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Event id, as on candidate beat 0 of stream 0
+   * - 41:32
+     - OR of candidate TUSER bits 41:32 over every beat of every stream of
+       the event
+   * - 42
+     - Tau overflow, a free charged candidate at or above TAU_SEED was left
+       after the 8th tau
+   * - 47:43
+     - Zero
+
+An event whose candidate beats carry bit 32 on any beat of any stream sends 8
+null taus, with bit 42 clear, exactly as for jets.
+
+The tau configuration of an event is TAU_SEED, TAU_CONE, TAU_STRIP and
+TAU_ISO_REL of the instance's active configuration bank of the event's epoch
+parity, read in the cycle in which its candidate beat 0 leaves, by the same
+rule as the jet configuration. ``rst_n`` and an instance soft reset act on
+the tau stream as they do on the jet stream: taus of an event whose candidate
+beat 0 left before ``rst_n`` are lost, the first taus after it are those of
+the first event whose candidate beat 0 leaves after the release, and a soft
+reset leaves the tau stream running on the collector's null events.
 
 Event ids and the distributor
 -----------------------------
@@ -437,8 +529,8 @@ Resets
    * - Reset
      - Effect
    * - ``rst_n``
-     - Distributor, collector, jet lanes and every instance datapath, counter
-       and soft reset bit. Output TVALID of the candidate and jet streams is
+     - Distributor, collector, object lanes and every instance datapath, counter
+       and soft reset bit. Output TVALID of the candidate, jet and tau streams is
        low from the first clock edge at which it is sampled low, so an event
        in its output window is cut short, and jets in flight are lost. Every
        slot unlocks. Events in flight are lost without output. TREADY is low while
@@ -475,7 +567,7 @@ cycles:
      - Block
      - In reset
    * - Chip ``rst_n``
-     - Distributor, collector, jet lanes, chip counters, SOFT_RESET and
+     - Distributor, collector, object lanes, chip counters, SOFT_RESET and
        CNT_CLEAR
      - ``X`` to ``Y - 1``
    * - Chip ``rst_n``
@@ -665,7 +757,7 @@ Chip registers:
      - CNT_CLEAR
      - WO
      - Bit ``i``: clear instance ``i`` counters. Bit 8: clear chip counters,
-       JET_OVERFLOW included.
+       JET_OVERFLOW and TAU_OVERFLOW included.
    * - 0x0010
      - IRQ_STATUS
      - RW1C
@@ -696,6 +788,10 @@ Chip registers:
      - JET_OVERFLOW ``s`` (``s`` = 0 to 5)
      - RO
      - Events of output lane ``s`` sent with the jet overflow bit
+   * - 0x0040 + 4 x ``s``
+     - TAU_OVERFLOW ``s`` (``s`` = 0 to 5)
+     - RO
+     - Events of output lane ``s`` sent with the tau overflow bit
 
 Configuration registers are shadowed, written to all six instances and read
 back from instance 0. Writes while COMMIT reads 1 are held with wait states
@@ -753,6 +849,28 @@ there. Fields read back as written, and bits above a field read zero.
      - 15:0, squared jet cone radius in eta-phi units, a candidate joins when
        ``deta^2 + dphi^2 <= JET_CONE``
      - 8403 (dR below 0.4)
+   * - 0x0188
+     - TAU_SEED
+     - 19:0, seed threshold of the tau builder, LSB 1/256 GeV as the
+       candidate's weighted pT
+     - 1280 (5 GeV)
+   * - 0x018C
+     - TAU_CONE
+     - 15:0 TAU_SIGNAL, 31:16 TAU_ISO, squared signal and isolation cone
+       radii in eta-phi units, a candidate is inside when
+       ``deta^2 + dphi^2 <= TAU_SIGNAL`` (or TAU_ISO)
+     - 525 (dR below 0.1) and 8403 (dR below 0.4)
+   * - 0x0190
+     - TAU_STRIP
+     - 7:0 TAU_STRIP_ETA, 15:8 TAU_STRIP_PHI, half-widths of the strip in
+       eta-phi units, a photon is inside when ``|deta| <= TAU_STRIP_ETA`` and
+       ``|dphi| <= TAU_STRIP_PHI``
+     - 5 and 22 (a strip of 0.05 by 0.2)
+   * - 0x0194
+     - TAU_ISO_REL
+     - 7:0, relative isolation, 256 is 1.0, a tau is isolated when
+       ``256 x iso <= TAU_ISO_REL x pT``
+     - 64 (0.25)
    * - 0x0200 + 0x80 x ``B`` + 4 x ``t``
      - PU_WEIGHT ``B``, ``t`` (``t`` = 0 to 31)
      - 15:0, weight of band ``B`` at ``alpha = PU_ALPHA0 + t / 2``, 32768 is 1.0
@@ -862,6 +980,9 @@ before its beat 0 leaves.
    * - JET_OVERFLOW
      - 1 per event whose jet beats carry bit 42
      - ``G + 426``, the cycle after jet beat 0
+   * - TAU_OVERFLOW
+     - 1 per event whose tau beats carry bit 42
+     - ``G + 364``, the cycle after tau beat 0
 
 TRUNC also counts the objects that reach a force-closed region after its
 close. They arrive through the elastic part of the regionizer, so their cycle
@@ -920,7 +1041,7 @@ the bits it names from cycle ``A + 1``. A bit that is set again in cycle
 ``A + 1`` stays set, because a new event wins over the clear. A write to
 IRQ_MASK takes effect from cycle ``A + 1`` as well.
 
-JET_OVERFLOW sets no IRQ_STATUS bit. The bits follow the strobes, not the counter values. CNT_CLEAR does not change
+JET_OVERFLOW and TAU_OVERFLOW set no IRQ_STATUS bit. The bits follow the strobes, not the counter values. CNT_CLEAR does not change
 IRQ_STATUS, and a saturated counter still sets its bit. A count that a reset
 removes in the cycle in which it would land (the first cycle in which the
 counter reads zero after ``rst_n`` or a soft reset) still sets its bit, and
@@ -1210,6 +1331,12 @@ earliest header been on the grid point, so T0 equals the start cycle minus
      - 36 each
      - JET_CONE (bits 35:20) and JET_SEED (bits 19:0) of the active
        configuration bank of epoch parity 0 and 1
+   * - ``m_tau_cfg0``, ``m_tau_cfg1``
+     - out
+     - 76 each
+     - TAU_ISO_REL (bits 75:68), TAU_STRIP_PHI (67:60), TAU_STRIP_ETA
+       (59:52), TAU_ISO (51:36), TAU_SIGNAL (35:20) and TAU_SEED (19:0) of
+       the active configuration bank of epoch parity 0 and 1
 
 At the instance ports the header window runs from cycle 0 to 7 after T0 and
 the event window from 0 to 31, and the 48 output beats leave in cycles 248 to

@@ -284,7 +284,7 @@ sends only null words.
 Jet finder
 ~~~~~~~~~~
 
-The jet lane of output lane ``s`` finds up to 16 seeded-cone jets on the 288
+The object lane of output lane ``s`` finds up to 16 seeded-cone jets on the 288
 candidates that the lane's six streams send for one event. We number the
 candidates ``c = 48 p + t`` for stream ``p`` and beat ``t``, so region
 ``r = 3 p + b`` holds candidates ``16 r`` to ``16 r + 15`` in beat order. A
@@ -354,8 +354,85 @@ the rounding step for the offsets that a 0.4 cone gives. A double-precision
 model of the same steps, with the same integer cone test and the exact
 weighted mean, finds the same constituents and the same pT for every jet, and
 its axis agrees with the fixed-point one within one unit of eta and of phi for
-at least 99 % of the jets above 20 GeV. The jet lane test measures this
+at least 99 % of the jets above 20 GeV. The object lane test measures this
 agreement on its random events.
+
+Tau builder
+~~~~~~~~~~~
+
+The object lane of output lane ``s`` also builds up to 8 hadronic taus on
+the same 288 candidates, numbered and taking part as for the jets. A charged
+candidate is a charged hadron or an electron (type 1 or 2), and its charge is
++1 when bit 45 of its word is 0 and -1 when it is 1. Distances, the phi wrap
+and the 255 clip are those of the jet finder, and for a seed ``s`` a
+candidate is
+
+- in the signal cone when ``deta^2 + dphi^2 <= TAU_SIGNAL``
+- in the strip when ``|deta| <= TAU_STRIP_ETA`` and ``|dphi| <= TAU_STRIP_PHI``
+- in the isolation cone when ``deta^2 + dphi^2 <= TAU_ISO``
+
+and a candidate with ``|deta|`` or ``|dphi|`` above 255 is in none of them.
+The taus are found in 8 steps, ``k = 0`` to 7, with free bits of their own,
+so a candidate can be a constituent of one jet and of one tau. A candidate
+that takes part is free until it joins a tau. At each step:
+
+1. The head of region ``r`` is its first free charged candidate in beat
+   order. The seed is the head with the highest pT, ties to the lower
+   region.
+2. When no region has a head, or the seed's pT is below TAU_SEED, tau ``k``
+   and every later tau are null.
+3. Otherwise every free charged candidate in the signal cone of the seed
+   becomes a prong, the seed included, and every free photon (type 5) in
+   the strip becomes a strip photon. Both are constituents of tau ``k`` and
+   are no longer free.
+4. The isolation sum of tau ``k`` is the pT of every candidate of type 1, 2
+   or 3 in the isolation cone that is not a constituent of tau ``k``, free or
+   not.
+
+After step 7 the tau overflow bit is set when a head with pT at or above
+TAU_SEED is left. An event with bit 32 in the TUSER of any candidate beat
+finds no seed at all, so it sends 8 null taus and never sets the overflow
+bit.
+
+For tau ``k`` with ``n`` prongs and ``m`` strip photons, ``P`` is the sum of
+the pT of its prongs and strip photons, ``I`` its isolation sum (both at most
+29 bits) and ``Q`` the sum of its prongs' charges. The tau word then holds
+
+- pT ``floor(P / 64)``, clamped to 65535, with the saturated bit set when
+  it was clamped
+- the seed's eta and phi
+- the decay mode: 1 for ``n = 1, m = 0``, 2 for ``n = 1, m > 0``, 3 for
+  ``n = 2``, 4 for ``n = 3, m = 0``, 5 for ``n = 3, m > 0``, and 0 for any
+  other ``n``
+- ``n``, clamped to 15, and ``Q``, clamped to -8 to 7
+- the isolation sum ``floor(I / 64)``, clamped to 8191
+- the isolated bit, set when ``256 x I <= TAU_ISO_REL x P``
+
+The isolation test runs on the full sums and never on a clamped pT. For
+example, three prongs of 4095.75 GeV with 2343.75 GeV of muons in the
+isolation cone are isolated at the default TAU_ISO_REL of 64 (``256 x I`` is
+153.6 million and ``64 x P`` is 201.3 million), but would not be on a pT held
+to 21 bits (134.2 million).
+
+For example, with the default configuration take a seed of pT 5120 (20 GeV,
+charge +1) at eta 100 and phi 715, a second charged hadron of pT 2560
+(charge -1) at eta 110 and phi -712, a photon of pT 1280 at eta 103 and phi
+700, and a muon of pT 768 at eta 140 and phi 690. The hadron has ``deta =
+10`` and ``dphi = 13`` across the wrap, so ``dR^2 = 269`` and it is a prong.
+The photon has ``deta = 3`` and ``dphi = -15`` and lies in the strip, and the
+muon has ``dR^2 = 2225`` and counts in the isolation sum. So ``P = 8960``,
+``I = 768`` and ``Q = 0``, and the tau has pT 140 (35 GeV), decay mode 3
+(two prongs), charge 0, isolation sum 12 and the isolated bit set
+(``196,608 <= 573,440``).
+
+A double-precision model of the same steps with cones in radians (signal
+cone ``sqrt(TAU_SIGNAL)``, isolation cone ``sqrt(TAU_ISO)`` and strip
+half-widths in units of pi/720 rad, so only candidates on a boundary can
+differ) agrees with the fixed-point taus: for at least 99 % of the taus above
+20 GeV the decay mode and prong count are equal, and for at least 99 % the
+pT is within 1 % and the isolation decision is equal. The tau accuracy test
+measures this agreement at the default configuration and at one other
+setting of every tau field.
 
 Event flags
 ~~~~~~~~~~~
@@ -839,18 +916,19 @@ only to lay the unit out at reduced size, and ``brm_spy.small`` has 5 links on
 two macros, with TVALID in word 10, TLAST in word 11, words 12 to 15 zero after
 a capture and PSLVERR for a SPY_DATA access to word 16 or above.
 
-Jet lane
-~~~~~~~~
+Object lane
+~~~~~~~~~~~
 
-``brm_top`` holds six ``brm_jet_lane`` units after the collector. Lane ``s``
-reads the collector's output registers of lane ``s`` and the jet
-configuration exported by instance ``s``, and drives ``m_axis_jet_*[s]`` and a
-one-cycle overflow event to the CSR block. Everything in the lane runs on a
-fixed schedule counted from ``J``, the cycle in which candidate beat 0 of the
-event is at the lane's input, which is ``G + 253`` for grid point ``G``. An
-event is recognized by the TVALID of stream 0 after a cycle without it or
-after a TLAST, and the six streams are beat-aligned, so the lane follows
-stream 0 for beats and TLAST and reads all six for data and flags.
+``brm_top`` holds six ``brm_object_lane`` units after the collector. Lane
+``s`` reads the collector's output registers of lane ``s`` and the jet and tau
+configuration exported by instance ``s``, and drives ``m_axis_jet_*[s]``,
+``m_axis_tau_*[s]`` and two one-cycle overflow events to the CSR block.
+Everything in the lane runs on a fixed schedule counted from ``J``, the cycle
+in which candidate beat 0 of the event is at the lane's input, which is
+``G + 253`` for grid point ``G``. An event is recognized by the TVALID of
+stream 0 after a cycle without it or after a TLAST, and the six streams are
+beat-aligned, so the lane follows stream 0 for beats and TLAST and reads all
+six for data and flags.
 
 .. list-table::
    :header-rows: 1
@@ -861,89 +939,159 @@ stream 0 for beats and TLAST and reads all six for data and flags.
    * - ``J``
      - capture
      - Beat 0. The event takes the next bank, its id from stream 0 and the
-       jet configuration of the parity in TUSER bit 41.
+       jet and tau configuration of the parity in TUSER bit 41.
    * - ``J`` to ``J + 47``
      - capture
      - One row of six candidates per beat is shifted into the bank, and the
        TUSER flags of every beat are ORed.
    * - ``J + 49``
-     - capture, cone
-     - The bank is complete and frozen. The cone unit takes the event's
-       context and finds the region heads of the full bank.
+     - capture, jet cone, tau cone
+     - The bank is complete and frozen. Both cone units take the event's
+       context and find the region heads of the full bank, and the tau cone
+       loads its own free bits.
    * - ``J + 50``
-     - cone
-     - 18-way maximum, seed of step 0
+     - jet cone, tau cone
+     - 18-way maxima, seeds of jet step 0 and tau step 0
    * - ``J + 51 + 3k`` to ``J + 53 + 3k``
-     - cone
+     - jet cone
      - Jet step ``k``: distances to the seed, then squares, cone compare,
        join and the new region heads, then the 18-way maximum that gives
        the seed of step ``k + 1``
+   * - ``J + 51 + 6k`` to ``J + 56 + 6k``
+     - tau cone, tau sum
+     - Tau step ``k``: distances of each half, the three tests of each half,
+       the new free bits, the region heads and the maximum that gives the
+       seed of step ``k + 1``. The sum unit reduces the masks of each half.
    * - ``J + 98``
-     - cone
-     - The maximum after step 15 decides the overflow bit
+     - jet cone, tau cone
+     - The maxima after jet step 15 and tau step 7 decide the overflow bits.
+       This is the last cycle in which the bank is frozen.
    * - ``J + 99``
-     - cone, capture, sum
-     - The 16 seeds and the event's context go to the sum unit, and the bank
-       starts to shift its rows out, one row of six candidates per cycle, to
-       ``J + 146``
+     - jet cone, capture, jet sum
+     - The 16 seeds and the event's context go to the jet sum unit, and the
+       bank starts to shift its rows out, one row of six candidates per
+       cycle, to ``J + 146``
+   * - ``J + 108``
+     - tau sum, tau output
+     - The 8 tau records are copied in parallel to the tau output unit
+   * - ``J + 110`` to ``J + 117``
+     - tau output
+     - Tau beats 0 to 7. The tau overflow event goes to the CSR block with
+       beat 0.
    * - ``J + 156``
-     - sum
-     - The 16 sums are copied in parallel to the output unit
+     - jet sum
+     - The 16 sums are copied in parallel to the jet output unit
    * - ``J + 172`` to ``J + 187``
-     - output
-     - Jet beats 0 to 15. The overflow event goes to the CSR block with
+     - jet output
+     - Jet beats 0 to 15. The jet overflow event goes to the CSR block with
        beat 0.
 
-Capture. ``brm_jet_capture`` holds two banks of 288 candidates, and events
-take them in turn. A candidate keeps its weighted pT (20 bits), eta, phi, a
-free bit and its jet index (4 bits). A null word is stored as not free. Each
-bank is a shift register of 48 rows of six, so row ``t`` of stream ``p`` sits
-in a fixed place once the capture is complete, and the 288 cone lanes see
-every candidate at once. A bank holds its event from capture through the
-cone steps to the sum feed. Events are at least 60 cycles apart, so a bank is
-captured into again at least 120 cycles after its previous capture began, by
-which time its sum feed has run for at least 21 cycles. The new rows then
-enter at the head as the old ones leave at the tail, and both use the one
-shift per cycle. A bank is in exactly one of four states, idle, capture,
-cone or sum, and a bank in the sum state that starts a capture goes to the
-capture state while its remaining old rows shift out. Each bank keeps its
-own event id, flags, JET_SEED and JET_CONE, because up to three events are in
-a lane at once.
+Capture. ``brm_object_capture`` holds two banks of 288 candidates, and
+events take them in turn. A candidate keeps its weighted pT (20 bits), eta,
+phi, type (3 bits), charge bit, a free bit and its jet index (4 bits). A null
+word is stored as not free. Each bank is a shift register of 48 rows of six,
+so row ``t`` of stream ``p`` sits in a fixed place once the capture is
+complete, and the 288 jet cone lanes and 144 tau cone lanes see the
+candidates they need at once. A bank holds its event from capture through
+the cone steps to the sum feed. Events are at least 60 cycles apart, so a
+bank is captured into again at least 120 cycles after its previous capture
+began, by which time its sum feed has run for at least 21 cycles. The new
+rows then enter at the head as the old ones leave at the tail, and both use
+the one shift per cycle. A bank is in exactly one of four states, idle,
+capture, cone or sum, and a bank in the sum state that starts a capture goes
+to the capture state while its remaining old rows shift out. Each bank keeps
+its own event id, flags, jet configuration and tau configuration, because up
+to three events are in a lane at once.
 
-Cone. ``brm_jet_cone`` has 288 lanes that read the bank in its cone steps
-through one 2:1 select per field. A lane computes ``deta`` and the wrapped
-``dphi`` to the seed, and a candidate with either above 255 in magnitude is
-outside every cone, so the squares need only eight bits. The step's joins are
-written back to the bank as cleared free bits and the jet index ``k``. Each
-region's head is a priority pick over its 16 free bits, which is enough
-because the region arrives in descending pT. The 18-way maximum of the head
-pT values, ties to the lower region, is a tree of five levels. A flagged
-event is given no seed. The 16 seeds (found bit, eta, phi) leave with the
-event to the sum, so the next event's cone steps never overwrite a seed that
-a sum still reads.
+Jet cone. ``brm_jet_cone`` has 288 lanes that read the bank in its cone
+steps through one 2:1 select per field. A lane computes ``deta`` and the
+wrapped ``dphi`` to the seed, and a candidate with either above 255 in
+magnitude is outside every cone, so the squares need only eight bits. The
+step's joins are written back to the bank as cleared free bits and the jet
+index ``k``. Each region's head is a priority pick over its 16 free bits,
+which is enough because the region arrives in descending pT. The 18-way
+maximum of the head pT values, ties to the lower region, is a tree of five
+levels. A flagged event is given no seed. The 16 seeds (found bit, eta, phi)
+leave with the event to the sum, so the next event's cone steps never
+overwrite a seed that a sum still reads.
 
-Sum. ``brm_jet_sum`` takes the six candidates of a feed row per cycle. Each of
-its six lanes picks its candidate's seed by jet index from the event's own
-seed list, forms ``deta`` and ``dphi`` again, and the products ``pt x deta``
-and ``pt x dphi`` (12 multipliers of 20 by 9 bits). Every jet adds the
-contributions of the lanes whose index names it. The sums, counts, seeds and
-context are copied in parallel to the output unit at ``J + 156``, before the
-next event's feed can begin at ``J + 159``.
+Jet sum. ``brm_jet_sum`` takes the six candidates of a feed row per cycle.
+Each of its six lanes picks its candidate's seed by jet index from the
+event's own seed list, forms ``deta`` and ``dphi`` again, and the products
+``pt x deta`` and ``pt x dphi`` (12 multipliers of 20 by 9 bits). Every jet
+adds the contributions of the lanes whose index names it. The sums, counts,
+seeds and context are copied in parallel to the output unit at ``J + 156``,
+before the next event's feed can begin at ``J + 159``.
 
-Output. ``brm_jet_out`` takes one jet per cycle through the leading-one
+Jet output. ``brm_jet_out`` takes one jet per cycle through the leading-one
 detect, the reciprocal table (``rtl/brm_jet_recip.vh``, written by
 ``rtl/brm_jet_recip.py``), the two offset products, the clamp, the phi wrap
 and the word format, and sends the 16 beats from ``J + 172``. An event holds
 the output unit for 32 cycles at most, well within the 60-cycle spacing.
 
-The lane follows the chip ``rst_n`` as the collector does. Every control
-flop is reset, and the banks, seeds and sums are data registers, loaded
-before they are read.
+Tau cone. ``brm_tau_cone`` has 144 lanes, and each reads one candidate of
+the first half (0 to 143) and then one of the second half (144 to 287)
+through a 2:1 half select. The unit keeps its own 288 free bits, loaded at
+``J + 49`` with the bank's free bits, which are then those of the non-null
+candidates because no jet has joined yet. A tau step takes six cycles from
+``S = J + 51 + 6k``:
 
-The lane has three budgets. The last jet beat must leave no later than 480
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - ``S``
+     - The seed of step ``k`` is held. The lanes register ``|deta|``,
+       ``|dphi|`` after the wrap, the clip and the type of the first half.
+   * - ``S + 1``
+     - The same for the second half. The first half's squares, the signal,
+       isolation and strip tests and the type rules give its prong, strip
+       and isolation masks.
+   * - ``S + 2``
+     - The second half's masks. The first half's masks go to the sum unit,
+       and its prongs and strip photons leave the free bits.
+   * - ``S + 3``
+     - The second half's masks go to the sum unit and its constituents leave
+       the free bits.
+   * - ``S + 4``
+     - Region heads, a priority pick over each region's free charged
+       candidates
+   * - ``S + 5``
+     - 18-way maximum of the heads, ties to the lower region, which gives
+       the seed of step ``k + 1`` in ``S + 6``
+
+The last bank read is in ``J + 94``, inside the frozen window. The maximum
+at the end of step 7 (``J + 98``) decides the overflow bit, and the event's
+id, flags, TAU_ISO_REL and overflow bit go to the sum unit with it. A
+flagged event is given no seed.
+
+Tau sum. ``brm_tau_sum`` reads the pT and charge bits of the half named by
+the masks through a 2:1 half select of its own, in ``S + 2`` and ``S + 3``,
+while the bank is still frozen. Pipelined reduction trees over the 144
+lanes give the half's prong pT, strip pT and isolation pT (masked sums) and
+its prong count, strip count and count of negative prongs, and the two
+halves are added into the step's record (found bit, seed eta and phi, ``P``
+in its two parts, ``I``, ``n``, ``m`` and ``Q``). The trees are outside the
+step loop, so their depth sets only when the record is complete, and the
+record of step 7 is complete before ``J + 108``. The next event's record 0
+is written after ``J + 113``.
+
+Tau output. ``brm_tau_out`` copies the 8 records and the context in parallel
+at ``J + 108`` and sends one tau per cycle from ``J + 110`` through the
+decay mode, the clamps, the isolation product (one multiply of 8 by 29 bits)
+and the word format. Its beats have left by ``J + 117``, before the next
+event's copy at ``J + 168`` at the earliest.
+
+The lane follows the chip ``rst_n`` as the collector does. Every control
+flop is reset, and the banks, seeds, free bits, records and sums are data
+registers, loaded before they are read.
+
+The lane has four budgets. The last jet beat must leave no later than 480
 cycles after the grid point (the schedule above gives 440), a jet step takes
-at most three cycles at 2.5 ns, and the lane should stay under 250,000 cells
-after synthesis.
+at most three cycles and a tau step at most six at 2.5 ns, every tau bank
+read falls inside the frozen window, and the jet units and the tau units
+should each stay under 250,000 cells per lane after synthesis.
 
 Chip level
 ~~~~~~~~~~

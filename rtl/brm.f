@@ -5,6 +5,6 @@
 -f rtl/brm_pipe.f
 -f rtl/brm_tm.f
 -f rtl/brm_ctrl.f
--f rtl/brm_jet.f
+-f rtl/brm_object.f
 rtl/brm_instance.v
 rtl/brm_top.v

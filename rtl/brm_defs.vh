@@ -277,6 +277,75 @@
 `define BRM_JET_T_OUT_LAST  187
 `define BRM_JET_LATENCY     440
 
+// Tau builder. The tau cone of an object lane reads the capture bank half
+// at a time, candidates 0 to 143 and then 144 to 287.
+`define BRM_TAU_N           8
+`define BRM_TAU_STEP_W      3
+`define BRM_TAU_HALF        144
+`define BRM_TAU_STEP_CYCLES 6
+`define BRM_TAU_SUM_W       29
+`define BRM_TAU_COUNT_W     9
+`define BRM_TAU_CHARGE_W    10
+
+// Tau configuration as exported by an instance:
+// {TAU_ISO_REL, TAU_STRIP_PHI, TAU_STRIP_ETA, TAU_ISO, TAU_SIGNAL, TAU_SEED}
+`define BRM_TAU_CFG_W       76
+`define BRM_TAU_CFG_SEED    19:0
+`define BRM_TAU_CFG_SIGNAL  35:20
+`define BRM_TAU_CFG_ISO     51:36
+`define BRM_TAU_CFG_STRIP_ETA 59:52
+`define BRM_TAU_CFG_STRIP_PHI 67:60
+`define BRM_TAU_CFG_ISO_REL 75:68
+`define BRM_TAU_SEED_W      20
+`define BRM_TAU_CONE_W      16
+`define BRM_TAU_STRIP_W     8
+`define BRM_TAU_ISO_REL_W   8
+
+// Tau configuration defaults
+`define BRM_TAU_SEED_DEFAULT      20'd1280
+`define BRM_TAU_SIGNAL_DEFAULT    16'd525
+`define BRM_TAU_ISO_DEFAULT       16'd8403
+`define BRM_TAU_STRIP_ETA_DEFAULT 8'd5
+`define BRM_TAU_STRIP_PHI_DEFAULT 8'd22
+`define BRM_TAU_ISO_REL_DEFAULT   8'd64
+
+// Tau word
+`define BRM_TAU_WPT         15:0
+`define BRM_TAU_WETA        26:16
+`define BRM_TAU_WPHI        37:27
+`define BRM_TAU_WMODE       40:38
+`define BRM_TAU_WPRONGS     44:41
+`define BRM_TAU_WCHARGE     48:45
+`define BRM_TAU_WISO        61:49
+`define BRM_TAU_WISOLATED   62
+`define BRM_TAU_WSAT        63
+`define BRM_TAU_PT_W        16
+`define BRM_TAU_PRONGS_W    4
+`define BRM_TAU_WCHARGE_W   4
+`define BRM_TAU_ISO_W       13
+`define BRM_TAU_PT_SHIFT    6
+
+// Decay modes
+`define BRM_TAU_MODE_OTHER       3'd0
+`define BRM_TAU_MODE_ONE         3'd1
+`define BRM_TAU_MODE_ONE_PI0     3'd2
+`define BRM_TAU_MODE_TWO         3'd3
+`define BRM_TAU_MODE_THREE       3'd4
+`define BRM_TAU_MODE_THREE_PI0   3'd5
+
+// Tau TUSER flag above the candidate flags, bit 42 of TUSER
+`define BRM_FLAG_TAU_OVERFLOW 10
+
+// Tau schedule, cycles from the cycle in which candidate beat 0 of the event
+// is at the object lane's input. The cone starts with the jet cone.
+`define BRM_TAU_T_START     49
+`define BRM_TAU_T_STEP0     51
+`define BRM_TAU_T_LAST_READ 98
+`define BRM_TAU_T_RECORD    108
+`define BRM_TAU_T_OUT_FIRST 110
+`define BRM_TAU_T_OUT_LAST  117
+`define BRM_TAU_LATENCY     370
+
 // Commit drain, cycles an event of the old epoch can stay in flight
 `define BRM_COMMIT_DRAIN    304
 

@@ -193,10 +193,10 @@ module brm_top (
   // collector does.
   genvar lane;
   generate
-    for (lane = 0; lane < N_INST; lane = lane + 1) begin : g_jet
+    for (lane = 0; lane < N_INST; lane = lane + 1) begin : g_object
       localparam STREAM_BASE = lane * N_STREAMS;
 
-      brm_jet_lane u_jet_lane (
+      brm_object_lane u_object_lane (
           .clk              (clk),
           .rst_n            (rst_n),
           .s_cand_tdata     (m_axis_cand_tdata[STREAM_BASE*DATA_W+:N_STREAMS*DATA_W]),

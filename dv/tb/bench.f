@@ -21,7 +21,7 @@ dv/checkers/brm_packer_chk.sv
 dv/checkers/brm_inst_regs_chk.sv
 dv/checkers/brm_pu_monitor.sv
 dv/checkers/brm_spy_chk.sv
-dv/checkers/brm_jet_capture_chk.sv
+dv/checkers/brm_object_capture_chk.sv
 dv/checkers/brm_jet_cone_chk.sv
 dv/checkers/brm_jet_sum_chk.sv
 dv/checkers/brm_jet_out_chk.sv

@@ -7,4 +7,4 @@
 hier_block -module "brm_instance"
 hier_block -module "brm_linker"
 hier_block -module "brm_pf_builder"
-hier_block -module "brm_jet_lane"
+hier_block -module "brm_object_lane"

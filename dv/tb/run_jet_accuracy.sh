@@ -6,7 +6,7 @@ shift
 cd "$(dirname "$0")/../.."
 
 build=${BUILD:-build}
-bin=$build/jet_lane/Vtb_jet_lane
+bin=$build/object_lane/Vtb_object_lane
 dump=$build/$name.dump
 log=$build/$name.log
 

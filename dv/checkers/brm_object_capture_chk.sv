@@ -1,8 +1,8 @@
 `default_nettype none
 `include "brm_defs.vh"
 
-// Bound checker for brm_jet_capture
-module brm_jet_capture_chk (
+// Bound checker for brm_object_capture
+module brm_object_capture_chk (
     input wire       clk,
     input wire       rst_n,
     input wire       beat_valid,
@@ -77,10 +77,10 @@ module brm_jet_capture_chk (
   ) |-> m_feed_valid [* N_BEATS] ##1 !m_feed_valid);
 
   // Cover points
-  c_jet_capture_while_feeding0 :
+  c_object_capture_while_feeding0 :
   cover property (disable iff (!rst_n) state0[CAPTURE] && m_feed_valid && !feed_bank);
 
-  c_jet_capture_while_feeding1 :
+  c_object_capture_while_feeding1 :
   cover property (disable iff (!rst_n) state1[CAPTURE] && m_feed_valid && feed_bank);
 
   c_jet_take_in_sum :
@@ -92,7 +92,7 @@ module brm_jet_capture_chk (
 
 endmodule
 
-bind brm_jet_capture brm_jet_capture_chk u_jet_capture_chk (
+bind brm_object_capture brm_object_capture_chk u_object_capture_chk (
     .clk(clk),
     .rst_n(rst_n),
     .beat_valid(beat_valid),

@@ -6,7 +6,7 @@
 // shifts rows in at the head during the capture and out at the tail during
 // the feed, with one shift per cycle serving both when the next capture into
 // the bank begins before its feed has ended.
-module brm_jet_capture #(
+module brm_object_capture #(
     parameter N_STREAMS = 6,
     parameter N_BEATS   = 48
 ) (

@@ -1,6 +1,6 @@
 -Irtl
-rtl/brm_jet_capture.v
+rtl/brm_object_capture.v
 rtl/brm_jet_cone.v
 rtl/brm_jet_sum.v
 rtl/brm_jet_out.v
-rtl/brm_jet_lane.v
+rtl/brm_object_lane.v

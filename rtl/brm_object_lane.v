@@ -1,7 +1,7 @@
 `include "brm_defs.vh"
 
 // Jet lane of one output lane
-module brm_jet_lane (
+module brm_object_lane (
     input  wire                                   clk,
     input  wire                                   rst_n,
     input  wire [ `BRM_N_STREAMS*`BRM_DATA_W-1:0] s_cand_tdata,
@@ -78,7 +78,7 @@ module brm_jet_lane (
   wire [          FLAGS_W-1:0] sum_flags;
   wire                         sum_overflow;
 
-  brm_jet_capture #(
+  brm_object_capture #(
       .N_STREAMS(N_STREAMS),
       .N_BEATS  (N_BEATS)
   ) u_capture (

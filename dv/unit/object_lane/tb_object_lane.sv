@@ -2,7 +2,7 @@
 // Jet lane unit testbench
 `include "brm_defs.vh"
 
-module tb_jet_lane;
+module tb_object_lane;
 
   import brm_jet_pkg::*;
 
@@ -53,7 +53,7 @@ module tb_jet_lane;
   wire [47:0] m_axis_jet_tuser;
   wire ev_jet_overflow;
 
-  brm_jet_lane u_dut (
+  brm_object_lane u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_cand_tdata     (s_cand_tdata),
@@ -1042,13 +1042,13 @@ module tb_jet_lane;
     end
 
     if (total_errors == 0 && corners_ok && idle_errors == 0) begin
-      $display("TEST PASSED jet_lane: %0d events, %0d jet beats checked, %0d with 14 or more seeds, %0d overflow",
+      $display("TEST PASSED object_lane: %0d events, %0d jet beats checked, %0d with 14 or more seeds, %0d overflow",
                event_count, beat_checks[0] + beat_checks[1] + beat_checks[2] + beat_checks[3] + beat_checks[4],
                seen_many_seeds, seen_overflow);
       $finish;
     end else begin
-      $display("TEST FAILED jet_lane: %0d errors, %0d unexpected beats", total_errors, idle_errors);
-      $fatal(1, "jet_lane failed");
+      $display("TEST FAILED object_lane: %0d errors, %0d unexpected beats", total_errors, idle_errors);
+      $fatal(1, "object_lane failed");
     end
   end
 
