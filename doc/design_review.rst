@@ -238,3 +238,58 @@ the plan as it then stood, and the RTL carries the fix.
        every cut-short event, gives 16 null jets with its flags.
      - ``chip_jet`` (COMMIT pending on a drain and a soft reset that cuts an
        event short at its first beat, whose jets are null and flagged).
+
+Tau builder
+-----------
+
+The tau builder was reviewed before its RTL was written, by working
+back-to-back events, the frozen window of the capture bank, the fallback
+budget and the isolation test at its largest sums through the object lane
+schedule. Each case failed on the plan as it then stood, and the RTL carries
+the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - With the tau beats placed beside the last jet beats (``J + 180`` to
+       ``J + 187``), the output unit held the records of event N-1 until
+       ``J + 127``, while the records of event N were complete at about
+       ``J + 104`` and event N+1 wrote its step 0 record at about
+       ``J + 118``. Either record 0 of N was overwritten or beats 1 to 7 of
+       N-1 carried the taus of N.
+     - medium
+     - The 8 records are copied in parallel to the output unit at
+       ``J + 108``, a fixed cycle after the last step, and the 8 beats leave
+       from ``J + 110`` to ``J + 117``, before the next event's copy. The last
+       tau beat leaves at grid point + 370.
+     - ``object_lane`` part ``random`` (3,000 or more consecutive events at
+       60-cycle spacing, with 8 seeds placed differently from the event
+       before, every tau word checked against the model), and the record
+       hand-off assertions of ``brm_tau_sum_chk``.
+   * - T2
+     - The fallback of 288 tau lanes at three cycles per step has the same
+       feedback loop (seed, distances, tests, free update, heads, maximum) in
+       half the cycles, so it fails whenever six cycles fail, and its
+       288-input trees take the tau units to about 300,000 cells.
+     - medium
+     - The fallback spreads the step's stages over the spare sixth cycle and
+       keeps 144 lanes.
+     - ``make synth`` (slack of ``brm_tau_cone`` and ``brm_tau_sum``).
+   * - T3
+     - With tau pT held to 21 bits for an 8 by 21-bit multiply, three prongs
+       of 4095.75 GeV and a 2343.75 GeV muon in the isolation cone are
+       isolated by the exact rule (153.6 million against 201.3 million) and
+       not isolated on the held pT (134.2 million).
+     - low
+     - The isolation test runs on the full 29-bit sums with one 8 by 29-bit
+       multiply, and only the pT field of the word saturates.
+     - ``object_lane`` part ``corner`` (three prongs at the largest pT with
+       a muon in the isolation cone at TAU_ISO_REL 64), and the ``tau_sumout``
+       unit test.
