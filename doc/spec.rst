@@ -1061,7 +1061,8 @@ candidates because no jet has joined yet. A tau step takes six cycles from
      - 18-way maximum of the heads, ties to the lower region, which gives
        the seed of step ``k + 1`` in ``S + 6``
 
-The last bank read is in ``J + 94``, inside the frozen window. The maximum
+The lanes read the bank last in ``J + 94`` and the region heads in
+``J + 97``, both inside the frozen window. The maximum
 at the end of step 7 (``J + 98``) decides the overflow bit, and the event's
 id, flags, TAU_ISO_REL and overflow bit go to the sum unit with it. A
 flagged event is given no seed.
