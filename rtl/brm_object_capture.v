@@ -1,11 +1,11 @@
 `include "brm_defs.vh"
 
-// Candidate banks of the jet lane. Events take the two banks in turn, and a
-// bank holds its event from the capture through the cone steps to the sum
-// feed. Each bank is a shift register of 48 rows of six candidates that
-// shifts rows in at the head during the capture and out at the tail during
-// the feed, with one shift per cycle serving both when the next capture into
-// the bank begins before its feed has ended.
+// Candidate banks of the object lane. Events take the two banks in turn, and
+// a bank holds its event from the capture through the jet and tau cone steps
+// to the jet sum feed. Each bank is a shift register of 48 rows of six
+// candidates that shifts rows in at the head during the capture and out at
+// the tail during the feed, with one shift per cycle serving both when the
+// next capture into the bank begins before its feed has ended.
 module brm_object_capture #(
     parameter N_STREAMS = 6,
     parameter N_BEATS   = 48
@@ -21,6 +21,8 @@ module brm_object_capture #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                      `BRM_JET_CFG_W-1:0] s_jet_cfg0,
     input  wire [                      `BRM_JET_CFG_W-1:0] s_jet_cfg1,
+    input  wire [                      `BRM_TAU_CFG_W-1:0] s_tau_cfg0,
+    input  wire [                      `BRM_TAU_CFG_W-1:0] s_tau_cfg1,
     input  wire                                            s_join_valid,
     input  wire [                   N_STREAMS*N_BEATS-1:0] s_join,
     input  wire [                    `BRM_JET_INDEX_W-1:0] s_join_index,
@@ -29,9 +31,12 @@ module brm_object_capture #(
     output wire [                           `BRM_ID_W-1:0] m_cone_id,
     output wire [                    `BRM_JET_FLAGS_W-1:0] m_cone_flags,
     output wire [                      `BRM_JET_CFG_W-1:0] m_cone_cfg,
+    output wire [                      `BRM_TAU_CFG_W-1:0] m_cone_tau_cfg,
     output wire [N_STREAMS*N_BEATS*`BRM_JET_CAND_PT_W-1:0] m_cone_pt,
     output wire [        N_STREAMS*N_BEATS*`BRM_ETA_W-1:0] m_cone_eta,
     output wire [        N_STREAMS*N_BEATS*`BRM_PHI_W-1:0] m_cone_phi,
+    output wire [       N_STREAMS*N_BEATS*`BRM_TYPE_W-1:0] m_cone_type,
+    output wire [                   N_STREAMS*N_BEATS-1:0] m_cone_charge,
     output wire [                   N_STREAMS*N_BEATS-1:0] m_cone_free,
     output wire                                            m_feed_valid,
     output wire [        N_STREAMS*`BRM_JET_CAND_PT_W-1:0] m_feed_pt,
@@ -51,10 +56,14 @@ module brm_object_capture #(
   localparam ID_W = `BRM_ID_W;
   localparam FLAGS_W = `BRM_JET_FLAGS_W;
   localparam CFG_W = `BRM_JET_CFG_W;
+  localparam TAU_CFG_W = `BRM_TAU_CFG_W;
+  localparam TYPE_W = `BRM_TYPE_W;
   localparam FLAGS_LSB = 32;
   localparam PARITY_BIT = FLAGS_LSB + `BRM_FLAG_EPOCH;
   localparam ETA_LSB = PT_W;
   localparam PHI_LSB = PT_W + ETA_W;
+  localparam TYPE_LSB = PT_W + ETA_W + PHI_W;
+  localparam CHARGE_BIT = TYPE_LSB + TYPE_W;
   localparam ROW_W = 6;
   localparam [ROW_W-1:0] LAST_ROW = N_BEATS - 1;
 
@@ -102,11 +111,12 @@ module brm_object_capture #(
     end
   end
 
-  wire [CFG_W-1:0] event_cfg = s_cand_tuser[PARITY_BIT] ? s_jet_cfg1 : s_jet_cfg0;
+  wire [    CFG_W-1:0] event_cfg = s_cand_tuser[PARITY_BIT] ? s_jet_cfg1 : s_jet_cfg0;
+  wire [TAU_CFG_W-1:0] event_tau_cfg = s_cand_tuser[PARITY_BIT] ? s_tau_cfg1 : s_tau_cfg0;
 
   // Capture beat count, one capture at a time
-  reg  [ROW_W-1:0] beat_reg;
-  wire             capture_last = beat_valid & ~event_start & (beat_reg == LAST_ROW);
+  reg  [    ROW_W-1:0] beat_reg;
+  wire                 capture_last = beat_valid & ~event_start & (beat_reg == LAST_ROW);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -166,6 +176,9 @@ module brm_object_capture #(
   wire [             2*ID_W-1:0] bank_id;
   wire [          2*FLAGS_W-1:0] bank_flags;
   wire [            2*CFG_W-1:0] bank_cfg;
+  wire [        2*TAU_CFG_W-1:0] bank_tau_cfg;
+  wire [         2*N*TYPE_W-1:0] bank_type;
+  wire [                2*N-1:0] bank_charge;
 
   genvar b;
   genvar p;
@@ -176,11 +189,14 @@ module brm_object_capture #(
       reg  [   N*PT_W-1:0] pt_reg;
       reg  [  N*ETA_W-1:0] eta_reg;
       reg  [  N*PHI_W-1:0] phi_reg;
+      reg  [ N*TYPE_W-1:0] type_reg;
+      reg  [        N-1:0] charge_reg;
       reg  [        N-1:0] free_reg;
       reg  [N*INDEX_W-1:0] index_reg;
       reg  [     ID_W-1:0] id_reg;
       reg  [  FLAGS_W-1:0] flags_reg;
       reg  [    CFG_W-1:0] cfg_reg;
+      reg  [TAU_CFG_W-1:0] tau_cfg_reg;
 
       wire                 take = event_start & (next_bank_reg == b);
       wire                 shift_in = beat_valid & (take | state_reg[CAPTURE]);
@@ -212,9 +228,10 @@ module brm_object_capture #(
       // Event context
       always @(posedge clk) begin
         if (take) begin
-          id_reg    <= s_cand_tuser[ID_W-1:0];
-          cfg_reg   <= event_cfg;
-          flags_reg <= beat_flags;
+          id_reg      <= s_cand_tuser[ID_W-1:0];
+          cfg_reg     <= event_cfg;
+          tau_cfg_reg <= event_tau_cfg;
+          flags_reg   <= beat_flags;
         end else if (shift_in) begin
           flags_reg <= flags_reg | beat_flags;
         end
@@ -229,6 +246,8 @@ module brm_object_capture #(
         wire [PT_W-1:0] in_pt = s_cand_tdata[p*DATA_W+:PT_W];
         wire [ETA_W-1:0] in_eta = s_cand_tdata[p*DATA_W+ETA_LSB+:ETA_W];
         wire [PHI_W-1:0] in_phi = s_cand_tdata[p*DATA_W+PHI_LSB+:PHI_W];
+        wire [TYPE_W-1:0] in_type = s_cand_tdata[p*DATA_W+TYPE_LSB+:TYPE_W];
+        wire in_charge = s_cand_tdata[p*DATA_W+CHARGE_BIT];
         wire in_free = |in_pt;
         integer t;
 
@@ -241,6 +260,10 @@ module brm_object_capture #(
             phi_reg[BASE*PHI_W+:N_BEATS*PHI_W] <= {
               in_phi, phi_reg[(BASE+1)*PHI_W+:(N_BEATS-1)*PHI_W]
             };
+            type_reg[BASE*TYPE_W+:N_BEATS*TYPE_W] <= {
+              in_type, type_reg[(BASE+1)*TYPE_W+:(N_BEATS-1)*TYPE_W]
+            };
+            charge_reg[BASE+:N_BEATS] <= {in_charge, charge_reg[BASE+1+:N_BEATS-1]};
           end
         end
 
@@ -272,6 +295,9 @@ module brm_object_capture #(
       assign bank_id[b*ID_W+:ID_W] = id_reg;
       assign bank_flags[b*FLAGS_W+:FLAGS_W] = flags_reg;
       assign bank_cfg[b*CFG_W+:CFG_W] = cfg_reg;
+      assign bank_tau_cfg[b*TAU_CFG_W+:TAU_CFG_W] = tau_cfg_reg;
+      assign bank_type[b*N*TYPE_W+:N*TYPE_W] = type_reg;
+      assign bank_charge[b*N+:N] = charge_reg;
     end
   endgenerate
 
@@ -285,6 +311,10 @@ module brm_object_capture #(
   assign m_cone_pt = cone_bank ? bank_pt[N*PT_W+:N*PT_W] : bank_pt[0+:N*PT_W];
   assign m_cone_eta = cone_bank ? bank_eta[N*ETA_W+:N*ETA_W] : bank_eta[0+:N*ETA_W];
   assign m_cone_phi = cone_bank ? bank_phi[N*PHI_W+:N*PHI_W] : bank_phi[0+:N*PHI_W];
+  assign m_cone_tau_cfg = cone_bank ? bank_tau_cfg[TAU_CFG_W+:TAU_CFG_W] :
+      bank_tau_cfg[0+:TAU_CFG_W];
+  assign m_cone_type = cone_bank ? bank_type[N*TYPE_W+:N*TYPE_W] : bank_type[0+:N*TYPE_W];
+  assign m_cone_charge = cone_bank ? bank_charge[N+:N] : bank_charge[0+:N];
   assign m_cone_free = cone_bank ? bank_free[N+:N] : bank_free[0+:N];
 
   // Feed side, the tail row of the bank being fed
