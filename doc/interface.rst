@@ -2,8 +2,8 @@ Broome-PFC interface
 ====================
 
 The chip top ``brm_top`` takes six input lanes of 21 links, sends six output
-lanes of six candidate streams and one jet stream each, and is configured over
-APB4. Inside it,
+lanes of six candidate streams, one jet stream and one tau stream each, and is
+configured over APB4. Inside it,
 instance ``i`` (a ``brm_instance``) serves time-multiplex slot ``i`` and sends
 on output lane ``i``, and the instance-level testbench drives one instance
 through its own ports. What is seen at these ports, together with the rules in

@@ -48,7 +48,8 @@ module brm_csr (
     input  wire                       ev_subst,
     input  wire                       ev_order_error,
     input  wire [                6:0] ev_discard_cnt,
-    input  wire [    `BRM_N_INST-1:0] ev_jet_overflow
+    input  wire [    `BRM_N_INST-1:0] ev_jet_overflow,
+    input  wire [    `BRM_N_INST-1:0] ev_tau_overflow
 );
 
   localparam N_INST = `BRM_N_INST;
@@ -68,6 +69,8 @@ module brm_csr (
   localparam [5:0] WORD_DISCARDED = 6'd9;
   localparam [5:0] WORD_JET_OVERFLOW = 6'd10;
   localparam [5:0] WORD_JET_OVERFLOW_LAST = WORD_JET_OVERFLOW + `BRM_N_INST - 1;
+  localparam [5:0] WORD_TAU_OVERFLOW = 6'd16;
+  localparam [5:0] WORD_TAU_OVERFLOW_LAST = WORD_TAU_OVERFLOW + `BRM_N_INST - 1;
 
   // Configuration words, and weight table words past 0x300
   localparam [5:0] WORD_EP_WINDOW = 6'd2;
@@ -78,6 +81,8 @@ module brm_csr (
   localparam [1:0] WORD_RES_THR_HIGH = 2'd1;
   localparam [5:0] WORD_JET_SEED = 6'd32;
   localparam [5:0] WORD_JET_CONE = 6'd33;
+  localparam [5:0] WORD_TAU_SEED = 6'd34;
+  localparam [5:0] WORD_TAU_ISO_REL = 6'd37;
   localparam [5:0] WEIGHT1_WORDS = (`BRM_N_BANDS - 2) * `BRM_PU_WT_N;
 
   // Instance register groups and their sizes in words
@@ -138,12 +143,13 @@ module brm_csr (
   };
 
   assign chip_hit = chip_page && addr_aligned && (addr_group == GROUP_CHIP) &&
-      (addr_word <= WORD_JET_OVERFLOW_LAST);
+      (addr_word <= WORD_TAU_OVERFLOW_LAST);
   assign config_word = (addr_word <= WORD_EP_WINDOW) ||
       ((addr_word >= WORD_DZ_CUT) && (addr_word <= WORD_PU_RMIN)) ||
       ((addr_word >= WORD_PU_ALPHA0) && (addr_word <= WORD_PU_ALPHA0_LAST)) ||
       (addr_word[5:4] == WORD_RES_THR_HIGH) || (addr_word == WORD_JET_SEED) ||
-      (addr_word == WORD_JET_CONE);
+      (addr_word == WORD_JET_CONE) ||
+      ((addr_word >= WORD_TAU_SEED) && (addr_word <= WORD_TAU_ISO_REL));
   assign config_hit = chip_page && addr_aligned &&
       (((addr_group == GROUP_CONFIG) && config_word) || (addr_group == GROUP_WEIGHT0) ||
        ((addr_group == GROUP_WEIGHT1) && (addr_word < WEIGHT1_WORDS)));
@@ -434,6 +440,26 @@ module brm_csr (
     end
   endgenerate
 
+  // Tau overflow counters, one per output lane
+  wire [32*N_INST-1:0] tau_overflow_count;
+  wire [          5:0] tau_lane;
+
+  assign tau_lane = addr_word - WORD_TAU_OVERFLOW;
+
+  generate
+    for (lane = 0; lane < N_INST; lane = lane + 1) begin : g_tau_overflow
+      brm_counter #(
+          .ADD_W(1)
+      ) u_count (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .clear(chip_clear_reg),
+          .add  (ev_tau_overflow[lane]),
+          .count(tau_overflow_count[32*lane+:32])
+      );
+    end
+  endgenerate
+
   // Read data
   reg     [31:0] chip_rdata;
   reg     [31:0] bus_rdata;
@@ -457,6 +483,9 @@ module brm_csr (
         chip_rdata = 32'd0;
         if ((addr_word >= WORD_JET_OVERFLOW) && (addr_word <= WORD_JET_OVERFLOW_LAST)) begin
           chip_rdata = jet_overflow_count[32*jet_lane+:32];
+        end
+        if ((addr_word >= WORD_TAU_OVERFLOW) && (addr_word <= WORD_TAU_OVERFLOW_LAST)) begin
+          chip_rdata = tau_overflow_count[32*tau_lane+:32];
         end
       end
     endcase

@@ -15,7 +15,7 @@ module brm_inst_regs (
     input  wire                                    s_reg_wr,
     input  wire                                    s_reg_rd,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Word addresses only, and no field reaches above bit 19
+    // Word addresses only
     input  wire [             `BRM_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [                            31:0] s_reg_wdata,
     input  wire [                             3:0] s_reg_strb,
@@ -30,6 +30,8 @@ module brm_inst_regs (
     output wire [                  `BRM_CFG_W-1:0] cfg_bank1,
     output wire [              `BRM_JET_CFG_W-1:0] cfg_jet0,
     output wire [              `BRM_JET_CFG_W-1:0] cfg_jet1,
+    output wire [              `BRM_TAU_CFG_W-1:0] cfg_tau0,
+    output wire [              `BRM_TAU_CFG_W-1:0] cfg_tau1,
     input  wire                                    ev_event,
     input  wire                                    ev_flagged,
     input  wire                                    ev_overrun,
@@ -43,7 +45,8 @@ module brm_inst_regs (
 );
 
   localparam CFG_W = `BRM_CFG_W;
-  localparam FIELD_MAX_W = `BRM_CONE_W;
+  localparam TAU_CFG_W = `BRM_TAU_CFG_W;
+  localparam FIELD_MAX_W = 32;
   localparam RES_W = (`BRM_CFG_DZ_LSB - `BRM_CFG_RES_LSB) / `BRM_N_RES;
   localparam N_ALPHA = `BRM_N_BANDS;
   localparam N_WEIGHT = `BRM_N_BANDS * `BRM_PU_WT_N;
@@ -52,6 +55,15 @@ module brm_inst_regs (
   localparam [5:0] LINK_WORDS = N_LINK_CNT;
   localparam [5:0] DROP_WORDS = N_DROP_CNT;
   localparam DRAIN_W = $clog2(`BRM_COMMIT_DRAIN);
+
+  // The tau fields sit above the datapath bank in the layout that the
+  // instance exports. TAU_CONE and TAU_STRIP hold two adjacent bank fields
+  // each and are written as one field of the table.
+  localparam SHADOW_W = CFG_W + TAU_CFG_W;
+  localparam TAU_SEED_LSB = CFG_W;
+  localparam TAU_CONE_LSB = TAU_SEED_LSB + `BRM_TAU_SEED_W;
+  localparam TAU_STRIP_LSB = TAU_CONE_LSB + 2 * `BRM_TAU_CONE_W;
+  localparam TAU_ISO_REL_LSB = TAU_STRIP_LSB + 2 * `BRM_TAU_STRIP_W;
 
   // Two copies are at least BRM_COMMIT_DRAIN cycles apart. The counter is
   // loaded in the copy cycle, hence the minus one.
@@ -81,7 +93,11 @@ module brm_inst_regs (
   localparam FIELD_WEIGHT = FIELD_RES + `BRM_N_RES;
   localparam FIELD_JET_SEED = FIELD_WEIGHT + N_WEIGHT;
   localparam FIELD_JET_CONE = FIELD_JET_SEED + 1;
-  localparam N_FIELDS = FIELD_JET_CONE + 1;
+  localparam FIELD_TAU_SEED = FIELD_JET_CONE + 1;
+  localparam FIELD_TAU_CONE = FIELD_TAU_SEED + 1;
+  localparam FIELD_TAU_STRIP = FIELD_TAU_CONE + 1;
+  localparam FIELD_TAU_ISO_REL = FIELD_TAU_STRIP + 1;
+  localparam N_FIELDS = FIELD_TAU_ISO_REL + 1;
 
   // Word address of the first register of each kind
   localparam integer WORD_LINK_CONE = 32'sh100 / 4;
@@ -93,6 +109,10 @@ module brm_inst_regs (
   localparam integer WORD_PU_WEIGHT = 32'sh200 / 4;
   localparam integer WORD_JET_SEED = 32'sh180 / 4;
   localparam integer WORD_JET_CONE = 32'sh184 / 4;
+  localparam integer WORD_TAU_SEED = 32'sh188 / 4;
+  localparam integer WORD_TAU_CONE = 32'sh18C / 4;
+  localparam integer WORD_TAU_STRIP = 32'sh190 / 4;
+  localparam integer WORD_TAU_ISO_REL = 32'sh194 / 4;
 
   // Field table: bank position, width and word address of field f
   function integer field_lsb;
@@ -106,7 +126,11 @@ module brm_inst_regs (
       else if (f < FIELD_WEIGHT) field_lsb = `BRM_CFG_RES_LSB + RES_W * (f - FIELD_RES);
       else if (f < FIELD_JET_SEED) field_lsb = `BRM_CFG_WT_LSB + `BRM_PU_WT_W * (f - FIELD_WEIGHT);
       else if (f == FIELD_JET_SEED) field_lsb = `BRM_CFG_JET_LSB;
-      else field_lsb = `BRM_CFG_JET_LSB + `BRM_JET_SEED_W;
+      else if (f == FIELD_JET_CONE) field_lsb = `BRM_CFG_JET_LSB + `BRM_JET_SEED_W;
+      else if (f == FIELD_TAU_SEED) field_lsb = TAU_SEED_LSB;
+      else if (f == FIELD_TAU_CONE) field_lsb = TAU_CONE_LSB;
+      else if (f == FIELD_TAU_STRIP) field_lsb = TAU_STRIP_LSB;
+      else field_lsb = TAU_ISO_REL_LSB;
     end
   endfunction
 
@@ -121,7 +145,11 @@ module brm_inst_regs (
       else if (f < FIELD_WEIGHT) field_width = RES_W;
       else if (f < FIELD_JET_SEED) field_width = `BRM_PU_WT_W;
       else if (f == FIELD_JET_SEED) field_width = `BRM_JET_SEED_W;
-      else field_width = `BRM_JET_CONE_W;
+      else if (f == FIELD_JET_CONE) field_width = `BRM_JET_CONE_W;
+      else if (f == FIELD_TAU_SEED) field_width = `BRM_TAU_SEED_W;
+      else if (f == FIELD_TAU_CONE) field_width = 2 * `BRM_TAU_CONE_W;
+      else if (f == FIELD_TAU_STRIP) field_width = 2 * `BRM_TAU_STRIP_W;
+      else field_width = `BRM_TAU_ISO_REL_W;
     end
   endfunction
 
@@ -136,7 +164,11 @@ module brm_inst_regs (
       else if (f < FIELD_WEIGHT) field_word = WORD_RES_THR + f - FIELD_RES;
       else if (f < FIELD_JET_SEED) field_word = WORD_PU_WEIGHT + f - FIELD_WEIGHT;
       else if (f == FIELD_JET_SEED) field_word = WORD_JET_SEED;
-      else field_word = WORD_JET_CONE;
+      else if (f == FIELD_JET_CONE) field_word = WORD_JET_CONE;
+      else if (f == FIELD_TAU_SEED) field_word = WORD_TAU_SEED;
+      else if (f == FIELD_TAU_CONE) field_word = WORD_TAU_CONE;
+      else if (f == FIELD_TAU_STRIP) field_word = WORD_TAU_STRIP;
+      else field_word = WORD_TAU_ISO_REL;
     end
   endfunction
 
@@ -183,8 +215,19 @@ module brm_inst_regs (
     end
   endgenerate
 
+  wire [TAU_CFG_W-1:0] tau_default;
+  wire [ SHADOW_W-1:0] shadow_default;
+
+  assign tau_default[`BRM_TAU_CFG_SEED] = `BRM_TAU_SEED_DEFAULT;
+  assign tau_default[`BRM_TAU_CFG_SIGNAL] = `BRM_TAU_SIGNAL_DEFAULT;
+  assign tau_default[`BRM_TAU_CFG_ISO] = `BRM_TAU_ISO_DEFAULT;
+  assign tau_default[`BRM_TAU_CFG_STRIP_ETA] = `BRM_TAU_STRIP_ETA_DEFAULT;
+  assign tau_default[`BRM_TAU_CFG_STRIP_PHI] = `BRM_TAU_STRIP_PHI_DEFAULT;
+  assign tau_default[`BRM_TAU_CFG_ISO_REL] = `BRM_TAU_ISO_REL_DEFAULT;
+  assign shadow_default = {tau_default, config_default};
+
   // Shadow registers, one per field
-  reg  [      CFG_W-1:0] shadow_reg;
+  reg  [   SHADOW_W-1:0] shadow_reg;
   wire [32*N_FIELDS-1:0] field_rdata;
 
   genvar field;
@@ -204,25 +247,29 @@ module brm_inst_regs (
 
       always @(posedge clk) begin
         if (!presetn) begin
-          shadow_reg[LSB+:WIDTH] <= config_default[LSB+:WIDTH];
+          shadow_reg[LSB+:WIDTH] <= shadow_default[LSB+:WIDTH];
         end else if (s_reg_wr && hit) begin
           shadow_reg[LSB+:WIDTH] <= merged;
         end
       end
 
-      assign field_rdata[32*field+:32] = hit ? {{(32 - WIDTH) {1'b0}}, shadow_reg[LSB+:WIDTH]} :
-          32'd0;
+      if (WIDTH < 32) begin : g_pad
+        assign field_rdata[32*field+:32] = hit ? {{(32 - WIDTH) {1'b0}}, shadow_reg[LSB+:WIDTH]} :
+            32'd0;
+      end else begin : g_full
+        assign field_rdata[32*field+:32] = hit ? shadow_reg[LSB+:WIDTH] : 32'd0;
+      end
     end
   endgenerate
 
   // Commit
-  reg                   drain_reg;
-  reg  [   DRAIN_W-1:0] drain_count_reg;
-  reg                   ack_reg;
-  reg                   epoch_reg;
-  reg  [`BRM_CFG_W-1:0] bank0_reg;
-  reg  [`BRM_CFG_W-1:0] bank1_reg;
-  wire                  copy;
+  reg                 drain_reg;
+  reg  [ DRAIN_W-1:0] drain_count_reg;
+  reg                 ack_reg;
+  reg                 epoch_reg;
+  reg  [SHADOW_W-1:0] bank0_reg;
+  reg  [SHADOW_W-1:0] bank1_reg;
+  wire                copy;
 
   assign copy = presetn && cfg_commit_req && !ack_reg && !drain_reg;
 
@@ -264,8 +311,8 @@ module brm_inst_regs (
   // first cycle of the reset.
   always @(posedge clk) begin
     if (!cfg_rst_n) begin
-      bank0_reg <= config_default;
-      bank1_reg <= config_default;
+      bank0_reg <= shadow_default;
+      bank1_reg <= shadow_default;
     end else if (copy) begin
       if (epoch_reg) begin
         bank0_reg <= shadow_reg;
@@ -277,10 +324,12 @@ module brm_inst_regs (
 
   assign m_commit_ack = ack_reg && cfg_commit_req;
   assign cfg_epoch    = epoch_reg;
-  assign cfg_bank0    = bank0_reg;
-  assign cfg_bank1    = bank1_reg;
+  assign cfg_bank0    = bank0_reg[CFG_W-1:0];
+  assign cfg_bank1    = bank1_reg[CFG_W-1:0];
   assign cfg_jet0     = {bank0_reg[`BRM_CFG_JET_CONE], bank0_reg[`BRM_CFG_JET_SEED]};
   assign cfg_jet1     = {bank1_reg[`BRM_CFG_JET_CONE], bank1_reg[`BRM_CFG_JET_SEED]};
+  assign cfg_tau0     = bank0_reg[CFG_W+:TAU_CFG_W];
+  assign cfg_tau1     = bank1_reg[CFG_W+:TAU_CFG_W];
 
   // Counters
   wire [             31:0] events_count;

@@ -45,9 +45,11 @@ module brm_instance (
     input  wire                       cnt_clear,
     output wire                       m_flagged_event,
 
-    // Jet configuration of the active banks, one per epoch parity
+    // Jet and tau configuration of the active banks, one per epoch parity
     output wire [`BRM_JET_CFG_W-1:0] m_jet_cfg0,
-    output wire [`BRM_JET_CFG_W-1:0] m_jet_cfg1
+    output wire [`BRM_JET_CFG_W-1:0] m_jet_cfg1,
+    output wire [`BRM_TAU_CFG_W-1:0] m_tau_cfg0,
+    output wire [`BRM_TAU_CFG_W-1:0] m_tau_cfg1
 );
 
   localparam N_LINKS = `BRM_N_OBJ_LINKS;
@@ -531,6 +533,8 @@ module brm_instance (
       .cfg_bank1      (cfg_bank1),
       .cfg_jet0       (m_jet_cfg0),
       .cfg_jet1       (m_jet_cfg1),
+      .cfg_tau0       (m_tau_cfg0),
+      .cfg_tau1       (m_tau_cfg1),
       .ev_event       (regs_event),
       .ev_flagged     (regs_flagged),
       .ev_overrun     (regs_overrun),

@@ -3,8 +3,8 @@
 // Broome-PFC chip top. The distributor steers each slot's events from any of
 // the six input lanes to the instance of that slot, the collector returns each
 // instance's events on its own output lane at fixed latency, and the CSR block
-// serves APB and the instances' shadow configuration. A jet lane per output
-// lane finds the jets of the candidates as they leave the chip.
+// serves APB and the instances' shadow configuration. An object lane per
+// output lane finds the jets and taus of the candidates as they leave the chip.
 module brm_top (
     input wire clk,
     input wire rst_n,
@@ -28,6 +28,12 @@ module brm_top (
     output wire [             `BRM_N_INST-1:0] m_axis_jet_tlast,
     output wire [`BRM_N_INST*`BRM_TUSER_W-1:0] m_axis_jet_tuser,
 
+    // Tau streams, lane s at index s
+    output wire [ `BRM_N_INST*`BRM_DATA_W-1:0] m_axis_tau_tdata,
+    output wire [             `BRM_N_INST-1:0] m_axis_tau_tvalid,
+    output wire [             `BRM_N_INST-1:0] m_axis_tau_tlast,
+    output wire [`BRM_N_INST*`BRM_TUSER_W-1:0] m_axis_tau_tuser,
+
     // APB4 slave
     input  wire [15:0] s_apb_paddr,
     input  wire        s_apb_psel,
@@ -49,6 +55,7 @@ module brm_top (
   localparam N_STREAMS = `BRM_N_STREAMS;
   localparam TUSER_W = `BRM_TUSER_W;
   localparam JET_CFG_W = `BRM_JET_CFG_W;
+  localparam TAU_CFG_W = `BRM_TAU_CFG_W;
 
   // Distributor to instances
   wire [   N_INST*N_LINKS*DATA_W-1:0] link_tdata;
@@ -86,10 +93,13 @@ module brm_top (
   wire [                  N_INST-1:0] cnt_clear;
   wire [                  N_INST-1:0] inst_flagged;
 
-  // Jet configuration and overflow strobes
+  // Jet and tau configuration and overflow strobes
   wire [        N_INST*JET_CFG_W-1:0] jet_cfg0;
   wire [        N_INST*JET_CFG_W-1:0] jet_cfg1;
   wire [                  N_INST-1:0] ev_jet_overflow;
+  wire [        N_INST*TAU_CFG_W-1:0] tau_cfg0;
+  wire [        N_INST*TAU_CFG_W-1:0] tau_cfg1;
+  wire [                  N_INST-1:0] ev_tau_overflow;
 
   // Resets
   wire [                  N_INST-1:0] inst_rst_n;
@@ -164,7 +174,9 @@ module brm_top (
           .cnt_clear         (cnt_clear[inst]),
           .m_flagged_event   (inst_flagged[inst]),
           .m_jet_cfg0        (jet_cfg0[inst*JET_CFG_W+:JET_CFG_W]),
-          .m_jet_cfg1        (jet_cfg1[inst*JET_CFG_W+:JET_CFG_W])
+          .m_jet_cfg1        (jet_cfg1[inst*JET_CFG_W+:JET_CFG_W]),
+          .m_tau_cfg0        (tau_cfg0[inst*TAU_CFG_W+:TAU_CFG_W]),
+          .m_tau_cfg1        (tau_cfg1[inst*TAU_CFG_W+:TAU_CFG_W])
       );
     end
   endgenerate
@@ -188,7 +200,7 @@ module brm_top (
       .ev_order_error    (ev_order_error)
   );
 
-  // Jet lanes. They read the output ports, so substituted and cut-short events
+  // Object lanes. They read the output ports, so substituted and cut-short events
   // reach them as they leave, and they take rst_n unregistered, as the
   // collector does.
   genvar lane;
@@ -205,11 +217,18 @@ module brm_top (
           .s_cand_tuser     (m_axis_cand_tuser[STREAM_BASE*TUSER_W+:N_STREAMS*TUSER_W]),
           .s_jet_cfg0       (jet_cfg0[lane*JET_CFG_W+:JET_CFG_W]),
           .s_jet_cfg1       (jet_cfg1[lane*JET_CFG_W+:JET_CFG_W]),
+          .s_tau_cfg0       (tau_cfg0[lane*TAU_CFG_W+:TAU_CFG_W]),
+          .s_tau_cfg1       (tau_cfg1[lane*TAU_CFG_W+:TAU_CFG_W]),
           .m_axis_jet_tdata (m_axis_jet_tdata[lane*DATA_W+:DATA_W]),
           .m_axis_jet_tvalid(m_axis_jet_tvalid[lane]),
           .m_axis_jet_tlast (m_axis_jet_tlast[lane]),
           .m_axis_jet_tuser (m_axis_jet_tuser[lane*TUSER_W+:TUSER_W]),
-          .ev_jet_overflow  (ev_jet_overflow[lane])
+          .ev_jet_overflow  (ev_jet_overflow[lane]),
+          .m_axis_tau_tdata (m_axis_tau_tdata[lane*DATA_W+:DATA_W]),
+          .m_axis_tau_tvalid(m_axis_tau_tvalid[lane]),
+          .m_axis_tau_tlast (m_axis_tau_tlast[lane]),
+          .m_axis_tau_tuser (m_axis_tau_tuser[lane*TUSER_W+:TUSER_W]),
+          .ev_tau_overflow  (ev_tau_overflow[lane])
       );
     end
   endgenerate
@@ -247,7 +266,8 @@ module brm_top (
       .ev_subst       (ev_subst),
       .ev_order_error (ev_order_error),
       .ev_discard_cnt (ev_discard_cnt),
-      .ev_jet_overflow(ev_jet_overflow)
+      .ev_jet_overflow(ev_jet_overflow),
+      .ev_tau_overflow(ev_tau_overflow)
   );
 
 endmodule
