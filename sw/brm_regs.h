@@ -16,13 +16,14 @@
 #define BRM_ORDER_ERRORS        0x0020u
 #define BRM_DISCARDED           0x0024u
 #define BRM_JET_OVERFLOW(s)     (0x0028u + 4u * (uint32_t)(s))
+#define BRM_TAU_OVERFLOW(s)     (0x0040u + 4u * (uint32_t)(s))
 
 #define BRM_ID_VALUE            0x42524D31u
 
 /* COMMIT: write 1 to commit the shadow configuration, reads 1 while pending */
 #define BRM_COMMIT_GO           (1u << 0)
 
-/* SOFT_RESET and CNT_CLEAR: bit i is instance i. CNT_CLEAR_CHIP clears the chip counters, JET_OVERFLOW included. */
+/* SOFT_RESET and CNT_CLEAR: bit i is instance i. CNT_CLEAR_CHIP clears the chip counters, JET_OVERFLOW and TAU_OVERFLOW included. */
 #define BRM_INST_BIT(i)         (1u << (i))
 #define BRM_CNT_CLEAR_CHIP      (1u << 8)
 
@@ -83,6 +84,29 @@
 #define BRM_JET_CONE_MASK       0x0000FFFFu
 #define BRM_JET_SEED_DEFAULT    1280u
 #define BRM_JET_CONE_DEFAULT    8403u
+
+/* Tau builder seed threshold, squared signal and isolation cones, strip half-widths and relative isolation */
+#define BRM_TAU_SEED            0x0188u
+#define BRM_TAU_CONE            0x018Cu
+#define BRM_TAU_STRIP           0x0190u
+#define BRM_TAU_ISO_REL         0x0194u
+
+#define BRM_TAU_SEED_MASK       0x000FFFFFu
+#define BRM_TAU_SIGNAL_SHIFT    0
+#define BRM_TAU_SIGNAL_MASK     0x0000FFFFu
+#define BRM_TAU_ISO_SHIFT       16
+#define BRM_TAU_ISO_MASK        0xFFFF0000u
+#define BRM_TAU_STRIP_ETA_SHIFT 0
+#define BRM_TAU_STRIP_ETA_MASK  0x000000FFu
+#define BRM_TAU_STRIP_PHI_SHIFT 8
+#define BRM_TAU_STRIP_PHI_MASK  0x0000FF00u
+#define BRM_TAU_ISO_REL_MASK    0x000000FFu
+#define BRM_TAU_ISO_REL_ONE     256u
+
+#define BRM_TAU_SEED_DEFAULT    1280u
+#define BRM_TAU_CONE_DEFAULT    0x20D3020Du
+#define BRM_TAU_STRIP_DEFAULT   0x00001605u
+#define BRM_TAU_ISO_REL_DEFAULT 64u
 
 /* Instance registers, i = 0 to 5 */
 #define BRM_N_INST              6u

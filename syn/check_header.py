@@ -33,16 +33,21 @@ OBJECT_MACROS = """
     BRM_SPY_STATE_CAP_FILL BRM_SPY_STATE_PLAY_PREP BRM_SPY_STATE_PLAY_ARMED BRM_SPY_STATE_PLAYING
     BRM_SPY_STATE_CLEARING BRM_SPY_DONE BRM_SPY_ROWS BRM_SPY_WINDOW_ROWS BRM_SPY_ROW_WORDS
     BRM_SPY_WORD_TVALID BRM_SPY_WORD_TLAST BRM_JET_SEED BRM_JET_CONE BRM_JET_SEED_MASK
-    BRM_JET_CONE_MASK BRM_JET_SEED_DEFAULT BRM_JET_CONE_DEFAULT
+    BRM_JET_CONE_MASK BRM_JET_SEED_DEFAULT BRM_JET_CONE_DEFAULT BRM_TAU_SEED BRM_TAU_CONE
+    BRM_TAU_STRIP BRM_TAU_ISO_REL BRM_TAU_SEED_MASK BRM_TAU_SIGNAL_SHIFT BRM_TAU_SIGNAL_MASK
+    BRM_TAU_ISO_SHIFT BRM_TAU_ISO_MASK BRM_TAU_STRIP_ETA_SHIFT BRM_TAU_STRIP_ETA_MASK
+    BRM_TAU_STRIP_PHI_SHIFT BRM_TAU_STRIP_PHI_MASK BRM_TAU_ISO_REL_MASK BRM_TAU_ISO_REL_ONE
+    BRM_TAU_SEED_DEFAULT BRM_TAU_CONE_DEFAULT BRM_TAU_STRIP_DEFAULT BRM_TAU_ISO_REL_DEFAULT
 """.split()
 
 INSTANCE_REGISTERS = ["EVENTS", "FLAGGED", "OVERRUNS", "STATUS", "SPY_CTRL", "SPY_STATUS",
                       "SPY_RECORDED_ID", "SPY_PLAY_LEFT", "SPY_DISCARDED", "SPY_ADDR", "SPY_DATA"]
 CHIP_REGISTERS = ["ID", "COMMIT", "SOFT_RESET", "CNT_CLEAR", "IRQ_STATUS", "IRQ_MASK", "TM_ERRORS",
                   "SUBSTITUTED", "ORDER_ERRORS", "DISCARDED"]
-LANE_REGISTERS = ["JET_OVERFLOW"]
+LANE_REGISTERS = ["JET_OVERFLOW", "TAU_OVERFLOW"]
 CONFIG_REGISTERS = ["LINK_CONE", "MUON_CONE", "EP_WINDOW", "DZ_CUT", "PU_R0", "PU_RMIN",
-                    "PU_ALPHA0", "RES_THR", "PU_WEIGHT", "JET_SEED", "JET_CONE"]
+                    "PU_ALPHA0", "RES_THR", "PU_WEIGHT", "JET_SEED", "JET_CONE", "TAU_SEED",
+                    "TAU_CONE", "TAU_STRIP", "TAU_ISO_REL"]
 
 # Header names of the bits that the document describes in words
 IRQ_BITS = {"BRM_IRQ_TM_ERROR": "time-multiplex error", "BRM_IRQ_ORDER_ERROR": "order error",
@@ -61,12 +66,21 @@ CONFIG_MASKS = {"LINK_CONE": "BRM_CONE_MASK", "MUON_CONE": "BRM_CONE_MASK",
                 "DZ_CUT": "BRM_DZ_CUT_MASK", "PU_R0": "BRM_PU_DIST_MASK",
                 "PU_RMIN": "BRM_PU_DIST_MASK", "PU_ALPHA0": "BRM_PU_ALPHA0_MASK",
                 "RES_THR": "BRM_RES_THR_MASK", "PU_WEIGHT": "BRM_PU_WEIGHT_MASK",
-                "JET_SEED": "BRM_JET_SEED_MASK", "JET_CONE": "BRM_JET_CONE_MASK"}
+                "JET_SEED": "BRM_JET_SEED_MASK", "JET_CONE": "BRM_JET_CONE_MASK",
+                "TAU_SEED": "BRM_TAU_SEED_MASK", "TAU_ISO_REL": "BRM_TAU_ISO_REL_MASK"}
 CONFIG_DEFAULTS = {"LINK_CONE": "BRM_LINK_CONE_DEFAULT", "MUON_CONE": "BRM_MUON_CONE_DEFAULT",
                    "EP_WINDOW": "BRM_EP_WINDOW_DEFAULT", "DZ_CUT": "BRM_DZ_CUT_DEFAULT",
                    "PU_R0": "BRM_PU_R0_DEFAULT", "PU_RMIN": "BRM_PU_RMIN_DEFAULT",
                    "PU_ALPHA0": "BRM_PU_ALPHA0_DEFAULT", "RES_THR": "BRM_RES_THR_DEFAULT",
-                   "JET_SEED": "BRM_JET_SEED_DEFAULT", "JET_CONE": "BRM_JET_CONE_DEFAULT"}
+                   "JET_SEED": "BRM_JET_SEED_DEFAULT", "JET_CONE": "BRM_JET_CONE_DEFAULT",
+                   "TAU_SEED": "BRM_TAU_SEED_DEFAULT", "TAU_CONE": "BRM_TAU_CONE_DEFAULT",
+                   "TAU_STRIP": "BRM_TAU_STRIP_DEFAULT", "TAU_ISO_REL": "BRM_TAU_ISO_REL_DEFAULT"}
+
+# Registers of two named fields, each field with its header shift and mask and
+# its default in the RTL defines
+SPLIT_FIELDS = {"TAU_CONE": {"TAU_SIGNAL": "BRM_TAU_SIGNAL_DEFAULT", "TAU_ISO": "BRM_TAU_ISO_DEFAULT"},
+                "TAU_STRIP": {"TAU_STRIP_ETA": "BRM_TAU_STRIP_ETA_DEFAULT",
+                              "TAU_STRIP_PHI": "BRM_TAU_STRIP_PHI_DEFAULT"}}
 
 # Beat that the bench drives on every link, see dv/header/tb_header.sv
 def beat_low(link):
@@ -201,7 +215,7 @@ def macro_ranges(defines):
     ranges = {name: [] for name in OBJECT_MACROS}
     ranges.update({
         "BRM_INST_BIT": [inst], "BRM_IRQ_INST_FLAGGED": [inst], "BRM_INST_BASE": [inst],
-        "BRM_JET_OVERFLOW": [inst],
+        "BRM_JET_OVERFLOW": [inst], "BRM_TAU_OVERFLOW": [inst],
         "BRM_RES_THR": [thresholds], "BRM_RES_THR_DEFAULT": [thresholds],
         "BRM_DZ_CUT": [cuts], "BRM_DZ_CUT_DEFAULT": [cuts],
         "BRM_PU_ALPHA0": [bands], "BRM_PU_WEIGHT": [bands, weights],
@@ -475,7 +489,7 @@ def main():
             check.expect(CONFIG_MASKS[name], at(CONFIG_MASKS[name]), mask_of(high, low),
                          f"document ({name} field)")
         # Defaults
-        if name not in CONFIG_DEFAULTS:
+        if name not in CONFIG_DEFAULTS or name in SPLIT_FIELDS:
             continue
         key = CONFIG_DEFAULTS[name]
         if default == "from the weight function":
@@ -499,6 +513,25 @@ def main():
         check.expect(f"BRM_EP_{limit}_MASK", at(f"BRM_EP_{limit}_MASK"), mask_of(high, low), "document")
     one = re.search(r"(\d+) is 1\.0", config["PU_WEIGHT"][3])
     check.expect("BRM_PU_WEIGHT_ONE", at("BRM_PU_WEIGHT_ONE"), int(one.group(1)), "document")
+    one = re.search(r"(\d+) is 1\.0", config["TAU_ISO_REL"][3])
+    check.expect("BRM_TAU_ISO_REL_ONE", at("BRM_TAU_ISO_REL_ONE"), int(one.group(1)), "document")
+    for name, parts in SPLIT_FIELDS.items():
+        fields = {words: (int(high), int(low)) for high, low, words in
+                  re.findall(r"(\d+):(\d+) (TAU_\w+)", config[name][3])}
+        defaults = re.sub(r"\s*\([^)]*\)", "", config[name][4]).split(" and ")
+        if list(fields) != list(parts) or len(defaults) != len(parts):
+            check.fail(f"interface document: fields or defaults of {name} not understood")
+            continue
+        expected = 0
+        rtl_default = 0
+        for (field, (high, low)), default in zip(fields.items(), defaults):
+            check.expect(f"BRM_{field}_SHIFT", at(f"BRM_{field}_SHIFT"), low, "document")
+            check.expect(f"BRM_{field}_MASK", at(f"BRM_{field}_MASK"), mask_of(high, low), "document")
+            expected |= (int(default) << low) & mask_of(high, low)
+            rtl_default |= verilog_int(defines[parts[field]]) << low
+        check.expect(f"BRM_{name}_DEFAULT", at(f"BRM_{name}_DEFAULT"), expected, "document")
+        check.expect(f"BRM_{name}_DEFAULT", at(f"BRM_{name}_DEFAULT"), rtl_default,
+                     f"{' and '.join(parts.values())} of rtl/brm_defs.vh")
 
     # Configuration constants the RTL takes from its defines
     check.expect("BRM_PU_WEIGHT_ONE", at("BRM_PU_WEIGHT_ONE"), verilog_int(defines["BRM_PU_WT_ONE"]),
@@ -634,6 +667,10 @@ def main():
             writable.append((address, at(mask), f"{mask} at {names[address][0]}"))
     writable.append((at("BRM_EP_WINDOW"), at("BRM_EP_MIN_MASK") | at("BRM_EP_MAX_MASK"),
                      "BRM_EP_MIN_MASK and BRM_EP_MAX_MASK"))
+    writable.append((at("BRM_TAU_CONE"), at("BRM_TAU_SIGNAL_MASK") | at("BRM_TAU_ISO_MASK"),
+                     "BRM_TAU_SIGNAL_MASK and BRM_TAU_ISO_MASK"))
+    writable.append((at("BRM_TAU_STRIP"), at("BRM_TAU_STRIP_ETA_MASK") | at("BRM_TAU_STRIP_PHI_MASK"),
+                     "BRM_TAU_STRIP_ETA_MASK and BRM_TAU_STRIP_PHI_MASK"))
     writable.append((at("BRM_IRQ_MASK"), at("BRM_IRQ_ALL"), "BRM_IRQ_ALL in BRM_IRQ_MASK"))
     instance_bits = sum(at("BRM_INST_BIT", i) for i in range(n_inst))
     writable.append((at("BRM_SOFT_RESET"), instance_bits, "BRM_INST_BIT in BRM_SOFT_RESET"))
@@ -668,6 +705,7 @@ def main():
             strobes.append(("drop", (i, 3 * region + layout[kind]),
                             f"BRM_INST_TRUNC({i}, {region}, {kind})", None))
     strobes += [("jet_overflow", (s,), f"BRM_JET_OVERFLOW({s})", None) for s in range(n_inst)]
+    strobes += [("tau_overflow", (s,), f"BRM_TAU_OVERFLOW({s})", None) for s in range(n_inst)]
     for command, arguments, counter, irq in strobes:
         address = counter_address(counter, value)
         plan.do(command, *arguments)
@@ -678,7 +716,7 @@ def main():
             plan.read(irq_status, irq, bit)
             plan.write(irq_status, bit, irq)
             plan.read(irq_status, irq, 0)
-    plan.read(irq_status, "BRM_JET_OVERFLOW sets no IRQ_STATUS bit", 0)
+    plan.read(irq_status, "BRM_JET_OVERFLOW and BRM_TAU_OVERFLOW set no IRQ_STATUS bit", 0)
 
     # RTL: commit and the instance status bits
     plan.do("reset")
@@ -713,6 +751,7 @@ def main():
     plan.do("tm_error")
     for s in range(n_inst):
         plan.do("jet_overflow", s)
+        plan.do("tau_overflow", s)
     for i in range(n_inst):
         plan.write(at("BRM_CNT_CLEAR"), at("BRM_INST_BIT", i), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR")
         plan.do("wait", 4)
@@ -720,11 +759,13 @@ def main():
             plan.read(at("BRM_INST_EVENTS", j), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", int(j > i))
         plan.read(at("BRM_TM_ERRORS"), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", 1)
         plan.read(at("BRM_JET_OVERFLOW", i), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", 1)
+        plan.read(at("BRM_TAU_OVERFLOW", i), f"BRM_INST_BIT({i}) in BRM_CNT_CLEAR", 1)
     plan.write(at("BRM_CNT_CLEAR"), at("BRM_CNT_CLEAR_CHIP"), "BRM_CNT_CLEAR_CHIP")
     plan.do("wait", 4)
     plan.read(at("BRM_TM_ERRORS"), "BRM_CNT_CLEAR_CHIP", 0)
     for s in range(n_inst):
         plan.read(at("BRM_JET_OVERFLOW", s), f"BRM_CNT_CLEAR_CHIP on BRM_JET_OVERFLOW({s})", 0)
+        plan.read(at("BRM_TAU_OVERFLOW", s), f"BRM_CNT_CLEAR_CHIP on BRM_TAU_OVERFLOW({s})", 0)
 
     # RTL: spy commands, states and row layout
     plan.do("reset")

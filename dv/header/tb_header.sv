@@ -54,6 +54,7 @@ module tb_header;
   logic                      order_error = 1'b0;
   logic [               6:0] discard_cnt = '0;
   logic [        N_INST-1:0] jet_overflow = '0;
+  logic [        N_INST-1:0] tau_overflow = '0;
   logic [        N_INST-1:0] flagged = '0;
   logic [        N_INST-1:0] event_start = '0;
   logic [        N_INST-1:0] overrun = '0;
@@ -112,7 +113,8 @@ module tb_header;
       .ev_subst       (subst),
       .ev_order_error (order_error),
       .ev_discard_cnt (discard_cnt),
-      .ev_jet_overflow(jet_overflow)
+      .ev_jet_overflow(jet_overflow),
+      .ev_tau_overflow(tau_overflow)
   );
 
   // Instance registers and spy, with the reset copies and bus split of brm_instance
@@ -201,6 +203,8 @@ module tb_header;
         .cfg_bank1      (bank1),
         .cfg_jet0       (),
         .cfg_jet1       (),
+        .cfg_tau0       (),
+        .cfg_tau1       (),
         .ev_event       (event_start[i]),
         .ev_flagged     (flagged[i]),
         .ev_overrun     (overrun[i]),
@@ -248,6 +252,7 @@ module tb_header;
     order_error  = 1'b0;
     discard_cnt  = '0;
     jet_overflow = '0;
+    tau_overflow = '0;
     flagged      = '0;
     event_start  = '0;
     overrun      = '0;
@@ -319,6 +324,7 @@ module tb_header;
         "order_error": order_error = 1'b1;
         "discard": discard_cnt = 7'd1;
         "jet_overflow": jet_overflow[first] = 1'b1;
+        "tau_overflow": tau_overflow[first] = 1'b1;
         "flagged": flagged[first] = 1'b1;
         "event": event_start[first] = 1'b1;
         "overrun": overrun[first] = 1'b1;

@@ -59,6 +59,27 @@ module tb_csr;
   localparam real WT_MEDIAN = 5.9;
   localparam real WT_RMS[3] = '{4.0, 4.5, 4.1};
 
+  // Tau registers, with their field masks and reset values
+  localparam logic [15:0] A_TAU_OVERFLOW = 16'h0040;
+  localparam logic [15:0] A_TAU_SEED = 16'h0188;
+  localparam logic [15:0] A_TAU_CONE = 16'h018C;
+  localparam logic [15:0] A_TAU_STRIP = 16'h0190;
+  localparam logic [15:0] A_TAU_ISO_REL = 16'h0194;
+  localparam int N_TAU_REGS = 4;
+  localparam int TAU_CFG_W = `BRM_TAU_CFG_W;
+  localparam logic [31:0] TAU_MASK[N_TAU_REGS] = '{
+      32'h000F_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h0000_00FF
+  };
+  localparam logic [31:0] TAU_DEFAULT[N_TAU_REGS] = '{
+      32'd1280,
+      {16'd8403, 16'd525},
+      {16'd0, 8'd22, 8'd5},
+      32'd64
+  };
+
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -94,6 +115,7 @@ module tb_csr;
   logic                              ev_order_error;
   logic [                       6:0] ev_discard_cnt;
   logic [                N_INST-1:0] ev_jet_overflow;
+  logic [                N_INST-1:0] ev_tau_overflow;
   logic [                N_INST-1:0] ev_event;
   logic [                N_INST-1:0] ev_overrun;
   wire  [                N_INST-1:0] epoch;
@@ -101,6 +123,8 @@ module tb_csr;
   wire  [                 CFG_W-1:0] bank1                       [N_INST];
   wire  [             JET_CFG_W-1:0] jet0                        [N_INST];
   wire  [             JET_CFG_W-1:0] jet1                        [N_INST];
+  wire  [             TAU_CFG_W-1:0] tau0                        [N_INST];
+  wire  [             TAU_CFG_W-1:0] tau1                        [N_INST];
   wire  [N_DROP_CNT*`BRM_LATE_W-1:0] no_late_drops = '0;
   logic [                N_INST-1:0] inst_rst_n_reg;
   wire  [             N_INST*32-1:0] bus_rdata;
@@ -139,7 +163,8 @@ module tb_csr;
       .ev_subst       (ev_subst),
       .ev_order_error (ev_order_error),
       .ev_discard_cnt (ev_discard_cnt),
-      .ev_jet_overflow(ev_jet_overflow)
+      .ev_jet_overflow(ev_jet_overflow),
+      .ev_tau_overflow(ev_tau_overflow)
   );
 
   // Instance resets as the chip top builds them
@@ -195,6 +220,8 @@ module tb_csr;
         .cfg_bank1      (bank1[i]),
         .cfg_jet0       (jet0[i]),
         .cfg_jet1       (jet1[i]),
+        .cfg_tau0       (tau0[i]),
+        .cfg_tau1       (tau1[i]),
         .ev_event       (ev_event[i]),
         .ev_flagged     (ev_inst_flagged[i]),
         .ev_overrun     (ev_overrun[i]),
@@ -229,6 +256,12 @@ module tb_csr;
   longint              cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Tau model
+  longint        model_tau    [    N_INST];
+  logic   [31:0] tau_shadow   [N_TAU_REGS];
+  logic   [31:0] tau_committed[N_TAU_REGS];
+  logic   [31:0] tau_active   [    N_INST] [N_TAU_REGS];
 
   // The configuration helpers are kept out of line, because the tasks that call
   // them are inlined at every call site and the bank image is 1992 bits wide.
@@ -355,6 +388,25 @@ module tb_csr;
     return {cone[JET_CONE_BITS-1:0], seed[SEED_BITS-1:0]};
   endfunction
 
+  // Tau registers: index of the register at a byte address, -1 if none
+  function automatic int tau_index(logic [15:0] a);
+    case (a)
+      A_TAU_SEED: return 0;
+      A_TAU_CONE: return 1;
+      A_TAU_STRIP: return 2;
+      A_TAU_ISO_REL: return 3;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Exported tau configuration, {TAU_ISO_REL, TAU_STRIP_PHI, TAU_STRIP_ETA,
+  // TAU_ISO, TAU_SIGNAL, TAU_SEED}
+  function automatic logic [TAU_CFG_W-1:0] tau_word(logic [31:0] regs[N_TAU_REGS]);
+    return {
+      regs[3][7:0], regs[2][15:8], regs[2][7:0], regs[1][31:16], regs[1][15:0], regs[0][19:0]
+    };
+  endfunction
+
   function automatic logic [31:0] config_read(logic [15:0] a);
     return field_of(shadow_bank, a);
   endfunction
@@ -379,6 +431,7 @@ module tb_csr;
 
   task automatic model_apb_reset();
     shadow_bank  = default_bank;
+    tau_shadow   = TAU_DEFAULT;
     model_commit = 1'b0;
     model_soft   = '0;
     model_status = '0;
@@ -389,6 +442,7 @@ module tb_csr;
     model_soft = '0;
     foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
     foreach (model_jet[i]) model_jet[i] = 0;
+    foreach (model_tau[i]) model_tau[i] = 0;
     for (int i = 0; i < N_INST; i++) begin
       model_events[i]   = 0;
       model_flagged[i]  = 0;
@@ -417,7 +471,7 @@ module tb_csr;
     int   lsb;
     err  = 1'b0;
     data = 32'd0;
-    if (page == 0 && group == 0 && aligned && word <= 9 + N_INST) begin
+    if (page == 0 && group == 0 && aligned && word <= 15 + N_INST) begin
       if (!rst_n && (word == 2 || word == 3 || word >= 6)) err = 1'b1;
       else
         case (word)
@@ -428,10 +482,13 @@ module tb_csr;
           5: data = {20'd0, model_mask};
           6, 7, 8, 9: data = 32'(model_chip_counts[word-6]);
           10, 11, 12, 13, 14, 15: data = 32'(model_jet[word-10]);
+          16, 17, 18, 19, 20, 21: data = 32'(model_tau[word-16]);
           default: data = 32'd0;
         endcase
     end else if (cfg_field(a, lsb) != 0) begin
       data = config_read(a);
+    end else if (tau_index(a) >= 0) begin
+      data = tau_shadow[tau_index(a)];
     end else if (page >= 1 && page <= N_INST && aligned &&
                  ((group == 8 && word < 4) || (group == 9 && word < 63) ||
                   (group == 10 && word < N_DROP_CNT) || (group == 12 && word < 7))) begin
@@ -452,7 +509,11 @@ module tb_csr;
     int word = a[7:2];
     if (a[15:8] == 8'h00) begin
       case (word)
-        1: if (s[0] && d[0]) model_commit = 1'b1;
+        1:
+        if (s[0] && d[0]) begin
+          model_commit  = 1'b1;
+          tau_committed = tau_shadow;
+        end
         2:
         if (s[0]) begin
           model_soft = d[5:0];
@@ -468,12 +529,15 @@ module tb_csr;
           if (s[1] && d[8]) begin
             foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
             foreach (model_jet[i]) model_jet[i] = 0;
+            foreach (model_tau[i]) model_tau[i] = 0;
           end
         end
         4: model_status = model_status & ~merge(32'd0, d, s, 32'hF3F);
         5: model_mask = merge({20'd0, model_mask}, d, s, 32'hF3F);
         default: ;
       endcase
+    end else if (tau_index(a) >= 0) begin
+      tau_shadow[tau_index(a)] = merge(tau_shadow[tau_index(a)], d, s, TAU_MASK[tau_index(a)]);
     end else begin
       config_write(a, d, s);
     end
@@ -620,7 +684,8 @@ module tb_csr;
   // One-cycle event pulses on the chip and instance inputs
   task automatic pulse(logic [N_INST-1:0] events, logic [N_INST-1:0] flagged,
                        logic [N_INST-1:0] overrun, logic tm, logic subst, logic order,
-                       logic [6:0] discard, logic [N_INST-1:0] jet = '0);
+                       logic [6:0] discard, logic [N_INST-1:0] jet = '0,
+                       logic [N_INST-1:0] tau = '0);
     ev_event = events;
     ev_inst_flagged = flagged;
     ev_overrun = overrun;
@@ -629,10 +694,12 @@ module tb_csr;
     ev_order_error = order;
     ev_discard_cnt = discard;
     ev_jet_overflow = jet;
+    ev_tau_overflow = tau;
     @(negedge clk);
     {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
     ev_discard_cnt = '0;
     ev_jet_overflow = '0;
+    ev_tau_overflow = '0;
     if (presetn) begin
       model_status[N_INST-1:0] |= flagged;
       if (tm) model_status[8] = 1'b1;
@@ -645,6 +712,7 @@ module tb_csr;
       model_chip_counts[2] = sat_add(model_chip_counts[2], order);
       model_chip_counts[3] = sat_add(model_chip_counts[3], discard);
       for (int s = 0; s < N_INST; s++) model_jet[s] = sat_add(model_jet[s], jet[s]);
+      for (int s = 0; s < N_INST; s++) model_tau[s] = sat_add(model_tau[s], tau[s]);
       for (int i = 0; i < N_INST; i++)
       if (!model_soft[i]) begin
         model_events[i]   = sat_add(model_events[i], events[i]);
@@ -658,7 +726,7 @@ module tb_csr;
     repeat (n)
       pulse(6'($urandom), 6'($urandom % 3 == 0 ? $urandom : 0), 6'($urandom), $urandom % 5 == 0,
             $urandom % 7 == 0, $urandom % 9 == 0, 7'($urandom % 4 == 0 ? $urandom : 0),
-            6'($urandom % 3 == 0 ? $urandom : 0));
+            6'($urandom % 3 == 0 ? $urandom : 0), 6'($urandom % 3 == 0 ? $urandom : 0));
   endtask
 
   task automatic idle(int n);
@@ -683,6 +751,7 @@ module tb_csr;
     for (int i = 0; i < N_INST; i++) begin
       model_epoch[i]  = !model_epoch[i];
       model_active[i] = committed;
+      tau_active[i]   = tau_committed;
     end
     check_active();
   endtask
@@ -716,11 +785,21 @@ module tb_csr;
             jet_expect,
             epoch[i] ? jet1[i] : jet0[i]
         );
+      if ((epoch[i] ? tau1[i] : tau0[i]) !== tau_word(tau_active[i]))
+        $fatal(
+            1,
+            "instance %0d tau config: expected %h, observed %h",
+            i,
+            tau_word(
+                tau_active[i]
+            ),
+            epoch[i] ? tau1[i] : tau0[i]
+        );
     end
   endtask
 
   task automatic read_everything();
-    for (int w = 0; w <= 9 + N_INST; w++) rd(16'(4 * w));
+    for (int w = 0; w <= 15 + N_INST; w++) rd(16'(4 * w));
     for (int w = 0; w < 192; w++) rd(16'h0100 + 16'(4 * w));
     for (int i = 0; i < N_INST; i++)
       for (int w = 0; w < 4; w++) rd(inst_addr(i, 12'h800 + 12'(4 * w)));
@@ -754,12 +833,14 @@ module tb_csr;
     {ev_event, ev_inst_flagged, ev_overrun, ev_tm_error, ev_subst, ev_order_error} = '0;
     ev_discard_cnt = '0;
     ev_jet_overflow = '0;
+    ev_tau_overflow = '0;
     default_bank = make_default_bank();
     model_apb_reset();
     model_datapath_reset();
     model_waiting = '0;
     model_epoch   = '0;
     for (int i = 0; i < N_INST; i++) model_active[i] = shadow_vec();
+    for (int i = 0; i < N_INST; i++) tau_active[i] = TAU_DEFAULT;
 
     // Both resets, then a transfer whose setup is the first cycle after
     rst_n   = 1'b0;
@@ -845,6 +926,77 @@ module tb_csr;
     jet_read_timing(5);
     jet_clear_timing();
 
+    // Tau registers: field masks and byte strobes, then both active banks
+    for (int r = 0; r < N_TAU_REGS; r++) begin
+      logic [15:0] a;
+      a = A_TAU_SEED + 16'(4 * r);
+      rd(a);
+      wr(a, 32'hFFFF_FFFF);
+      rd(a);
+      wr(a, 32'h0000_0000);
+      rd(a);
+      wr(a, 32'hA5C3_5A3C, 4'h5);
+      rd(a);
+      wr(a, 32'h1234_5678, 4'hA);
+      rd(a);
+    end
+    commit_all();
+    wr(A_TAU_SEED, 32'h000A_BCDE);
+    wr(A_TAU_CONE, 32'h1357_9BDF);
+    wr(A_TAU_STRIP, 32'h0000_8001);
+    wr(A_TAU_ISO_REL, 32'h0000_00C8);
+    commit_all();
+    for (int r = 0; r < N_TAU_REGS; r++)
+    wr(A_TAU_SEED + 16'(4 * r), TAU_DEFAULT[r] ^ 32'h0000_0101);
+    commit_all();
+    committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    model_commit = 1'b1;
+    t_start = cycle;
+    wr(A_TAU_CONE, 32'h0BAD_F00D);
+    if (cycle - t_start < DRAIN / 2)
+      $fatal(1, "tau write not held by COMMIT (%0d cycles)", cycle - t_start);
+    model_commit = 1'b0;
+    model_status[IRQ_COMMIT] = 1'b1;
+    commits++;
+    for (int i = 0; i < N_INST; i++) begin
+      model_epoch[i]  = !model_epoch[i];
+      model_active[i] = committed;
+      tau_active[i]   = tau_committed;
+    end
+    check_active();
+    rd(A_TAU_CONE);
+    commit_all();
+
+    // Tau overflow counters count without an interrupt and ignore writes
+    wr(A_IRQ_STATUS, 32'h0000_0FFF);
+    for (int s = 0; s < N_INST; s++) begin
+      repeat (2 * s + 1) pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h00, 6'(1 << s));
+    end
+    pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h15, 6'h3F);
+    for (int s = 0; s < N_INST; s++) begin
+      rd(A_TAU_OVERFLOW + 16'(4 * s));
+      wr(A_TAU_OVERFLOW + 16'(4 * s), 32'hFFFF_FFFF);
+      rd(A_JET_OVERFLOW + 16'(4 * s));
+    end
+    rd(A_IRQ_STATUS);
+    if (irq !== 1'b0) $fatal(1, "tau overflow raised irq");
+    tau_read_timing(1);
+    tau_read_timing(4);
+    tau_clear_timing();
+
+    // Instance counter clears leave the tau counters, rst_n clears them
+    pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h00, 6'h2A);
+    wr(A_CNT_CLEAR, 32'h0000_003F, 4'h1);
+    for (int s = 0; s < N_INST; s++) rd(A_TAU_OVERFLOW + 16'(4 * s));
+    rst_n = 1'b0;
+    idle(2);
+    model_datapath_reset();
+    rd(A_TAU_OVERFLOW + 16'd4);
+    rst_n = 1'b1;
+    for (int s = 0; s < N_INST; s++) rd(A_TAU_OVERFLOW + 16'(4 * s));
+    idle(1);
+
     // Soft reset of one instance, which refuses while the others answer
     wr(A_SOFT_RESET, 32'h0000_0004);
     random_pulses(10);
@@ -908,6 +1060,7 @@ module tb_csr;
     for (int i = 0; i < N_INST; i++) begin
       model_epoch[i]  = !model_epoch[i];
       model_active[i] = committed;
+      tau_active[i]   = tau_committed;
     end
     check_active();
     rd(A_RES_THR + 16'd8);
@@ -1067,6 +1220,19 @@ module tb_csr;
     rd(inst_addr(0, L_EVENTS));
     rd(A_CNT_CLEAR);
 
+    // Tau overflow saturation and clear
+`ifndef BRM_GATE
+    u_csr.g_tau_overflow[2].u_count.count_reg = 32'hFFFF_FFFE;
+    model_tau[2] = 64'hFFFF_FFFE;
+    repeat (3) pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h00, 6'h04);
+    rd(A_TAU_OVERFLOW + 16'd8);
+    if (model_tau[2] != COUNT_MAX) $fatal(1, "tau counter model did not saturate");
+    wr(A_CNT_CLEAR, 32'h0000_0100, 4'h1);
+    rd(A_TAU_OVERFLOW + 16'd8);
+    wr(A_CNT_CLEAR, 32'h0000_0100, 4'h2);
+    rd(A_TAU_OVERFLOW + 16'd8);
+`endif
+
     // Random mix
     $display("random from cycle %0d", cycle);
     for (int n = 0; n < 3000; n++) begin
@@ -1179,8 +1345,76 @@ module tb_csr;
     transfers++;
     foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
     foreach (model_jet[i]) model_jet[i] = 0;
+    foreach (model_tau[i]) model_tau[i] = 0;
     model_jet[1] = 1;
     for (int s = 0; s < N_INST; s++) rd(A_JET_OVERFLOW + 16'(4 * s));
+  endtask
+
+  // Tau overflow counters, with the read and clear timing of the jet ones
+  task automatic tau_read_timing(int lane);
+    logic   [15:0] a = A_TAU_OVERFLOW + 16'(4 * lane);
+    longint        old_count = model_tau[lane];
+    longint        seen = sat_add(old_count, 1);
+    int            waits = 0;
+    psel                  = 1'b1;
+    penable               = 1'b0;
+    paddr                 = a;
+    pwrite                = 1'b0;
+    pstrb                 = 4'h0;
+    ev_tau_overflow[lane] = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    ev_tau_overflow[lane] = 1'b0;
+    while (!pready) begin
+      @(negedge clk);
+      if (++waits > 2000) $fatal(1, "TAU_OVERFLOW read never completed");
+    end
+    if (pslverr || prdata !== 32'(seen))
+      $fatal(
+          1,
+          "TAU_OVERFLOW %0d: expected %0d with a pulse in the setup cycle, read %0d err %0d",
+          lane,
+          seen,
+          prdata,
+          pslverr
+      );
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    transfers++;
+    model_tau[lane] = sat_add(old_count, 2);
+    rd(a);
+  endtask
+
+  task automatic tau_clear_timing();
+    pulse('0, '0, '0, 1'b0, 1'b0, 1'b0, 7'd0, 6'h00, 6'h3F);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = A_CNT_CLEAR;
+    pwrite  = 1'b1;
+    pwdata  = 32'h0000_0100;
+    pstrb   = 4'h2;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    if (!pready || pslverr) $fatal(1, "CNT_CLEAR did not complete in one wait state");
+    ev_tau_overflow = 6'b000100;
+    @(negedge clk);
+    psel            = 1'b0;
+    penable         = 1'b0;
+    ev_tau_overflow = 6'b100000;
+    @(negedge clk);
+    ev_tau_overflow = '0;
+    transfers++;
+    foreach (model_chip_counts[i]) model_chip_counts[i] = 0;
+    foreach (model_jet[i]) model_jet[i] = 0;
+    foreach (model_tau[i]) model_tau[i] = 0;
+    model_tau[5] = 1;
+    for (int s = 0; s < N_INST; s++) begin
+      rd(A_TAU_OVERFLOW + 16'(4 * s));
+      rd(A_JET_OVERFLOW + 16'(4 * s));
+    end
   endtask
 
   task automatic model_datapath_reset_inst(int i);
@@ -1201,13 +1435,13 @@ module tb_csr;
   endfunction
 
   logic [15:0] unmapped[] = '{
-      16'h0040,
+      16'h0058,
       16'h00FC,
       16'h0002,
       16'h0101,
       16'h010C,
       16'h013C,
-      16'h0188,
+      16'h0198,
       16'h01FC,
       16'h0119,
       16'h0128,

@@ -38,6 +38,24 @@ module tb_inst_regs;
   localparam real WT_MEDIAN = 5.9;
   localparam real WT_RMS[3] = '{4.0, 4.5, 4.1};
 
+  // Tau registers TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL, with their
+  // field masks and reset values
+  localparam logic [11:0] A_TAU_SEED = 12'h188;
+  localparam int N_TAU_REGS = 4;
+  localparam int TAU_CFG_W = `BRM_TAU_CFG_W;
+  localparam logic [31:0] TAU_MASK[N_TAU_REGS] = '{
+      32'h000F_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h0000_00FF
+  };
+  localparam logic [31:0] TAU_DEFAULT[N_TAU_REGS] = '{
+      32'd1280,
+      {16'd8403, 16'd525},
+      {16'd0, 8'd22, 8'd5},
+      32'd64
+  };
+
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -60,6 +78,8 @@ module tb_inst_regs;
   wire  [            CFG_W-1:0] bank1;
   wire  [        JET_CFG_W-1:0] jet0;
   wire  [        JET_CFG_W-1:0] jet1;
+  wire  [        TAU_CFG_W-1:0] tau0;
+  wire  [        TAU_CFG_W-1:0] tau1;
   logic                         ev_event;
   logic                         ev_flagged;
   logic                         ev_overrun;
@@ -91,6 +111,8 @@ module tb_inst_regs;
       .cfg_bank1      (bank1),
       .cfg_jet0       (jet0),
       .cfg_jet1       (jet1),
+      .cfg_tau0       (tau0),
+      .cfg_tau1       (tau1),
       .ev_event       (ev_event),
       .ev_flagged     (ev_flagged),
       .ev_overrun     (ev_overrun),
@@ -122,6 +144,23 @@ module tb_inst_regs;
   int                 copies;
   longint             last_copy;
   longint             copy_gap;
+
+  // Tau model
+  logic   [     31:0] tau_shadow     [N_TAU_REGS];
+  logic   [     31:0] tau_bank       [         2] [N_TAU_REGS];
+
+  function automatic int tau_index(logic [11:0] a);
+    for (int r = 0; r < N_TAU_REGS; r++) if (a == A_TAU_SEED + 12'(4 * r)) return r;
+    return -1;
+  endfunction
+
+  // Exported tau configuration, {TAU_ISO_REL, TAU_STRIP_PHI, TAU_STRIP_ETA,
+  // TAU_ISO, TAU_SIGNAL, TAU_SEED}
+  function automatic logic [TAU_CFG_W-1:0] tau_word(logic [31:0] regs[N_TAU_REGS]);
+    return {
+      regs[3][7:0], regs[2][15:8], regs[2][7:0], regs[1][31:16], regs[1][15:0], regs[0][19:0]
+    };
+  endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data, logic [3:0] strb,
                                         int bits);
@@ -253,6 +292,7 @@ module tb_inst_regs;
 
   task automatic shadow_defaults();
     shadow_bank = default_bank;
+    tau_shadow  = TAU_DEFAULT;
   endtask
 
   // Jet configuration word of a bank, {JET_CONE, JET_SEED}
@@ -264,6 +304,7 @@ module tb_inst_regs;
   endfunction
 
   function automatic logic [31:0] config_read(logic [11:0] a);
+    if (tau_index(a) >= 0) return tau_shadow[tau_index(a)];
     return field_of(shadow_bank, a);
   endfunction
 
@@ -272,6 +313,8 @@ module tb_inst_regs;
     int width = cfg_field(a, lsb);
     if (width != 0)
       shadow_bank = with_field(shadow_bank, a, merge(field_of(shadow_bank, a), d, s, width));
+    if (tau_index(a) >= 0)
+      tau_shadow[tau_index(a)] = merge(tau_shadow[tau_index(a)], d, s, 32) & TAU_MASK[tau_index(a)];
   endtask
 
   // Any word of the configuration space 0x100 to 0x3FC, mapped or not
@@ -326,6 +369,12 @@ module tb_inst_regs;
     end else if (copy) begin
       model_bank[!model_epoch] = shadow_before;
       model_epoch = !model_epoch;
+    end
+    if (!rst_n && !presetn) begin
+      tau_bank[0] = TAU_DEFAULT;
+      tau_bank[1] = TAU_DEFAULT;
+    end else if (copy) begin
+      tau_bank[model_epoch] = tau_shadow;
     end
     if (copy) begin
       copies++;
@@ -411,6 +460,20 @@ module tb_inst_regs;
             jet_expect[1],
             jet0,
             jet1
+        );
+      if (tau0 !== tau_word(tau_bank[0]) || tau1 !== tau_word(tau_bank[1]))
+        $fatal(
+            1,
+            "cycle %0d tau config: expected %h %h, observed %h %h",
+            cycle,
+            tau_word(
+                tau_bank[0]
+            ),
+            tau_word(
+                tau_bank[1]
+            ),
+            tau0,
+            tau1
         );
     end
     if (commit_ack !== (model_ack && commit_req))
@@ -504,6 +567,7 @@ module tb_inst_regs;
   longint wait_cycles;
   longint first_copy;
   logic [CFG_W-1:0] bank_saved;
+  logic [TAU_CFG_W-1:0] tau_saved;
 
   initial begin
     void'($urandom(32'd4242));
@@ -696,6 +760,48 @@ module tb_inst_regs;
     commit_and_wait(wait_cycles);
     if ((epoch ? jet1 : jet0) !== {16'd900, 20'd300} || (epoch ? jet0 : jet1) !== {16'h56FF, 20'hB_FFEF})
       $fatal(1, "jet words after the second commit: %h %h", jet0, jet1);
+
+    // Tau registers: field widths, byte strobes and the exported layout, then
+    // a commit into the other bank while the active one keeps its tau word
+    for (int r = 0; r < N_TAU_REGS; r++) begin
+      write_word(A_TAU_SEED + 12'(4 * r), 32'hFFFF_FFFF, 4'hF);
+      read_word(A_TAU_SEED + 12'(4 * r));
+      if (reg_rdata !== TAU_MASK[r])
+        $fatal(1, "tau register %0d reads %h after all ones", r, reg_rdata);
+      write_word(A_TAU_SEED + 12'(4 * r), 32'h0000_0000, 4'hF);
+    end
+    write_word(12'h188, 32'h000A_BCDE, 4'hF);
+    write_word(12'h18C, 32'h1357_9BDF, 4'hF);
+    write_word(12'h190, 32'h0000_8001, 4'hF);
+    write_word(12'h194, 32'h0000_00C8, 4'hF);
+    write_word(12'h188, 32'h0012_3456, 4'h2);
+    write_word(12'h18C, 32'hAAAA_5555, 4'h9);
+    write_word(12'h190, 32'h0000_7F00, 4'h2);
+    write_word(12'h194, 32'h0000_1234, 4'h2);
+    read_word(12'h188);
+    if (reg_rdata !== 32'h000A_34DE) $fatal(1, "TAU_SEED byte strobes: read %h", reg_rdata);
+    read_word(12'h18C);
+    if (reg_rdata !== 32'hAA57_9B55) $fatal(1, "TAU_CONE byte strobes: read %h", reg_rdata);
+    read_word(12'h190);
+    if (reg_rdata !== 32'h0000_7F01) $fatal(1, "TAU_STRIP byte strobes: read %h", reg_rdata);
+    read_word(12'h194);
+    if (reg_rdata !== 32'h0000_00C8) $fatal(1, "TAU_ISO_REL byte strobes: read %h", reg_rdata);
+    bank_saved = epoch ? bank1 : bank0;
+    tau_saved  = epoch ? tau1 : tau0;
+    idle(DRAIN);
+    commit_and_wait(wait_cycles);
+    if ((epoch ? tau1 : tau0) !== {8'hC8, 8'h7F, 8'h01, 16'hAA57, 16'h9B55, 20'hA_34DE})
+      $fatal(1, "tau word of the new bank: %h", epoch ? tau1 : tau0);
+    if ((epoch ? tau0 : tau1) !== tau_saved)
+      $fatal(1, "tau word of the old bank changed to %h", epoch ? tau0 : tau1);
+    if ((epoch ? bank1 : bank0) !== bank_saved)
+      $fatal(1, "tau registers changed the datapath bank");
+    for (int r = 0; r < N_TAU_REGS; r++) write_word(A_TAU_SEED + 12'(4 * r), TAU_DEFAULT[r], 4'hF);
+    idle(DRAIN);
+    commit_and_wait(wait_cycles);
+    if ((epoch ? tau1 : tau0) !== {8'd64, 8'd22, 8'd5, 16'd8403, 16'd525, 20'd1280} ||
+        (epoch ? tau0 : tau1) !== {8'hC8, 8'h7F, 8'h01, 16'hAA57, 16'h9B55, 20'hA_34DE})
+      $fatal(1, "tau words after the second commit: %h %h", tau0, tau1);
 
     // Random traffic with resets and commits
     for (int i = 0; i < 40000; i++) begin
