@@ -1,13 +1,16 @@
 `default_nettype none
 `include "brm_defs.vh"
 
-// Bound checker for brm_object_lane: the tau units read a frozen bank
+// Bound checker for brm_object_lane: the tau units read a frozen bank. The
+// tau cone steps while its busy flag is set, and its region heads feed only
+// those steps.
 module brm_object_lane_chk (
     input wire       clk,
     input wire       rst_n,
     input wire [7:0] bank_state,
     input wire [1:0] bank_shift,
     input wire       cone_start,
+    input wire       tau_busy,
     input wire       mask_valid,
     input wire       tau_done
 );
@@ -32,8 +35,8 @@ module brm_object_lane_chk (
   wire        bank = cone_start ? start_bank : bank_reg;
   wire        window = cone_start || open_reg;
   wire        moved = !cone_start && moved_reg;
-  wire [3:0]  state = bank ? bank_state[STATE_W+:STATE_W] : bank_state[0+:STATE_W];
-  wire [3:0]  other_state = bank ? bank_state[0+:STATE_W] : bank_state[STATE_W+:STATE_W];
+  wire  [3:0] state = bank ? bank_state[STATE_W+:STATE_W] : bank_state[0+:STATE_W];
+  wire  [3:0] other_state = bank ? bank_state[0+:STATE_W] : bank_state[STATE_W+:STATE_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -58,7 +61,7 @@ module brm_object_lane_chk (
   // Cone start
   a_start_one_cone_bank :
   assert property (disable iff (!rst_n) cone_start |->
-                   $onehot({bank_state[CONE], bank_state[STATE_W+CONE]}));
+                   bank_state[CONE] != bank_state[STATE_W+CONE]);
 
   a_start_outside_window :
   assert property (disable iff (!rst_n) cone_start |-> !open_reg);
@@ -69,6 +72,9 @@ module brm_object_lane_chk (
 
   a_window_frozen :
   assert property (disable iff (!rst_n) window |-> !moved);
+
+  a_busy_in_window :
+  assert property (disable iff (!rst_n) tau_busy |-> open_reg && state[CONE] && !moved);
 
   a_mask_in_window :
   assert property (disable iff (!rst_n) mask_valid |-> window && state[CONE] && !moved);
@@ -91,6 +97,7 @@ bind brm_object_lane brm_object_lane_chk u_object_lane_chk (
     .bank_state(u_capture.bank_state),
     .bank_shift({u_capture.g_bank[1].shift, u_capture.g_bank[0].shift}),
     .cone_start(cone_start),
+    .tau_busy(u_tau_cone.busy_reg),
     .mask_valid(mask_valid),
     .tau_done(tau_done)
 );

@@ -124,7 +124,8 @@ module tb_xstart_chip_units;
       .ev_subst       (subst),
       .ev_order_error (order_error),
       .ev_discard_cnt (discard_cnt),
-      .ev_jet_overflow('0)
+      .ev_jet_overflow('0),
+      .ev_tau_overflow('0)
   );
 
   // Control outputs: every TVALID, TLAST and TREADY, the TUSER flags
