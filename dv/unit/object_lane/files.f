@@ -1,10 +1,12 @@
 -Irtl
 -Idv/checkers
+--unroll-count 8
 -f rtl/brm_object.f
 dv/checkers/brm_object_capture_chk.sv
 dv/checkers/brm_jet_cone_chk.sv
 dv/checkers/brm_jet_sum_chk.sv
 dv/checkers/brm_jet_out_chk.sv
+dv/checkers/brm_tau_cone_chk.sv
 dv/checkers/brm_tau_sum_chk.sv
 dv/checkers/brm_tau_out_chk.sv
 dv/checkers/brm_object_lane_chk.sv
