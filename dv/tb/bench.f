@@ -26,6 +26,7 @@ dv/checkers/brm_jet_cone_chk.sv
 dv/checkers/brm_jet_sum_chk.sv
 dv/checkers/brm_jet_out_chk.sv
 dv/tb/brm_jet_pkg.sv
+dv/tb/brm_tau_pkg.sv
 dv/tb/brm_tb_pkg.sv
 dv/tb/brm_chip_pkg.sv
 dv/tb/tb_instance.sv
