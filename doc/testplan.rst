@@ -626,8 +626,17 @@ Each fault runs twice. IRQ_STATUS and ORDER_ERRORS are read around every
 landing, one of them in the landing cycle or the cycle before, and the totals
 of both counters are checked after the drain.
 
-Jet finder
-----------
+Object lane
+-----------
+
+The ``object_lane`` testbench drives the six candidate streams of one output
+lane and predicts the 16 jets and the 8 taus of every event with the bit-exact
+jet and tau models, from the 288 words it sends, the OR of their flags and the
+jet and tau configuration of the parity of beat 0. It checks every jet and tau
+beat, its TUSER, TLAST and overflow strobe in its own cycle (jet beat ``k`` at
+``J + 172 + k``, tau beat ``t`` at ``J + 110 + t``), and both streams all zero
+in every other cycle. The rows below are those of the jets, and the tau rows
+follow in Tau builder.
 
 .. list-table::
    :header-rows: 1
@@ -640,7 +649,7 @@ Jet finder
    * - Capture of an event into the bank of its turn, with its id, the OR of
        its flags and the configuration of its epoch parity, and the next
        capture into a bank while its rows still leave
-     - ``jet_lane`` parts ``random`` (two configurations, random parity) and
+     - ``object_lane`` parts ``random`` (two configurations, random parity) and
        ``spacing``
      - Every ``chip_*`` test. ``jet_accuracy`` hits all but
        ``c_jet_event_after_pause``.
@@ -649,7 +658,7 @@ Jet finder
    * - Seeds from the region heads, ties to the lower region, the seed
        threshold at JET_SEED - 1 and JET_SEED, steps without a seed, and more
        than 16 seeds
-     - ``jet_lane`` parts ``random`` and ``corner``
+     - ``object_lane`` parts ``random`` and ``corner``
      - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` runs seed
        thresholds of 400, 1280 and 2000.
      - ``c_jet_cone_seed_tie``, ``c_jet_cone_step_without_seed``,
@@ -657,13 +666,13 @@ Jet finder
    * - Cone test with the phi wrap and the 255 clip, a seed on a four-region
        corner at the wrap, every candidate in one cone, and JET_CONE at 0 and
        at 65535
-     - ``jet_lane`` part ``corner``, the only test that hits these points
+     - ``object_lane`` part ``corner``, the only test that hits these points
      - ``chip_jet`` runs cones of 2000, 8403 and 20000
      - ``c_jet_cone_zero``, ``c_jet_sum_all_lanes_one_jet``,
        ``c_jet_sum_every_candidate``, ``c_jet_out_every_candidate``
    * - Sums, reciprocal, axis offset, phi wrap of the axis and saturation of
        the jet word
-     - ``jet_lane`` part ``corner`` (candidates at the largest pT), the only
+     - ``object_lane`` part ``corner`` (candidates at the largest pT), the only
        test that hits ``c_jet_sum_pt_clamp`` and ``c_jet_out_saturated``
      - ``jet_accuracy`` and every ``chip_*`` test but ``chip_irq_rst_short``
        and ``chip_order_errors`` hit ``c_jet_out_axis_phi_wrap``
@@ -671,13 +680,13 @@ Jet finder
        ``c_jet_out_axis_phi_wrap``
    * - Fixed jet latency at every event spacing, back-to-back events with 16
        seeds, one event alone after a pause and a 61-cycle gap
-     - ``jet_lane`` parts ``random`` and ``spacing``
+     - ``object_lane`` parts ``random`` and ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
        beat 15
      -
    * - Flagged, substituted and cut-short events give 16 null jets with their
        flags, and the overflow bit with JET_OVERFLOW
-     - ``jet_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
+     - ``object_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
        only)
      - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` adds a soft
        reset, the cut event of review finding J4, and the counters read next
@@ -685,15 +694,109 @@ Jet finder
      - ``c_jet_out_overflow``
    * - ``rst_n`` during the jet beats of an event and during the capture of
        the next
-     - ``jet_lane`` part ``reset``
+     - ``object_lane`` part ``reset``
      - ``chip_jet``, ``chip_reset``
      -
 
-The ``jet_lane`` testbench also counts these corners over its events
+The ``object_lane`` testbench also counts these corners over its events
 (overflow, saturation, a phi wrap, a jet of all 288 candidates, a seed tie, an
 empty and a flagged event, an event of parity 1, and 300 or more events with 14
 or more seeds), and a run of all its parts fails when one of them was never
-met.
+met. The tau corners of the next section are counted in the same way.
+
+Tau builder
+-----------
+
+The random events of the ``object_lane`` testbench carry hadronic tau decays
+among their jets (30 % of the jets): one prong, one prong with one or two
+photons near the prong, and three prongs with a charge sum of +1 or -1, some
+of them with a photon. The other candidates have random types and charges, so
+most busy events have more than 8 tau seeds. The parts ``random``,
+``spacing`` and ``reset`` use the default tau configuration on parity 0 and
+another one on parity 1, and ``random`` rewrites both banks with random tau
+settings as it does for the jets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Feature
+     - Unit tests
+     - Top-level tests
+     - Cover points
+   * - Seeds from the region heads of free charged candidates (types 1 and
+       2) in beat order, behind muons and photons of higher pT, ties to the
+       lower region within one half and across the halves, two equal seeds in
+       one signal cone, the threshold at TAU_SEED - 1 and TAU_SEED, and
+       TAU_SEED 0 with photons only and with charged candidates
+     - ``object_lane`` parts ``random`` and ``corner``
+     - ``chip_tau``, ``tau_accuracy``
+     -
+   * - Signal cone, strip and isolation cone by type: prongs on the boundary
+       of a signal cone of 400 and one unit outside, strip photons on each
+       edge and corner of the default strip and one unit outside, TAU_SIGNAL
+       0, TAU_ISO 65535 and a strip of 255 at the 255 clip, and a tau across
+       the phi wrap
+     - ``object_lane`` part ``corner``, and ``random`` for the wrap
+     - ``chip_tau``
+     -
+   * - Free bits of the taus apart from those of the jets (candidates in a
+       jet and in a tau), and an isolation sum that counts the prongs of
+       earlier taus and muons but never photons or neutral hadrons
+     - ``object_lane`` parts ``random`` and ``corner``
+     - ``chip_tau``
+     -
+   * - Decay mode of every prong and strip count (two-prong and four-prong
+       taus), prong count clamped at 15, charge sum clamped to -8 and 7, and
+       saturation of the pT and the isolation sum
+     - ``object_lane`` parts ``random`` and ``corner`` (five prongs and a muon
+       at the largest pT, 17 negative and 9 positive prongs)
+     - ``tau_accuracy`` for the decay modes
+     -
+   * - Isolation decision on the full sums: ``256 x I`` equal to
+       ``TAU_ISO_REL x P`` and one unit above, TAU_ISO_REL at 0 and 255, and
+       three prongs of 4095.75 GeV with a muon of 2343.75 GeV, isolated, and
+       the same tau on the boundary and one unit above it (review finding T3)
+     - ``object_lane`` part ``corner``
+     - ``tau_accuracy``
+     -
+   * - More than 8 seeds, the overflow bit with ``ev_tau_overflow`` on tau
+       beat 0, a leftover head at TAU_SEED and at TAU_SEED - 1, and a leftover
+       muon that never counts
+     - ``object_lane`` parts ``random`` and ``corner``
+     - ``chip_tau``
+     -
+   * - Fixed tau latency at every event spacing, TLAST on beat 7, TDATA and
+       TUSER zero while TVALID is low, and back-to-back events with 8 seeds
+       each, every seed at another candidate than the same step of the event
+       before (review finding T1)
+     - ``object_lane`` parts ``random`` (3,200 events at 60-cycle spacing),
+       ``spacing`` and ``corner`` (25 events of moved seeds)
+     - Every ``chip_*`` test
+     -
+   * - Flagged events give 8 null taus with their flags and bit 42 clear,
+       also when the flag is on one later beat of one stream and the event
+       would otherwise overflow
+     - ``object_lane`` parts ``random`` and ``corner``
+     - Every ``chip_*`` test
+     -
+   * - Tau configuration of the parity of beat 0, with both banks rewritten
+       in the cycle after beat 0 and parity 1 on later beats only
+     - ``object_lane`` parts ``random`` and ``corner``
+     - ``chip_tau``
+     -
+   * - ``rst_n`` during the tau beats of an event and during the capture of
+       the next
+     - ``object_lane`` part ``reset``
+     - ``chip_tau``, ``chip_reset``
+     -
+
+The testbench counts these tau corners over its checked events: the overflow
+bit, a saturated pT and a saturated isolation sum, a tau across the phi wrap,
+a seed tie and a tie across the halves, isolation exactly on the boundary,
+isolated and non-isolated taus, each of the six decay modes, and 300 or more
+events with 8 seeds that all moved from the event before. A run of all its
+parts fails when one of them was never met.
 
 Testbenches
 -----------
@@ -783,14 +886,16 @@ after their unit cases, which is named in the table.
      - Every output beat, substitutions and order errors per case, with
        missing, late, cut and id-changing streams and resets of one and more
        cycles in mid-event.
-   * - ``jet_lane``
-     - ``brm_jet_lane``
-     - Every jet word, TUSER, TLAST, overflow strobe and the jet latency
-       against the class-based jet model, in four parts: ``random`` (3,200
-       consecutive events at 60-cycle spacing, most with 14 or more seeds),
-       ``spacing`` (random spacing of 60 to 200 cycles, one event alone after
-       a pause and a 61-cycle gap), ``corner`` (the directed cases of the
-       table above) and ``reset``.
+   * - ``object_lane``
+     - ``brm_object_lane``
+     - Every jet and tau word, TUSER, TLAST, overflow strobe and latency
+       against the class-based jet and tau models, in four parts: ``random``
+       (3,200 consecutive events at 60-cycle spacing, half of them with 14 or
+       more jet seeds and a third with 8 tau seeds), ``spacing`` (random spacing of 60 to 200
+       cycles, one event alone after a pause and a 61-cycle gap), ``corner``
+       (the directed cases of the Object lane and Tau builder tables) and
+       ``reset``. ``+stop_on_error`` ends a run at its first mismatch, and
+       the mutant runs use it.
 
 The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every
@@ -831,7 +936,7 @@ jet beat 15 exactly 440 cycles after the grid point.
        NumPy model: 99 % of the neutrals above 2 GeV within 3 % in weighted
        pT, and 99.5 % of the link decisions equal. Every miss is printed.
    * - ``jet_accuracy``
-     - 2,000 random events of the ``jet_lane`` testbench, judged by the NumPy
+     - 2,000 random events of the ``object_lane`` testbench, judged by the NumPy
        jet model: every jet's constituent count and pT equal, and the axis
        within one unit of eta and of phi for 99 % of the jets above 20 GeV
    * - ``chip_random``
