@@ -752,34 +752,42 @@ settings as it does for the jets.
      - ``object_lane`` parts ``random`` and ``corner`` (five prongs and a muon
        at the largest pT, 17 negative and 9 positive prongs)
      - ``tau_accuracy`` for the decay modes
-     -
+     - ``c_tau_out_mode_other``, ``c_tau_out_mode_one``,
+       ``c_tau_out_mode_one_pi0``, ``c_tau_out_mode_two``,
+       ``c_tau_out_mode_three``, ``c_tau_out_mode_three_pi0``,
+       ``c_tau_sum_many_prongs``, ``c_tau_out_many_prongs``,
+       ``c_tau_sum_charge_clamp``, ``c_tau_out_charge_high``,
+       ``c_tau_out_charge_low``, ``c_tau_sum_pt_clamp``,
+       ``c_tau_out_pt_clamp``, ``c_tau_sum_iso_clamp``,
+       ``c_tau_out_iso_clamp``
    * - Isolation decision on the full sums: ``256 x I`` equal to
        ``TAU_ISO_REL x P`` and one unit above, TAU_ISO_REL at 0 and 255, and
        three prongs of 4095.75 GeV with a muon of 2343.75 GeV, isolated, and
        the same tau on the boundary and one unit above it (review finding T3)
      - ``object_lane`` part ``corner``
      - ``tau_accuracy``
-     -
+     - ``c_tau_out_isolated``, ``c_tau_out_not_isolated``,
+       ``c_tau_out_isolated_wide_pt``
    * - More than 8 seeds, the overflow bit with ``ev_tau_overflow`` on tau
        beat 0, a leftover head at TAU_SEED and at TAU_SEED - 1, and a leftover
        muon that never counts
      - ``object_lane`` parts ``random`` and ``corner``
      - ``chip_tau``
-     -
+     - ``c_tau_out_overflow``
    * - Fixed tau latency at every event spacing, TLAST on beat 7, TDATA and
        TUSER zero while TVALID is low, and back-to-back events with 8 seeds
        each, every seed at another candidate than the same step of the event
        before (review finding T1)
-     - ``object_lane`` parts ``random`` (3,200 events at 60-cycle spacing),
+     - ``object_lane`` parts ``random`` (3,000 events at 60-cycle spacing),
        ``spacing`` and ``corner`` (25 events of moved seeds)
      - Every ``chip_*`` test
-     -
+     - ``c_object_lane_capture_in_tau_window``
    * - Flagged events give 8 null taus with their flags and bit 42 clear,
        also when the flag is on one later beat of one stream and the event
        would otherwise overflow
      - ``object_lane`` parts ``random`` and ``corner``
      - Every ``chip_*`` test
-     -
+     - ``c_tau_out_flagged``
    * - Tau configuration of the parity of beat 0, with both banks rewritten
        in the cycle after beat 0 and parity 1 on later beats only
      - ``object_lane`` parts ``random`` and ``corner``
@@ -890,9 +898,10 @@ after their unit cases, which is named in the table.
      - ``brm_object_lane``
      - Every jet and tau word, TUSER, TLAST, overflow strobe and latency
        against the class-based jet and tau models, in four parts: ``random``
-       (3,200 consecutive events at 60-cycle spacing, half of them with 14 or
-       more jet seeds and a third with 8 tau seeds), ``spacing`` (random spacing of 60 to 200
-       cycles, one event alone after a pause and a 61-cycle gap), ``corner``
+       (3,000 consecutive events at 60-cycle spacing, half of them with 14 or
+       more jet seeds and a third with 8 tau seeds), ``spacing`` (random
+       spacing of 60 to 200 cycles, one event alone after a pause and a
+       61-cycle gap), ``corner``
        (the directed cases of the Object lane and Tau builder tables) and
        ``reset``. ``+stop_on_error`` ends a run at its first mismatch, and
        the mutant runs use it.

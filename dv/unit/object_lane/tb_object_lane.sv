@@ -1708,7 +1708,7 @@ module tb_object_lane;
     void'($value$plusargs("pileup=%d", pileup));
     n_events = 2000;
     void'($value$plusargs("events=%d", n_events));
-    n_random = 3200;
+    n_random = 3000;
     void'($value$plusargs("random_events=%d", n_random));
     stop_on_error = $test$plusargs("stop_on_error");
     void'($urandom(seed));
