@@ -1268,8 +1268,8 @@ module tb_object_lane;
   endfunction
 
   // Nine or ten isolated tau seeds in shuffled regions, each behind up to two
-  // neutral candidates of higher pT, so the seeds of one step move from one
-  // event to the next
+  // non-charged candidates of higher pT (a muon, then a photon), so the seeds
+  // of one step move from one event to the next
   function automatic lane_event seed_grid_event(string label);
     lane_event ev;
     int regions[NRegions];
