@@ -30,6 +30,7 @@ dv/checkers/brm_tau_sum_chk.sv
 dv/checkers/brm_tau_out_chk.sv
 dv/checkers/brm_object_lane_chk.sv
 dv/tb/brm_jet_pkg.sv
+dv/tb/brm_tau_pkg.sv
 dv/tb/brm_tb_pkg.sv
 dv/tb/brm_chip_pkg.sv
 dv/tb/tb_instance.sv

@@ -11,4 +11,5 @@ dv/checkers/brm_tau_sum_chk.sv
 dv/checkers/brm_tau_out_chk.sv
 dv/checkers/brm_object_lane_chk.sv
 dv/tb/brm_jet_pkg.sv
+dv/tb/brm_tau_pkg.sv
 dv/unit/object_lane/tb_object_lane.sv
