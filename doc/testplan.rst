@@ -645,7 +645,8 @@ Jet finder
      - Every ``chip_*`` test. ``jet_accuracy`` hits all but
        ``c_jet_event_after_pause``.
      - ``c_jet_capture_while_feeding0``, ``c_jet_capture_while_feeding1``,
-       ``c_jet_take_in_sum``, ``c_jet_event_after_pause``
+       ``c_jet_take_in_sum``, ``c_jet_event_after_pause``,
+       ``c_jet_capture_parity1``
    * - Seeds from the region heads, ties to the lower region, the seed
        threshold at JET_SEED - 1 and JET_SEED, steps without a seed, and more
        than 16 seeds
@@ -653,14 +654,18 @@ Jet finder
      - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` runs seed
        thresholds of 400, 1280 and 2000.
      - ``c_jet_cone_seed_tie``, ``c_jet_cone_step_without_seed``,
-       ``c_jet_cone_overflow``
+       ``c_jet_cone_overflow``, ``c_jet_cone_seed_at_threshold``,
+       ``c_jet_cone_head_below_threshold``, ``c_jet_cone_empty_event``
    * - Cone test with the phi wrap and the 255 clip, a seed on a four-region
        corner at the wrap, every candidate in one cone, and JET_CONE at 0 and
        at 65535
      - ``jet_lane`` part ``corner``, the only test that hits these points
      - ``chip_jet`` runs cones of 2000, 8403 and 20000
-     - ``c_jet_cone_zero``, ``c_jet_sum_all_lanes_one_jet``,
-       ``c_jet_sum_every_candidate``, ``c_jet_out_every_candidate``
+     - ``c_jet_cone_zero``, ``c_jet_cone_widest``,
+       ``c_jet_cone_join_across_wrap``, ``c_jet_cone_join_at_clip``,
+       ``c_jet_cone_past_clip``, ``c_jet_cone_corner_at_wrap``,
+       ``c_jet_sum_all_lanes_one_jet``, ``c_jet_sum_every_candidate``,
+       ``c_jet_out_every_candidate``
    * - Sums, reciprocal, axis offset, phi wrap of the axis and saturation of
        the jet word
      - ``jet_lane`` part ``corner`` (candidates at the largest pT), the only
@@ -674,7 +679,8 @@ Jet finder
      - ``jet_lane`` parts ``random`` and ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
        beat 15
-     -
+     - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
+       ``c_jet_capture_relock_gap``
    * - Flagged, substituted and cut-short events give 16 null jets with their
        flags, and the overflow bit with JET_OVERFLOW
      - ``jet_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
@@ -682,18 +688,35 @@ Jet finder
      - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` adds a soft
        reset, the cut event of review finding J4, and the counters read next
        to their landings and cleared by CNT_CLEAR bit 8.
-     - ``c_jet_out_overflow``
+     - ``c_jet_out_overflow``, ``c_jet_cone_flag_blocks_seed``,
+       ``c_jet_capture_late_error``
    * - ``rst_n`` during the jet beats of an event and during the capture of
        the next
      - ``jet_lane`` part ``reset``
      - ``chip_jet``, ``chip_reset``
-     -
+     - ``c_jet_out_reset_in_beats``, ``c_jet_capture_reset_in_capture``
 
 The ``jet_lane`` testbench also counts these corners over its events
 (overflow, saturation, a phi wrap, a jet of all 288 candidates, a seed tie, an
 empty and a flagged event, an event of parity 1, and 300 or more events with 14
 or more seeds), and a run of all its parts fails when one of them was never
 met.
+
+The cone cover points of a join step compare each free candidate with the seed
+of the step. ``c_jet_cone_join_across_wrap`` needs a constituent whose
+``dphi`` was brought back by 1440, ``c_jet_cone_join_at_clip`` one at a
+distance of exactly 255 in eta or phi, and ``c_jet_cone_past_clip`` a free
+candidate left out at 256 to 511 in one coordinate and 0 in the other, which
+the 8-bit magnitudes alone would put inside the cone.
+``c_jet_cone_corner_at_wrap`` is a step whose constituents lie in four or more
+regions with one of them across the wrap. ``c_jet_cone_back_to_back_full`` is
+an event with 16 seeds that starts 60 cycles after another event with 16
+seeds, and ``c_jet_capture_relock_gap`` an event start 61 cycles after the one
+before. The two reset points sample the cycle in which ``rst_n`` is low, so
+they carry no ``disable iff``.
+
+The new points of the cone, capture and output checkers were read from the
+coverage data of the ``jet_lane`` test alone.
 
 Testbenches
 -----------
@@ -1263,3 +1286,84 @@ keeps the events in flight with their age and id and no counter of the unit.
 
 A failed induction leaves sby with the status UNKNOWN, which ``make formal``
 reports as a failure.
+
+Jet cone
+~~~~~~~~
+
+The jet cone proof (``brm_jet_cone_formal``) runs ``brm_jet_cone`` at 12
+candidates in three regions of four, with four jet steps, so the seeds leave
+14 cycles after ``s_cone_start``. The harness plays the capture bank. It takes
+pT, eta, phi, free bits, flags and the configuration from free inputs at
+``s_cone_start`` and holds them to the next start, and it clears the free bits
+of every join in the cycle after ``m_join_valid``, as ``brm_jet_capture``
+does. A new start comes no sooner than the cycle of the previous event's
+seeds, which the lane's 60-cycle spacing leaves far behind. As the sorter and
+the capture leave it, each region is in descending pT and no free candidate has
+pT 0. The first cycle is in reset, and ``rst_n`` is free afterwards.
+
+The ``steps`` task replaces the cone test of every lane (``in_cone``) by a free
+value with ``cutpoint``, because its properties hold whichever free candidates
+join. It also predefines ``BRM_DEFS_VH`` with 4-bit pT and JET_SEED fields,
+because with 20 bits the solver did not finish the induction step in five
+minutes. Four bits still give thresholds, ties and JET_SEED 0. The
+``cone0`` to ``cone11`` tasks keep the arithmetic and the full widths and
+watch one candidate each. The harness computes that candidate's ``deta``, its
+``dphi`` brought into -720 to 719, the clip at 255 and
+``deta^2 + dphi^2 <= JET_CONE`` with its own multipliers from the seed of the
+step. Its lemmas tie the lane's magnitudes and squares to these values, which
+splits the comparison of two square sums, which the solver did not finish in
+five minutes as one step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 14 20 26
+
+   * - Property
+     - Proof
+     - Engine and depth
+     - SVA
+     - Test bug and reported failure
+   * - A candidate joins at most one jet in an event
+     - ``brm_jet_cone.sby``, every task (``join_once``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_join_once``
+     - ``brm_jet_cone.v``: ``joined[c]`` without ``s_cone_free[c]``. The
+       ``steps`` task fails ``join_once`` in induction, and bmc at depth 20
+       on the same copy fails it at step 7, where a joined candidate joins
+       the next jet again.
+   * - Every constituent lies inside the cone of the seed that its jet
+       reports
+     - ``brm_jet_cone.sby``, ``cone0`` to ``cone11`` (``join_in_cone``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_join_in_cone``
+     - ``brm_jet_cone.v``: ``in_cone`` without ``~outside_reg``, so the clip
+       is lost. ``cone3`` fails the lemma ``join_inside`` in induction, and
+       bmc at depth 16 fails it at step 4, the first join step. With
+       ``join_inside`` and ``watch_table`` taken out of a copy of the
+       harness, bmc fails ``join_in_cone`` at step 15, where the seeds
+       leave.
+   * - A candidate at or above JET_SEED (1 when JET_SEED is 0) that is still
+       free after the last step sets the overflow bit, the bit is set in no
+       other event, and never for a flagged event
+     - ``brm_jet_cone.sby``, ``steps`` (``overflow_left``,
+       ``overflow_only_left``, ``overflow_flagged``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_overflow_left``, ``a_overflow_only_left``,
+       ``a_flagged_no_seed``
+     - ``brm_jet_cone.v``: ``head_pt >= seed_min_reg`` made ``>``. The
+       ``steps`` task fails ``overflow_left`` in induction, and bmc at depth
+       20 fails it at step 15, where a head exactly at JET_SEED is left.
+   * - The seeds leave exactly ``2 + 3 x N_JETS`` cycles after
+       ``s_cone_start``, and the steps are busy up to then and not after
+     - ``brm_jet_cone.sby``, every task (``seed_on_time``, ``steps_end``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_seed_valid_time``,
+       ``a_seed_valid_after_start``, ``a_steps_end``
+     - Not run
+
+The proof covers one watched candidate per task and four jet steps. Ties
+between regions and the choice of the seed are left to the ``jet_lane`` test
+and its model, because the properties hold for whichever seed the steps
+pick. In simulation the checker applies the cone and overflow rules to every
+candidate of the event, from its own copy of the bank taken at
+``s_cone_start``.

@@ -13,7 +13,10 @@ module brm_jet_capture_chk (
     input wire       s_feed_start,
     input wire       feed_bank,
     input wire       m_feed_valid,
-    input wire       m_cone_start
+    input wire       m_cone_start,
+    input wire       beat_parity,
+    input wire       beat_error,
+    input wire [1:0] bank_error
 );
 
   localparam int IDLE = 0;
@@ -22,6 +25,7 @@ module brm_jet_capture_chk (
   localparam int SUM = 3;
   localparam int N_BEATS = `BRM_JET_BEATS;
   localparam int PAUSE = 200;
+  localparam int RELOCK_GAP = `BRM_EVENT_PERIOD + 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -32,6 +36,15 @@ module brm_jet_capture_chk (
   wire take1 = event_start & next_bank;
   wire capturing = state0[CAPTURE] | state1[CAPTURE];
   wire [3:0] feed_state = feed_bank ? state1 : state0;
+  wire capture_error = state0[CAPTURE] ? bank_error[0] : bank_error[1];
+
+  // Cycles since the last event start, held at the top
+  logic [7:0] since_event_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_event_reg <= '1;
+    else if (event_start) since_event_reg <= 8'd1;
+    else if (since_event_reg != '1) since_event_reg <= since_event_reg + 1'b1;
+  end
 
   // Bank states
   a_state0_onehot :
@@ -90,6 +103,19 @@ module brm_jet_capture_chk (
   cover property (disable iff (!rst_n) (!beat_valid && state0[IDLE] && state1[IDLE]) [* PAUSE]
       ##1 event_start);
 
+  c_jet_capture_parity1 :
+  cover property (disable iff (!rst_n) event_start && beat_parity);
+
+  c_jet_capture_late_error :
+  cover property (disable iff (!rst_n) capturing && beat_valid && beat_error && !capture_error);
+
+  c_jet_capture_relock_gap :
+  cover property (disable iff (!rst_n) event_start && int'(since_event_reg) == RELOCK_GAP);
+
+  // Reset cover points sample the cycle in which rst_n is low
+  c_jet_capture_reset_in_capture :
+  cover property (!rst_n && capturing);
+
 endmodule
 
 bind brm_jet_capture brm_jet_capture_chk u_jet_capture_chk (
@@ -103,6 +129,9 @@ bind brm_jet_capture brm_jet_capture_chk u_jet_capture_chk (
     .s_feed_start(s_feed_start),
     .feed_bank(feed_bank_reg),
     .m_feed_valid(m_feed_valid),
-    .m_cone_start(m_cone_start)
+    .m_cone_start(m_cone_start),
+    .beat_parity(s_cand_tuser[PARITY_BIT]),
+    .beat_error(beat_flags[`BRM_FLAG_ERROR]),
+    .bank_error({bank_flags[FLAGS_W+`BRM_FLAG_ERROR], bank_flags[`BRM_FLAG_ERROR]})
 );
 `default_nettype wire

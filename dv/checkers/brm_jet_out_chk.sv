@@ -110,6 +110,9 @@ module brm_jet_out_chk #(
   c_jet_out_every_candidate :
   cover property (disable iff (!rst_n) valid && int'(count) == N_CAND);
 
+  c_jet_out_reset_in_beats :
+  cover property (!rst_n && valid);
+
   c_jet_out_overflow :
   cover property (disable iff (!rst_n) ev_jet_overflow);
 
