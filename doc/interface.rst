@@ -107,15 +107,16 @@ Chip ports
    * - ``s_apb_prdata``
      - out
      - 32
-     -
+     - Zero while PREADY is low
    * - ``s_apb_pready``
      - out
      - 1
-     -
+     - High for one cycle per transfer, after at least one wait state (see
+       APB transfers)
    * - ``s_apb_pslverr``
      - out
      - 1
-     -
+     - Valid with PREADY, zero while it is low
    * - ``irq``
      - out
      - 1
@@ -444,8 +445,9 @@ Resets
        slot unlocks. Events in flight are lost without output. TREADY is low while
        it is asserted. Shadow and active configuration keep their values.
    * - ``s_apb_presetn``
-     - APB slave, shadow configuration, IRQ mask and status. A pending COMMIT
-       is abandoned. SOFT_RESET clears, which releases every instance held in
+     - APB slave, shadow configuration, IRQ mask and status. A transfer in
+       progress is dropped (see APB transfers). A pending COMMIT is
+       abandoned. SOFT_RESET clears, which releases every instance held in
        soft reset. Active configuration keeps its values. While both resets
        are asserted together the active configuration loads the defaults.
    * - Soft reset of instance ``i``
@@ -636,8 +638,10 @@ Registers
 
 All registers are 32 bits wide at word-aligned byte addresses. An access to
 an unmapped or unaligned address completes with PSLVERR, has no effect and
-reads zero. A write to a read-only register is accepted and has no effect.
-Counters are 32-bit, saturating, read-only, and cleared by the CNT_CLEAR bits.
+reads zero. A write to a read-only register is accepted and has no effect, and
+a read of a write-only register (CNT_CLEAR and SPY_CTRL) is accepted, returns
+zero and has no effect. Counters are 32-bit, saturating, read-only, and
+cleared by the CNT_CLEAR bits.
 
 Chip registers:
 
@@ -811,6 +815,91 @@ Instance ``i`` registers at ``0x1000 x (i + 1)`` plus:
 On the vertex link (``k`` = 20) a CRC-8 error counts as CRC and an event id
 mismatch as id. TLAST low, a second beat, a beat after cycle 31 and a missing
 word count as framing.
+
+APB transfers
+~~~~~~~~~~~~~
+
+Every transfer has at least one wait state, because PREADY, PSLVERR and PRDATA
+leave from flops. Let the access phase of a transfer (PSEL and PENABLE high)
+begin in cycle ``A``. The wait states are the cycles of the access phase with
+PREADY low, so a transfer with ``w`` wait states has PREADY high in cycle
+``A + w`` and in no other cycle. PSLVERR and PRDATA are valid in that cycle and
+zero in every cycle in which PREADY is low. PRDATA is also zero for a write
+and for a transfer with PSLVERR.
+
+Chip registers and configuration writes complete without an answer from the
+instances. A configuration write is sent to all six instances, and any other
+access goes to one instance (see Instance ports). The CSR sends the strobe in
+cycle ``A + 1``, the instance answers in cycle ``A + 2``, and PREADY follows in
+the next cycle. SPY_DATA answers two cycles later and a PLAY command eight,
+while the spy reads its memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Wait states
+     - PSLVERR
+   * - Chip register read or write, CNT_CLEAR read included
+     - 1
+     - Only for SOFT_RESET, CNT_CLEAR and the chip counters while ``rst_n``
+       is asserted in cycle ``A``
+   * - Unmapped or unaligned address
+     - 1
+     - Yes
+   * - Configuration write, to all six instances, with COMMIT reading 0 in
+       cycle ``A``
+     - 1
+     - No
+   * - Configuration write while COMMIT reads 1
+     - ``1 + n``, where ``n`` is the number of cycles from ``A`` on in which
+       COMMIT reads 1
+     - No
+   * - Configuration read, from instance 0
+     - 3
+     - No
+   * - Instance register read or write, SPY_CTRL read included
+     - 3
+     - Only when the spy refuses it (see Spy memory)
+   * - SPY_DATA read or write that the spy accepts
+     - 5
+     - No
+   * - SPY_CTRL write that starts a playback
+     - 11
+     - No
+   * - Instance register access while the instance is held in soft reset,
+       or with ``rst_n`` asserted in cycle ``A``
+     - 1
+     - Yes
+   * - Instance register access with ``rst_n`` first asserted in cycle ``R``,
+       after ``A`` and no later than the answer
+     - ``R - A + 1``
+     - Yes
+
+COMMIT reads 1 in a cycle when a COMMIT read whose access phase begins in that
+cycle returns 1 (see Configuration epochs). For example, the COMMIT at
+``A = 1100`` in that section is copied in cycle 1305 and reads 0 from cycle
+1307, so a shadow write whose access phase begins in cycle 1200 has
+``1 + 107 = 108`` wait states. A configuration read is answered during
+``rst_n`` and while instance 0 is held in soft reset, with 3 wait states. A
+SPY_DATA access or a spy command that the spy refuses is answered at once, with
+3 wait states and PSLVERR.
+
+``s_apb_presetn`` resets the APB slave at the clock edge, like every reset of
+the block. With the reset low in cycles ``X`` to ``Y - 1``, PREADY, PSLVERR
+and PRDATA are zero from cycle ``X + 1`` to cycle ``Y``, the first cycle after
+the rise. In cycle ``X`` they show what they would have shown without the
+reset, and after power-up their value in that cycle is unknown, so the master
+must ignore them while PRESETn is low, as APB requires. A transfer whose access
+phase began in cycle ``X`` or later has no effect. One whose access phase began
+earlier has taken effect as it would have without the reset, unless the reset
+clears that register (shadow configuration, COMMIT, SOFT_RESET, IRQ_STATUS and
+IRQ_MASK), and it gets no PREADY after cycle ``X``. For example, a
+CNT_CLEAR whose access phase begins in cycle ``X - 1`` clears the counters it
+names, while one that begins in cycle ``X`` clears none. A configuration write
+held by COMMIT is lost with the shadow registers. The first transfer after the
+reset may have its setup phase in cycle ``Y`` and takes the wait states of the
+table.
 
 Counter timing
 ~~~~~~~~~~~~~~

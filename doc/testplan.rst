@@ -721,8 +721,9 @@ after their unit cases, which is named in the table.
        receivers and ``brm_vtx_rx`` behind ``brm_event_seq``.
    * - ``vtx_rx``
      - ``brm_vtx_rx``
-     - Error flags and the vertex word of every event, 36 cycles after its
-       grid point.
+     - Error flags and the vertex of every event in every cycle from 36
+       cycles after its grid point until the next event start reaches the
+       receiver, and all flags zero after a reset late in the event.
    * - ``event_seq``
      - ``brm_event_seq``
      - Receiver starts and windows, region closes, bank pops and output
@@ -760,15 +761,28 @@ after their unit cases, which is named in the table.
    * - ``inst_regs``
      - ``brm_inst_regs``
      - Register reads, configuration writes, COMMIT and its drain, counters
-       and both resets against a cycle model of the register map.
+       and both resets against a cycle model of the register map, and
+       ``m_reg_ready`` in every cycle: one cycle after each strobe, and none
+       for a strobe under ``presetn``.
    * - ``csr``
      - ``brm_csr`` with six ``brm_inst_regs``
      - APB transfers, byte strobes, PSLVERR, broadcast, COMMIT, interrupts,
        soft resets and slow answers of the register bus, against its model.
+       The wait states of every transfer against the interface's table, with
+       configuration writes held for 1 to about 300 cycles and answers
+       delayed as by SPY_DATA and PLAY, and PSLVERR and PRDATA zero while
+       PREADY is low. CNT_CLEAR reads zero, with PSLVERR under ``rst_n``.
+       ``s_apb_presetn`` in the first and later cycles of chip, instance,
+       unmapped and held transfers, with PREADY, PSLVERR and PRDATA zero
+       from the second low cycle through the first high one, a CNT_CLEAR
+       that takes effect only when begun before the reset, and a transfer
+       set up in the first cycle after it.
    * - ``spy``, ``spy_small``
      - ``brm_spy`` at 21 and at 5 links
      - Captured and played words, SPY_DATA accesses, refusals while armed,
-       STOP and resets during a capture and a playback.
+       STOP and resets during a capture and a playback. Every checked access
+       is answered one cycle after its strobe, three for an accepted SPY_DATA
+       access and nine for PLAY, and SPY_CTRL reads zero without an error.
    * - ``ram_sp``
      - ``brm_ram_sp`` at 64 x 256 and 24 x 12
      - Read data against a model, and exactly one ``fakeram7_64x256`` in the
@@ -796,8 +810,10 @@ The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every
 output word, TUSER and TLAST with the transaction-level model. The instance
 testbench also requires the last beat of every event exactly 295 cycles after
-its T0, and the chip testbench exactly 300 cycles after the grid point at the
-chip ports. The chip testbench also predicts the 16 jets of every event of
+its T0, and beat 0 of each event as many cycles after beat 0 of the event
+before as their T0s are apart, which is exactly 60 for events sent back to
+back. The chip testbench requires the last beat exactly 300 cycles after the
+grid point at the chip ports. The chip testbench also predicts the 16 jets of every event of
 every lane with the jet model and checks each jet beat, its TUSER and the
 jet beat 15 exactly 440 cycles after the grid point.
 
@@ -809,7 +825,8 @@ jet beat 15 exactly 440 cycles after the grid point.
      - Checks
    * - ``inst_random``
      - 3,200 consecutive physics events at full link occupancy, one every 60
-       cycles, and then the counters by value and CNT_CLEAR
+       cycles, and then the counters by value and CNT_CLEAR. Fails unless
+       back-to-back events reached the outputs.
    * - ``inst_one_region``
      - 50 events at full occupancy with every object in one region
    * - ``inst_muon``

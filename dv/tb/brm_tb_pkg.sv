@@ -1891,6 +1891,11 @@ package brm_tb_pkg;
     longint last_start;
     longint start_gap_min;
     longint start_gap_max;
+    brm_event last_out;
+    longint last_out_cycle;
+    longint out_gap_min;
+    longint out_gap_max;
+    int back_to_back;
     int events_started;
     int events_out;
     int events_flagged;
@@ -1917,6 +1922,8 @@ package brm_tb_pkg;
       first_start   = -1;
       start_gap_min = 1 << 30;
       start_gap_max = -1;
+      out_gap_min   = 1 << 30;
+      out_gap_max   = -1;
       clear_counters();
     endfunction
 
@@ -1996,6 +2003,7 @@ package brm_tb_pkg;
     function void on_rst();
       pending.delete();
       current = null;
+      last_out = null;
       clear_counters();
       first_start = -1;
     endfunction
@@ -2106,6 +2114,7 @@ package brm_tb_pkg;
                current.t0 + out_first
                ), -1, 0, 0, 0, tuser0);
         end
+        check_spacing(cycle);
       end
 
       for (int s = 0; s < NStreams; s++) begin
@@ -2144,6 +2153,30 @@ package brm_tb_pkg;
         events_out++;
         current = null;
       end
+    endfunction
+
+    // Output events keep the spacing of their T0s, so events sent back to
+    // back leave exactly one period apart
+    local function void check_spacing(longint cycle);
+      longint gap;
+      longint sent;
+      if (last_out != null) begin
+        gap  = cycle - last_out_cycle;
+        sent = current.t0 - last_out.t0;
+        if (gap != sent)
+          fail($sformatf(
+               "event %0d started %0d cycles after event %0d, sent %0d cycles apart",
+               current.seq,
+               gap,
+               last_out.seq,
+               sent
+               ), -1, 0, 0, 0, 0);
+        if (sent == EventPeriod) back_to_back++;
+        if (gap < out_gap_min) out_gap_min = gap;
+        if (gap > out_gap_max) out_gap_max = gap;
+      end
+      last_out = current;
+      last_out_cycle = cycle;
     endfunction
 
     // Each listed pT must leave exactly once

@@ -837,6 +837,10 @@ module tb_instance;
     sb.cov.report();
     $display("latency at the instance ports: %0d..%0d cycles, event starts every %0d..%0d cycles",
              sb.latency_min, sb.latency_max, sb.start_gap_min, sb.start_gap_max);
+    $display("output events every %0d..%0d cycles, %0d back-to-back pairs %0d cycles apart",
+             sb.out_gap_min, sb.out_gap_max, sb.back_to_back, EventPeriod);
+    if (test == "inst_random" && sb.back_to_back == 0)
+      $fatal(1, "no back-to-back events reached the outputs");
     $display(
         "throughput: %0d events started, %0d checked (%0d flagged), %0d beats on each stream, %0d commits",
         sb.events_started, sb.events_out, sb.events_flagged, sb.beats_out, commits_done);

@@ -34,8 +34,16 @@ module tb_csr;
   localparam logic [11:0] L_FLAGGED = 12'h804;
   localparam logic [11:0] L_OVERRUNS = 12'h808;
   localparam logic [11:0] L_STATUS = 12'h80C;
+  localparam logic [11:0] A_SPY_CTRL = 12'hC00;
+  localparam logic [11:0] A_SPY_DATA = 12'hC18;
   localparam logic [31:0] CHIP_ID = 32'h4252_4D31;
   localparam int IRQ_COMMIT = 11;
+
+  // Wait states of a chip register access and of one answered by an instance
+  localparam int WAITS_CHIP = 1;
+  localparam int WAITS_INSTANCE = 3;
+  localparam int WAITS_SPY_DATA = 5;
+  localparam int WAITS_PLAY = 11;
 
   // Vertex association and pile-up weight registers
   localparam int N_RES = 16;
@@ -225,6 +233,10 @@ module tb_csr;
   logic   [ CFG_W-1:0] model_active     [N_INST];
   int                  transfers;
   int                  errors_seen;
+  int                  commit_waits;
+  int                  held_writes;
+  int                  hold_min;
+  int                  apb_resets;
   int                  commits;
   longint              cycle;
 
@@ -407,16 +419,18 @@ module tb_csr;
     return (value + add > COUNT_MAX) ? COUNT_MAX : value + add;
   endfunction
 
-  // Expected response of one transfer, from the register map
+  // Expected response of one transfer, from the register map. A held
+  // configuration write has waits -1, because its wait states follow COMMIT.
   task automatic expect_response(input logic [15:0] a, input logic write, output logic err,
-                                 output logic [31:0] data);
+                                 output logic [31:0] data, output int waits);
     int   page = a[15:12];
     int   group = a[11:8];
     int   word = a[7:2];
     logic aligned = (a[1:0] == 2'd0);
     int   lsb;
-    err  = 1'b0;
-    data = 32'd0;
+    err   = 1'b0;
+    data  = 32'd0;
+    waits = WAITS_CHIP;
     if (page == 0 && group == 0 && aligned && word <= 9 + N_INST) begin
       if (!rst_n && (word == 2 || word == 3 || word >= 6)) err = 1'b1;
       else
@@ -431,16 +445,22 @@ module tb_csr;
           default: data = 32'd0;
         endcase
     end else if (cfg_field(a, lsb) != 0) begin
-      data = config_read(a);
+      data  = config_read(a);
+      waits = write ? -1 : WAITS_INSTANCE;
     end else if (page >= 1 && page <= N_INST && aligned &&
                  ((group == 8 && word < 4) || (group == 9 && word < 63) ||
                   (group == 10 && word < N_DROP_CNT) || (group == 12 && word < 7))) begin
       // No spy sits behind this testbench, so its group reads zero from brm_inst_regs
       int i = page - 1;
-      if (!rst_n || model_soft[i]) err = 1'b1;
-      else if (group == 8)
-        data = (word == 0) ? 32'(model_events[i]) : (word == 1) ? 32'(model_flagged[i]) :
-            (word == 2) ? 32'(model_overruns[i]) : {30'd0, model_commit && model_waiting[i], model_epoch[i]};
+      if (!rst_n || model_soft[i]) begin
+        err = 1'b1;
+      end else begin
+        waits = WAITS_INSTANCE;
+        if (group == 8)
+          data = (word == 0) ? 32'(model_events[i]) : (word == 1) ? 32'(model_flagged[i]) :
+              (word == 2) ? 32'(model_overruns[i]) :
+              {30'd0, model_commit && model_waiting[i], model_epoch[i]};
+      end
     end else begin
       err = 1'b1;
     end
@@ -492,8 +512,12 @@ module tb_csr;
     pprot   = 3'($urandom);
     @(negedge clk);
     penable = 1'b1;
-    waits   = 0;
+    waits = 0;
+    commit_waits = 0;
     while (!pready) begin
+      if (commit_req) commit_waits++;
+      if (pslverr !== 1'b0 || prdata !== 32'd0)
+        $fatal(1, "PSLVERR %b PRDATA %h with PREADY low, transfer to 0x%04h", pslverr, prdata, a);
       @(negedge clk);
       waits++;
       if (waits > 2000) $fatal(1, "transfer to 0x%04h never completed", a);
@@ -514,8 +538,28 @@ module tb_csr;
     logic [31:0] data_expect;
     logic [31:0] rdata;
     logic        err;
-    expect_response(a, write, err_expect, data_expect);
+    int          waits_expect;
+    expect_response(a, write, err_expect, data_expect, waits_expect);
     apb(a, write, d, s, rdata, err, waits);
+    if (waits_expect < 0) begin
+      waits_expect = WAITS_CHIP + commit_waits;
+      if (commit_waits > 0) begin
+        held_writes++;
+        if (commit_waits < hold_min) hold_min = commit_waits;
+      end
+    end
+    if (waits != waits_expect)
+      $fatal(
+          1,
+          "%s 0x%04h (rst_n %0d soft %b, %0d cycles with COMMIT pending): %0d wait states, expected %0d",
+          write ? "write" : "read",
+          a,
+          rst_n,
+          model_soft,
+          commit_waits,
+          waits,
+          waits_expect
+      );
     if (err !== err_expect || (!write && rdata !== data_expect))
       $fatal(
           1,
@@ -548,13 +592,18 @@ module tb_csr;
     logic        err;
     logic [31:0] d;
     bit          to_instance;
+    int          waits_expect;
     d = $urandom;
     to_instance = (a[15:12] != 4'h0);
-    expect_response(a, write, err_expect, data_expect);
+    expect_response(a, write, err_expect, data_expect, waits_expect);
+    waits_expect += delay;
     if (refuse || (cut > 0 && to_instance)) begin
       err_expect  = 1'b1;
       data_expect = 32'd0;
     end
+
+    // rst_n first low in cycle A + cut ends the transfer in the next cycle
+    if (cut > 0 && to_instance && cut + 1 < waits_expect) waits_expect = cut + 1;
     answer_delay  = delay;
     answer_refuse = refuse;
 
@@ -568,6 +617,8 @@ module tb_csr;
     penable = 1'b1;
     waits   = 0;
     while (!pready) begin
+      if (pslverr !== 1'b0 || prdata !== 32'd0)
+        $fatal(1, "PSLVERR %b PRDATA %h with PREADY low, transfer to 0x%04h", pslverr, prdata, a);
       @(negedge clk);
       waits++;
       if (waits == cut) rst_n = 1'b0;
@@ -583,6 +634,17 @@ module tb_csr;
     answer_delay  = 0;
     answer_refuse = 1'b0;
 
+    if (waits != waits_expect)
+      $fatal(
+          1,
+          "%s 0x%04h, answer %0d cycles late, rst_n from access cycle %0d: %0d wait states, expected %0d",
+          write ? "write" : "read",
+          a,
+          delay,
+          cut,
+          waits,
+          waits_expect
+      );
     if (err !== err_expect || (!write && rdata !== data_expect))
       $fatal(
           1,
@@ -734,16 +796,20 @@ module tb_csr;
 
   longint             t_start;
   int                 waits_fast;
-  longint             t_copy     [2];
+  longint             t_copy        [2];
   int                 waits;
   logic   [     31:0] rdata;
   logic               err;
   logic   [CFG_W-1:0] committed;
+  logic               ready_at_fall;
 
   initial begin
     void'($urandom(32'd2718));
     transfers = 0;
     errors_seen = 0;
+    held_writes = 0;
+    hold_min = 1 << 30;
+    apb_resets = 0;
     commits = 0;
     cycle = 0;
     {psel, penable, pwrite} = '0;
@@ -946,6 +1012,56 @@ module tb_csr;
     wr(A_IRQ_MASK, 32'h0000_0F00);
     rd(A_IRQ_MASK);
 
+    // s_apb_presetn during transfers, each followed by one in the first cycle after
+    random_pulses(6);
+    apb_reset_in_transfer(A_CNT_CLEAR, 1'b1, 32'h0000_013F, 0, 1, ready_at_fall);
+    rd(A_TM_ERRORS);
+    rd(inst_addr(2, L_EVENTS));
+    random_pulses(6);
+    apb_reset_in_transfer(A_CNT_CLEAR, 1'b1, 32'h0000_013F, 1, 2, ready_at_fall);
+    if (ready_at_fall !== 1'b1)
+      $fatal(1, "CNT_CLEAR not completing in the first cycle of s_apb_presetn");
+    wr(A_LINK_CONE, 32'h0_0444);
+    rd(A_TM_ERRORS);
+    rd(inst_addr(2, L_EVENTS));
+    wr(A_IRQ_MASK, 32'h0000_0FFF);
+    random_pulses(6);
+    apb_reset_in_transfer(inst_addr(2, L_FLAGGED), 1'b0, 32'd0, 1, 1, ready_at_fall);
+    rd(inst_addr(2, L_FLAGGED));
+    rd(A_IRQ_MASK);
+    apb_reset_in_transfer(inst_addr(4, L_EVENTS), 1'b0, 32'd0, 2, 3, ready_at_fall);
+    wr(A_SOFT_RESET, 32'h0000_0010);
+    rd(inst_addr(4, L_EVENTS));
+    apb_reset_in_transfer(16'h7800, 1'b1, 32'hFFFF_FFFF, 0, 1, ready_at_fall);
+    rd(A_SOFT_RESET);
+    rd(inst_addr(4, L_EVENTS));
+    apb_reset_in_transfer(A_MUON_CONE, 1'b0, 32'd0, 2, 2, ready_at_fall);
+    rd(A_MUON_CONE);
+
+    // Configuration writes held for a few cycles at the end of a drain
+    for (int j = 0; j < 6; j++) begin
+      commit_all();
+      committed = shadow_vec();
+      wr(A_COMMIT, 32'd1);
+      model_commit = 1'b1;
+      idle(DRAIN - 14 + j);
+      wr(A_RES_THR + 16'(4 * j), 32'h0000_0100 + 32'(j));
+      finish_commit(committed);
+    end
+
+    // A held configuration write ends with the abandoned COMMIT
+    idle(DRAIN);
+    commit_all();
+    wr(A_LINK_CONE, 32'h0_0555);
+    wr(A_COMMIT, 32'd1);
+    model_commit = 1'b1;
+    apb_reset_in_transfer(A_MUON_CONE, 1'b1, 32'h0_0666, 6, 2, ready_at_fall);
+    wr(A_EP_WINDOW, 32'h0000_2211);
+    rd(A_COMMIT);
+    rd(A_MUON_CONE);
+    idle(DRAIN);
+    check_active();
+
     // Datapath registers refuse during a datapath reset, configuration works
     random_pulses(20);
     rst_n = 1'b0;
@@ -955,6 +1071,7 @@ module tb_csr;
     rd(A_JET_OVERFLOW + 16'd12);
     rd(A_SOFT_RESET);
     wr(A_SOFT_RESET, 32'h1);
+    rd(A_CNT_CLEAR);
     rd(inst_addr(0, L_EVENTS));
     rd(inst_addr(5, L_STATUS));
     wr(A_MUON_CONE, 32'h0_1111);
@@ -1001,6 +1118,13 @@ module tb_csr;
     slow_access(A_LINK_CONE, 1'b0, 5, 1'b0, -1, waits);
     if (waits != waits_fast + 5)
       $fatal(1, "configuration read answered 5 cycles late took %0d wait states", waits);
+    slow_access(inst_addr(1, A_SPY_DATA), 1'b0, 2, 1'b0, -1, waits);
+    if (waits != WAITS_SPY_DATA) $fatal(1, "SPY_DATA read took %0d wait states", waits);
+    slow_access(inst_addr(1, A_SPY_DATA), 1'b1, 2, 1'b0, -1, waits);
+    if (waits != WAITS_SPY_DATA) $fatal(1, "SPY_DATA write took %0d wait states", waits);
+    slow_access(inst_addr(5, A_SPY_CTRL), 1'b1, 8, 1'b0, -1, waits);
+    if (waits != WAITS_PLAY) $fatal(1, "PLAY write took %0d wait states", waits);
+    rd(inst_addr(5, A_SPY_CTRL));
     slow_access(inst_addr(0, L_OVERRUNS), 1'b0, 3, 1'b1, -1, waits);
     slow_access(inst_addr(5, L_EVENTS), 1'b1, 2, 1'b1, -1, waits);
     slow_access(inst_addr(3, L_EVENTS), 1'b0, 0, 1'b1, -1, waits);
@@ -1095,10 +1219,7 @@ module tb_csr;
         // Instance resets are registered in the top, so events wait a cycle
         idle(1);
       end else if (kind < 72) begin
-        presetn = 1'b0;
-        idle(1 + $urandom % 3);
-        presetn = 1'b1;
-        model_apb_reset();
+        apb_reset(1 + $urandom % 3);
       end else begin
         logic [CFG_W-1:0] shadow_before;
         logic             was_pending;
@@ -1112,10 +1233,68 @@ module tb_csr;
     read_everything();
     check_active();
 
-    $display("TEST PASSED %0d transfers (%0d with PSLVERR), %0d commits, %0d cycles", transfers,
-             errors_seen, commits, cycle);
+    if (held_writes == 0 || hold_min > 3)
+      $fatal(
+          1,
+          "%0d configuration writes held by COMMIT, the shortest for %0d cycles",
+          held_writes,
+          hold_min
+      );
+    $display(
+        "TEST PASSED %0d transfers (%0d with PSLVERR, %0d held by COMMIT, the shortest for %0d cycles), %0d commits, %0d s_apb_presetn, %0d cycles",
+        transfers, errors_seen, held_writes, hold_min, commits, apb_resets, cycle);
     $finish;
   end
+
+  // s_apb_presetn low for len cycles from this one. The master is reset with
+  // the slave, so a transfer it was making still shows in the first low cycle
+  // and is gone from the next. PREADY, PSLVERR and PRDATA must be low from the
+  // second low cycle through the first cycle after the rise, in which the
+  // next transfer may begin its setup phase.
+  task automatic apb_reset(int len);
+    presetn = 1'b0;
+    for (int k = 1; k <= len; k++) begin
+      @(negedge clk);
+      if (k == 1) begin
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0)
+        $fatal(
+            1,
+            "cycle %0d of %0d after s_apb_presetn fell: PREADY %b PSLVERR %b PRDATA %h",
+            k,
+            len,
+            pready,
+            pslverr,
+            prdata
+        );
+      if (k == len) presetn = 1'b1;
+    end
+    model_apb_reset();
+    apb_resets++;
+  endtask
+
+  // s_apb_presetn first low in access cycle fall of a transfer (0 is its first
+  // access cycle). A write of the rst_n domain that began before that cycle
+  // stands, and one that began in it has no effect. Returns PREADY of the
+  // first low cycle, which is what it would have been without the reset.
+  task automatic apb_reset_in_transfer(input logic [15:0] a, input logic write,
+                                       input logic [31:0] d, input int fall, input int len,
+                                       output logic ready_at_fall);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = a;
+    pwrite  = write;
+    pwdata  = d;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (fall) @(negedge clk);
+    ready_at_fall = pready;
+    if (fall > 0 && write && ready_at_fall && !pslverr) model_write(a, d, 4'hF);
+    apb_reset(len);
+  endtask
 
   // A chip counter read returns the count held in its first access cycle, so
   // a pulse in the setup cycle is seen and one in the access cycle is not

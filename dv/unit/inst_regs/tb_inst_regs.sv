@@ -52,6 +52,7 @@ module tb_inst_regs;
   logic [                 31:0] reg_wdata;
   logic [                  3:0] reg_strb;
   wire  [                 31:0] reg_rdata;
+  wire                          reg_ready;
   logic                         commit_req;
   wire                          commit_ack;
   logic                         cnt_clear;
@@ -83,6 +84,7 @@ module tb_inst_regs;
       .s_reg_wdata    (reg_wdata),
       .s_reg_strb     (reg_strb),
       .m_reg_rdata    (reg_rdata),
+      .m_reg_ready    (reg_ready),
       .cfg_commit_req (commit_req),
       .m_commit_ack   (commit_ack),
       .cnt_clear      (cnt_clear),
@@ -119,6 +121,7 @@ module tb_inst_regs;
   int                 reads;
   int                 writes;
   int                 link_resets;
+  int                 reads_in_reset;
   int                 copies;
   longint             last_copy;
   longint             copy_gap;
@@ -307,12 +310,14 @@ module tb_inst_regs;
   // One clock edge: model the edge from the inputs now applied, then check
   task automatic step();
     logic                 read_now;
+    logic                 answer_due;
     logic [         31:0] read_expect;
     logic [    CFG_W-1:0] shadow_before;
     logic                 copy;
     logic [JET_CFG_W-1:0] jet_expect    [2];
 
-    read_now = reg_rd;
+    read_now = reg_rd && presetn;
+    answer_due = (reg_rd || reg_wr) && presetn;
     read_expect = model_read(reg_addr);
     shadow_before = shadow_vec();
     copy = presetn && commit_req && !model_ack && (cycle >= drain_free);
@@ -375,6 +380,9 @@ module tb_inst_regs;
     cycle++;
     @(negedge clk);
 
+    // Every strobe is answered in the next cycle, except under presetn
+    if (reg_ready !== answer_due)
+      $fatal(1, "cycle %0d m_reg_ready %b, expected %0d", cycle, reg_ready, answer_due);
     if (read_now) begin
       reads++;
       if (reg_rdata !== read_expect)
@@ -517,6 +525,7 @@ module tb_inst_regs;
     reg_strb = '0;
     reads = 0;
     link_resets = 0;
+    reads_in_reset = 0;
     writes = 0;
     copies = 0;
     cycle = 0;
@@ -739,15 +748,17 @@ module tb_inst_regs;
       end else if (!presetn && ($urandom % 3 == 0)) presetn = 1'b1;
       if (!presetn) begin
         reg_wr = 1'b0;
-        reg_rd = 1'b0;
+        if ($urandom % 2 != 0) reg_rd = 1'b0;
+        if (reg_rd) reads_in_reset++;
       end
       step();
     end
 
     if (link_resets == 0) $fatal(1, "no reset of the link counters alone");
+    if (reads_in_reset == 0) $fatal(1, "no read strobe while presetn was low");
     $display(
-        "TEST PASSED %0d cycles, %0d reads, %0d config writes, %0d commits, %0d link counter resets",
-        cycle, reads, writes, copies, link_resets);
+        "TEST PASSED %0d cycles, %0d reads, %0d config writes, %0d commits, %0d link counter resets, %0d unanswered reads under presetn",
+        cycle, reads, writes, copies, link_resets, reads_in_reset);
     $finish;
   end
 

@@ -234,10 +234,18 @@ module tb_spy #(
     err   = m_reg_error;
   endtask
 
+  // The answer comes one cycle after the strobe, three for an accepted
+  // SPY_DATA access and nine for a PLAY write
   task automatic expect_reg(bit write, bit [5:0] word, bit [31:0] data, bit [31:0] expected,
                             bit expect_err);
     bit [31:0] value;
     bit err;
+    longint strobe;
+    int latency;
+    latency = 1;
+    if (word == 6 && !expect_err) latency = 3;
+    if (write && word == 0 && data[3:0] == 4'h2 && !expect_err) latency = 9;
+    strobe = cycle + 1;
     access (write, word, data, 4'hF, value, err);
     if (err != expect_err || (!write && value != expected))
       $fatal(
@@ -248,6 +256,15 @@ module tb_spy #(
           err,
           expected,
           expect_err
+      );
+    if (cycle - strobe != latency)
+      $fatal(
+          1,
+          "%s of word %0d answered %0d cycles after its strobe, expected %0d",
+          write ? "write" : "read",
+          word,
+          cycle - strobe,
+          latency
       );
     checks++;
   endtask
@@ -287,10 +304,14 @@ module tb_spy #(
     expect_reg(0, 6, 0, 0, 1);
     record_next = 1;
     do tick(); while (!s_evt_valid);
+    expect_reg(0, 0, 0, 0, 0);
     while (cycle - t0 != Period - 1) tick();
     repeat (3) tick();
     expect_reg(0, 1, 0, 32'h100, 0);
     expect_reg(0, 2, 0, 32'(recorded_t0), 0);
+
+    // SPY_CTRL is write-only and reads zero without an error
+    expect_reg(0, 0, 0, 0, 0);
 
     // Window words against the record
     for (int row = 0; row < Period; row += 7) begin
@@ -308,6 +329,7 @@ module tb_spy #(
     play_next = 2;
     expect_reg(1, 0, 32'h0002_0002, 0, 0);
     do tick(); while (!s_evt_valid);
+    expect_reg(0, 0, 0, 0, 0);
     while (cycle - t0 != Period - 1) tick();
     do tick(); while (!s_evt_valid);
     while (cycle - t0 != Period - 1) tick();
@@ -338,6 +360,7 @@ module tb_spy #(
     while (cycle - t0 != 1) tick();
     expect_reg(1, 0, 32'h1, 0, 0);
     expect_reg(0, 1, 0, 32'h1, 0);
+    expect_reg(0, 0, 0, 0, 0);
     expect_reg(1, 5, {18'd0, 6'd63, 2'd0, 6'(MemWords - 1)}, 0, 0);
     expect_reg(1, 6, 32'h0, 0, 1);
     expect_reg(0, 6, 0, 0, 1);

@@ -208,7 +208,14 @@ module tb_vtx_rx;
   vtx_event events[NumEvents];
   int case_count[NUM_CASES];
   int checked_events = 0;
+  int checked_cycles = 0;
   int valid_vertices = 0;
+  vtx_outcome outcomes[NumEvents];
+  vtx_outcome zero_outcome;
+  int hold_from[NumEvents];
+  int hold_to[NumEvents];
+  int watch_to[NumEvents];
+  int watched = 0;
 
   initial begin
     vtx_event ev;
@@ -226,34 +233,53 @@ module tb_vtx_rx;
       case_count[kind]++;
     end
 
+    // Outputs are due from t = 36 until the next start reaches the receiver,
+    // and read zero from a reset late in the event until then. An event with a
+    // reset inside its window is not checked.
+    zero_outcome = new();
+    zero_outcome.check_zpv = 1;
+    for (int e = 0; e < NumEvents; e++) begin
+      outcomes[e] = model_vtx(events[e]);
+      hold_from[e] = events[e].t0 + FlagTime;
+      watch_to[e] = (e + 1 < NumEvents) ? events[e+1].t0 + events[e+1].offset + 1 : LastCycle;
+      hold_to[e] = watch_to[e];
+      if (events[e].reset_time == Period - 3) hold_to[e] = events[e].t0 + events[e].reset_time;
+      else if (events[e].reset_time >= 0) hold_from[e] = watch_to[e] + 1;
+    end
+
     for (int c = 0; c < LastCycle; c++) begin
       int e_in;
       int t_in;
       @(negedge clk);
 
-      // Flags and vertex at t = 36
-      if (c >= FirstT0 && (c - FirstT0) / Period < NumEvents &&
-          (c - FirstT0) % Period == FlagTime) begin
+      // Flags and vertex of the event in its window, every cycle
+      while (watched < NumEvents && c > watch_to[watched]) watched++;
+      if (watched < NumEvents && c >= hold_from[watched]) begin
         vtx_outcome expected;
         vtx_outcome obs;
-        ev = events[(c-FirstT0)/Period];
-        expected = model_vtx(ev);
+        bit after_reset;
+        ev = events[watched];
+        after_reset = (c > hold_to[watched]);
+        expected = after_reset ? zero_outcome : outcomes[watched];
         obs = new();
         obs.crc = m_err_crc;
         obs.framing = m_err_framing;
         obs.id = m_err_id;
         obs.zpv_valid = m_zpv_valid;
         obs.zpv = m_zpv;
-        if (ev.reset_time < 0 || ev.reset_time == Period - 3) begin
-          if (obs.crc != expected.crc || obs.framing != expected.framing || obs.id != expected.id ||
-              (expected.check_zpv && obs.zpv_valid != expected.zpv_valid) ||
-              (expected.check_zpv && expected.zpv_valid && obs.zpv != expected.zpv)) begin
-            $display("MISMATCH vertex receiver: %s", ev.describe());
-            $display("  expected: %s%s", expected.describe(),
-                     expected.check_zpv ? "" : " (zpv not checked)");
-            $display("  observed: %s", obs.describe());
-            $fatal(1, "vertex receiver mismatch");
-          end
+        if (obs.crc !== expected.crc || obs.framing !== expected.framing ||
+            obs.id !== expected.id ||
+            (expected.check_zpv && obs.zpv_valid !== expected.zpv_valid) ||
+            (expected.check_zpv && expected.zpv_valid && obs.zpv !== expected.zpv)) begin
+          $display("MISMATCH vertex receiver at t = %0d%s: %s", c - ev.t0,
+                   after_reset ? " after the reset" : "", ev.describe());
+          $display("  expected: %s%s", expected.describe(),
+                   expected.check_zpv ? "" : " (zpv not checked)");
+          $display("  observed: %s", obs.describe());
+          $fatal(1, "vertex receiver mismatch");
+        end
+        checked_cycles++;
+        if (c == hold_from[watched]) begin
           checked_events++;
           if (expected.zpv_valid) valid_vertices++;
         end
@@ -302,7 +328,8 @@ module tb_vtx_rx;
       kind = case_e'(k);
       $display("  %-14s %0d", kind.name(), case_count[k]);
     end
-    $display("TEST PASSED %0d events checked, %0d valid vertices", checked_events, valid_vertices);
+    $display("TEST PASSED %0d events checked over %0d cycles, %0d valid vertices", checked_events,
+             checked_cycles, valid_vertices);
     $finish;
   end
 
