@@ -899,7 +899,22 @@ CNT_CLEAR whose access phase begins in cycle ``X - 1`` clears the counters it
 names, while one that begins in cycle ``X`` clears none. A configuration write
 held by COMMIT is lost with the shadow registers. The first transfer after the
 reset may have its setup phase in cycle ``Y`` and takes the wait states of the
-table.
+table, unless the reset cut short an access to a spy register.
+
+The spy belongs to the datapath reset, so it still answers a spy register
+access whose access phase began before cycle ``X``. The CSR drops that answer,
+and no transfer begins until it has arrived or ``rst_n`` has been asserted,
+because the spy ignores a new access while it is busy. Let ``P`` be the cycle
+in which the cut transfer would have had PREADY without the reset, or the cycle
+after the first cycle from ``X`` on in which ``rst_n`` is asserted, whichever is
+earlier. A transfer whose access phase begins in cycle ``A`` before ``P`` is
+handled as if it began in cycle ``P``, so it takes ``P - A`` wait states more
+than the table gives. This is at most 8, for a PLAY write cut in its first
+access cycle by a reset of one cycle. For example, with a PLAY write whose
+access phase begins in cycle 100 and ``s_apb_presetn`` low in cycle 103 only,
+a SPY_STATUS read with its setup phase in cycle 104 begins its access phase in
+cycle 105, is handled as if it began in cycle 111 and completes with 6 + 3 = 9
+wait states, reading playback armed.
 
 Counter timing
 ~~~~~~~~~~~~~~

@@ -402,6 +402,13 @@ Configuration, counters and resets
      - ``csr``, ``inst_regs``
      - ``chip_reset``. Every other test hits ``c_config_defaults`` only.
      - ``c_commit_abandoned``, ``c_config_defaults``
+   * - ``s_apb_presetn`` that cuts short a spy access holds the next transfer
+       until the spy has answered or ``rst_n`` is asserted, and the old answer
+       ends no transfer
+     - ``csr`` with answers held back as the spy does, and ``csr_spy`` with
+       the spy itself, the only tests that hit ``c_abandoned_answer_dropped``
+     - None
+     - ``c_abandoned_answer_dropped``
    * - Soft reset of one instance, in a header window, during output and in
        the four cycles before beat 47 of an event that still leaves whole,
        and its release by ``s_apb_presetn``
@@ -799,7 +806,18 @@ after their unit cases, which is named in the table.
        unmapped and held transfers, with PREADY, PSLVERR and PRDATA zero
        from the second low cycle through the first high one, a CNT_CLEAR
        that takes effect only when begun before the reset, and a transfer
-       set up in the first cycle after it.
+       set up in the first cycle after it. ``s_apb_presetn`` during spy
+       accesses whose answer comes up to 8 cycles late, followed by chip,
+       configuration and instance transfers that take the wait states of the
+       table plus those up to the old answer, or up to the cycle after a
+       ``rst_n`` pulse.
+   * - ``csr_spy``
+     - ``brm_csr`` with ``brm_spy`` and ``brm_inst_regs`` of instance 0
+     - A PLAY write cut by ``s_apb_presetn`` in each of its access cycles and
+       by longer resets, and cut STOP and SPY_DATA accesses, each followed in
+       the first cycle after the rise by a SPY_STATUS, SPY_DATA, EVENTS or ID
+       access. Wait states, PSLVERR and data against the interface, the
+       longest hold of 8 cycles, and ``rst_n`` ending a hold.
    * - ``spy``, ``spy_small``
      - ``brm_spy`` at 21 and at 5 links
      - Captured and played words, SPY_DATA accesses, refusals while armed,

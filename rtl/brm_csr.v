@@ -165,6 +165,7 @@ module brm_csr (
   reg  [2:0] state_reg;
   reg  [2:0] state_next;
   reg        pending_reg;
+  reg        abandoned_reg;
   wire       access_start;
   wire       refuse;
   wire       chip_write;
@@ -178,7 +179,7 @@ module brm_csr (
   wire       bus_abort;
   wire       bus_end;
 
-  assign access_start = s_apb_psel && s_apb_penable && (state_reg == ST_IDLE);
+  assign access_start = s_apb_psel && s_apb_penable && (state_reg == ST_IDLE) && !abandoned_reg;
   assign refuse = !(chip_hit || config_hit || inst_hit) ||
       (chip_hit && chip_datapath && !rst_n) || (inst_hit && inst_blocked);
   assign chip_write = access_start && !refuse && chip_hit && s_apb_pwrite;
@@ -276,6 +277,28 @@ module brm_csr (
   assign m_reg_addr  = reg_addr_reg;
   assign m_reg_wdata = reg_wdata_reg;
   assign m_reg_strb  = reg_strb_reg;
+
+  // The spy answers under the instance reset alone, so an access of the spy
+  // group that s_apb_presetn cuts short is still answered, after a PLAY write
+  // up to eight cycles into the next transfer. We hold that transfer until
+  // the old answer has gone by, because the spy drops a strobe while it is
+  // busy and the old answer would end the new transfer.
+  wire spy_open;
+  wire abandon;
+
+  assign spy_open = ((state_reg == ST_BUS_ISSUE) || (state_reg == ST_BUS_WAIT)) &&
+      (reg_addr_reg[11:8] == GROUP_SPY);
+  assign abandon = !presetn && spy_open && !bus_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abandoned_reg <= 1'b0;
+    end else if (abandoned_reg) begin
+      abandoned_reg <= !bus_ready;
+    end else begin
+      abandoned_reg <= abandon;
+    end
+  end
 
   // Commit
   wire commit_set;

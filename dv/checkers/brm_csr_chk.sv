@@ -2,6 +2,7 @@
 // APB4 protocol and register-bus checks for brm_csr
 module brm_csr_chk (
     input logic        clk,
+    input logic        rst_n,
     input logic        presetn,
     input logic [15:0] paddr,
     input logic        psel,
@@ -14,6 +15,8 @@ module brm_csr_chk (
     input logic        pslverr,
     input logic [ 5:0] m_reg_wr,
     input logic [ 5:0] m_reg_rd,
+    input logic [11:0] m_reg_addr,
+    input logic [ 5:0] s_reg_ready,
     input logic        m_commit_req,
     input logic [ 5:0] s_commit_ack
 );
@@ -70,6 +73,32 @@ module brm_csr_chk (
   ))
   else $error("COMMIT cleared without every acknowledge");
 
+  // Spy answers left open by s_apb_presetn. The spy is reset by rst_n alone,
+  // so its answer to an access that s_apb_presetn cut short still arrives.
+  logic [5:0] spy_waiting;
+  logic [5:0] spy_abandoned;
+  wire  [5:0] spy_strobe = (m_reg_wr | m_reg_rd) & {6{m_reg_addr[11:8] == 4'hC}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_waiting   <= '0;
+      spy_abandoned <= '0;
+    end else begin
+      spy_waiting <= ((spy_waiting & ~s_reg_ready) | spy_strobe) & {6{presetn}};
+      spy_abandoned <= (spy_abandoned | ((spy_waiting | spy_strobe) & {6{!presetn}})) &
+          ~s_reg_ready;
+    end
+  end
+
+  a_abandoned_no_ready :
+  assert property (@(posedge clk) disable iff (!presetn) |spy_abandoned |-> !pready)
+  else $error("transfer completed before the spy answered an access cut short by s_apb_presetn");
+
+  a_abandoned_no_strobe :
+  assert property (@(posedge clk) disable iff (!presetn)
+      |spy_abandoned |-> !(|m_reg_wr) && !(|m_reg_rd))
+  else $error("register-bus access while the spy still owes an answer");
+
   // Cover points
   c_apb_wait_commit :
   cover property (@(posedge clk) disable iff (!presetn)
@@ -92,10 +121,15 @@ module brm_csr_chk (
   c_commit_abandoned :
   cover property (@(posedge clk) !presetn && m_commit_req);
 
+  c_abandoned_answer_dropped :
+  cover property (@(posedge clk) disable iff (!presetn)
+      psel && penable && |(spy_abandoned & s_reg_ready));
+
 endmodule
 
 bind brm_csr brm_csr_chk u_brm_csr_chk (
     .clk         (clk),
+    .rst_n       (rst_n),
     .presetn     (presetn),
     .paddr       (s_apb_paddr),
     .psel        (s_apb_psel),
@@ -108,6 +142,8 @@ bind brm_csr brm_csr_chk u_brm_csr_chk (
     .pslverr     (s_apb_pslverr),
     .m_reg_wr    (m_reg_wr),
     .m_reg_rd    (m_reg_rd),
+    .m_reg_addr  (m_reg_addr),
+    .s_reg_ready (s_reg_ready),
     .m_commit_req(m_commit_req),
     .s_commit_ack(s_commit_ack)
 );

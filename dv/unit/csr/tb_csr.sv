@@ -174,11 +174,13 @@ module tb_csr;
     end
   end
 
+  // A held answer is given even when the delay has been set back to zero,
+  // as the spy answers an access that s_apb_presetn cut short.
   for (genvar i = 0; i < N_INST; i++) begin : g_answer
     wire slow_ready = (held_count == 1) && held_ready[i];
-    assign bus_ready[i] = (answer_delay == 0) ? reg_ready[i] : slow_ready;
+    assign bus_ready[i] = ((answer_delay == 0) && reg_ready[i]) || slow_ready;
     assign bus_error[i] = bus_ready[i] && answer_refuse;
-    assign bus_rdata[32*i+:32] = (answer_delay == 0) ? reg_rdata[32*i+:32] : held_rdata[i];
+    assign bus_rdata[32*i+:32] = slow_ready ? held_rdata[i] : reg_rdata[32*i+:32];
   end
 
   for (genvar i = 0; i < N_INST; i++) begin : g_inst
@@ -665,6 +667,110 @@ module tb_csr;
       $fatal(1, "irq %0d with status %h mask %h", irq, model_status, model_mask);
   endtask
 
+  // s_apb_presetn low for len cycles from access cycle fall of a spy access
+  // whose answer comes delay cycles late, then a checked transfer to next with
+  // its setup phase in the first cycle after the rise. A transfer cut short
+  // this way would have had PREADY in cycle P = A + 3 + delay, and the next
+  // one waits for that cycle before its own wait states begin. A cut of zero
+  // or more asserts rst_n for one cycle in that access cycle of the next
+  // transfer, which ends the wait in the cycle after. The fall must be 2 or
+  // later, because brm_inst_regs drops an answer that presetn meets.
+  task automatic apb_reset_in_spy_access(input logic [15:0] a, input logic write, input int delay,
+                                         input int fall, input int len, input logic [15:0] next,
+                                         input logic next_write, input int cut, output int extra);
+    logic        err_expect;
+    logic [31:0] data_expect;
+    logic [31:0] d;
+    logic [31:0] rdata;
+    logic        err;
+    int          waits;
+    int          waits_expect;
+    int          ready_cycle;
+    int          next_start;
+    int          released;
+
+    // Spy access cut short in its access cycle fall, answered at P - 1
+    answer_delay = delay;
+    psel         = 1'b1;
+    penable      = 1'b0;
+    paddr        = a;
+    pwrite       = write;
+    pwdata       = $urandom;
+    pstrb        = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (fall) @(negedge clk);
+    apb_reset(len);
+    answer_delay = 0;
+    ready_cycle  = WAITS_INSTANCE + delay;
+    next_start   = fall + len + 1;
+
+    // Next transfer, counted in cycles from the access phase of the first
+    released    = ready_cycle;
+    if (cut >= 0 && next_start + cut + 1 < released) released = next_start + cut + 1;
+    extra   = (released > next_start) ? released - next_start : 0;
+    d       = $urandom;
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = next;
+    pwrite  = next_write;
+    pwdata  = d;
+    pstrb   = next_write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    if (extra == 0) expect_response(next, next_write, err_expect, data_expect, waits_expect);
+    while (!pready) begin
+      if (pslverr !== 1'b0 || prdata !== 32'd0)
+        $fatal(
+            1, "PSLVERR %b PRDATA %h with PREADY low, transfer to 0x%04h", pslverr, prdata, next
+        );
+      if (waits == cut) rst_n = 1'b0;
+      @(negedge clk);
+      if (waits == cut) begin
+        rst_n = 1'b1;
+        model_datapath_reset();
+      end
+      waits++;
+      if (waits > 2000) $fatal(1, "transfer to 0x%04h never completed", next);
+      if (waits == extra) expect_response(next, next_write, err_expect, data_expect, waits_expect);
+    end
+    if (waits < extra) expect_response(next, next_write, err_expect, data_expect, waits_expect);
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    transfers++;
+    if (err) errors_seen++;
+
+    if (waits != waits_expect + extra)
+      $fatal(
+          1,
+          "%s 0x%04h after s_apb_presetn cut short a spy access from cycle %0d for %0d cycles, answer %0d cycles late: %0d wait states, expected %0d + %0d",
+          next_write ? "write" : "read",
+          next,
+          fall,
+          len,
+          delay,
+          waits,
+          extra,
+          waits_expect
+      );
+    if (err !== err_expect || (!next_write && rdata !== data_expect))
+      $fatal(
+          1,
+          "%s 0x%04h after s_apb_presetn cut short a spy access: expected err %0d data 0x%08h, observed err %0d data 0x%08h",
+          next_write ? "write" : "read",
+          next,
+          err_expect,
+          data_expect,
+          err,
+          rdata
+      );
+    if (next_write && !err) model_write(next, d, 4'hF);
+  endtask
+
   task automatic rd(logic [15:0] a);
     int waits;
     access (a, 1'b0, 32'd0, 4'h0, waits);
@@ -796,6 +902,7 @@ module tb_csr;
 
   longint             t_start;
   int                 waits_fast;
+  int                 extra;
   longint             t_copy        [2];
   int                 waits;
   logic   [     31:0] rdata;
@@ -1154,6 +1261,30 @@ module tb_csr;
     idle(1);
     random_pulses(3);
     rd(inst_addr(5, L_EVENTS));
+
+    // s_apb_presetn while a spy access waits for its answer. The next transfer
+    // waits for the old answer and must not take it for its own.
+    random_pulses(4);
+    apb_reset_in_spy_access(inst_addr(1, A_SPY_CTRL), 1'b1, 8, 2, 1, inst_addr(1, L_EVENTS), 1'b0,
+                            -1, extra);
+    if (extra != 7)
+      $fatal(1, "PLAY write cut short in access cycle 2: %0d extra wait states", extra);
+    apb_reset_in_spy_access(inst_addr(1, A_SPY_CTRL), 1'b1, 8, 3, 1, inst_addr(1, A_SPY_DATA), 1'b1,
+                            -1, extra);
+    if (extra != 6)
+      $fatal(1, "PLAY write cut short in access cycle 3: %0d extra wait states", extra);
+    apb_reset_in_spy_access(inst_addr(4, A_SPY_DATA), 1'b0, 2, 2, 1, A_ID, 1'b0, -1, extra);
+    apb_reset_in_spy_access(inst_addr(2, A_SPY_CTRL), 1'b1, 8, 4, 3, A_LINK_CONE, 1'b0, -1, extra);
+    apb_reset_in_spy_access(inst_addr(0, A_SPY_CTRL), 1'b1, 8, 2, 2, inst_addr(0, L_FLAGGED), 1'b0,
+                            -1, extra);
+    apb_reset_in_spy_access(inst_addr(5, A_SPY_CTRL), 1'b1, 8, 2, 10, inst_addr(5, L_EVENTS), 1'b0,
+                            -1, extra);
+    if (extra != 0) $fatal(1, "answer given during s_apb_presetn still held the next transfer");
+    random_pulses(2);
+    apb_reset_in_spy_access(inst_addr(3, A_SPY_CTRL), 1'b1, 8, 2, 1, A_ID, 1'b0, 1, extra);
+    if (extra != 2) $fatal(1, "rst_n did not end the wait for a spy answer: %0d", extra);
+    rd(inst_addr(3, L_EVENTS));
+    rd(inst_addr(1, L_EVENTS));
 
     // Counter saturation and clear
 `ifndef BRM_GATE
