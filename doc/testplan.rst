@@ -402,6 +402,13 @@ Configuration, counters and resets
      - ``csr``, ``inst_regs``
      - ``chip_reset``. Every other test hits ``c_config_defaults`` only.
      - ``c_commit_abandoned``, ``c_config_defaults``
+   * - ``s_apb_presetn`` that cuts short a spy access holds the next transfer
+       until the spy has answered or ``rst_n`` is asserted, and the old answer
+       ends no transfer
+     - ``csr`` with answers held back as the spy does, and ``csr_spy`` with
+       the spy itself, the only tests that hit ``c_abandoned_answer_dropped``
+     - None
+     - ``c_abandoned_answer_dropped``
    * - Soft reset of one instance, in a header window, during output and in
        the four cycles before beat 47 of an event that still leaves whole,
        and its release by ``s_apb_presetn``
@@ -654,7 +661,8 @@ follow in Tau builder.
      - Every ``chip_*`` test. ``jet_accuracy`` hits all but
        ``c_jet_event_after_pause``.
      - ``c_jet_capture_while_feeding0``, ``c_jet_capture_while_feeding1``,
-       ``c_jet_take_in_sum``, ``c_jet_event_after_pause``
+       ``c_jet_take_in_sum``, ``c_jet_event_after_pause``,
+       ``c_jet_capture_parity1``
    * - Seeds from the region heads, ties to the lower region, the seed
        threshold at JET_SEED - 1 and JET_SEED, steps without a seed, and more
        than 16 seeds
@@ -662,14 +670,18 @@ follow in Tau builder.
      - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` runs seed
        thresholds of 400, 1280 and 2000.
      - ``c_jet_cone_seed_tie``, ``c_jet_cone_step_without_seed``,
-       ``c_jet_cone_overflow``
+       ``c_jet_cone_overflow``, ``c_jet_cone_seed_at_threshold``,
+       ``c_jet_cone_head_below_threshold``, ``c_jet_cone_empty_event``
    * - Cone test with the phi wrap and the 255 clip, a seed on a four-region
        corner at the wrap, every candidate in one cone, and JET_CONE at 0 and
        at 65535
      - ``object_lane`` part ``corner``, the only test that hits these points
      - ``chip_jet`` runs cones of 2000, 8403 and 20000
-     - ``c_jet_cone_zero``, ``c_jet_sum_all_lanes_one_jet``,
-       ``c_jet_sum_every_candidate``, ``c_jet_out_every_candidate``
+     - ``c_jet_cone_zero``, ``c_jet_cone_widest``,
+       ``c_jet_cone_join_across_wrap``, ``c_jet_cone_join_at_clip``,
+       ``c_jet_cone_past_clip``, ``c_jet_cone_corner_at_wrap``,
+       ``c_jet_sum_all_lanes_one_jet``, ``c_jet_sum_every_candidate``,
+       ``c_jet_out_every_candidate``
    * - Sums, reciprocal, axis offset, phi wrap of the axis and saturation of
        the jet word
      - ``object_lane`` part ``corner`` (candidates at the largest pT), the only
@@ -683,7 +695,8 @@ follow in Tau builder.
      - ``object_lane`` parts ``random`` and ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
        beat 15
-     -
+     - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
+       ``c_jet_capture_relock_gap``
    * - Flagged, substituted and cut-short events give 16 null jets with their
        flags, and the overflow bit with JET_OVERFLOW
      - ``object_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
@@ -691,12 +704,13 @@ follow in Tau builder.
      - Every ``chip_*`` test and ``jet_accuracy``. ``chip_jet`` adds a soft
        reset, the cut event of review finding J4, and the counters read next
        to their landings and cleared by CNT_CLEAR bit 8.
-     - ``c_jet_out_overflow``
+     - ``c_jet_out_overflow``, ``c_jet_cone_flag_blocks_seed``,
+       ``c_jet_capture_late_error``
    * - ``rst_n`` during the jet beats of an event and during the capture of
        the next
      - ``object_lane`` part ``reset``
      - ``chip_jet``, ``chip_reset``
-     -
+     - ``c_jet_out_reset_in_beats``, ``c_jet_capture_reset_in_capture``
 
 The ``object_lane`` testbench also counts these corners over its events
 (overflow, saturation, a phi wrap, a jet of all 288 candidates, a seed tie, an
@@ -806,6 +820,22 @@ isolated and non-isolated taus, each of the six decay modes, and 300 or more
 events with 8 seeds that all moved from the event before. A run of all its
 parts fails when one of them was never met.
 
+The cone cover points of a join step compare each free candidate with the seed
+of the step. ``c_jet_cone_join_across_wrap`` needs a constituent whose
+``dphi`` was brought back by 1440, ``c_jet_cone_join_at_clip`` one at a
+distance of exactly 255 in eta or phi, and ``c_jet_cone_past_clip`` a free
+candidate left out at 256 to 511 in one coordinate and 0 in the other, which
+the 8-bit magnitudes alone would put inside the cone.
+``c_jet_cone_corner_at_wrap`` is a step whose constituents lie in four or more
+regions with one of them across the wrap. ``c_jet_cone_back_to_back_full`` is
+an event with 16 seeds that starts 60 cycles after another event with 16
+seeds, and ``c_jet_capture_relock_gap`` an event start 61 cycles after the one
+before. The two reset points sample the cycle in which ``rst_n`` is low, so
+they carry no ``disable iff``.
+
+The new points of the cone, capture and output checkers were read from the
+coverage data of the ``jet_lane`` test alone.
+
 Testbenches
 -----------
 
@@ -832,8 +862,9 @@ after their unit cases, which is named in the table.
        receivers and ``brm_vtx_rx`` behind ``brm_event_seq``.
    * - ``vtx_rx``
      - ``brm_vtx_rx``
-     - Error flags and the vertex word of every event, 36 cycles after its
-       grid point.
+     - Error flags and the vertex of every event in every cycle from 36
+       cycles after its grid point until the next event start reaches the
+       receiver, and all flags zero after a reset late in the event.
    * - ``event_seq``
      - ``brm_event_seq``
      - Receiver starts and windows, region closes, bank pops and output
@@ -871,15 +902,39 @@ after their unit cases, which is named in the table.
    * - ``inst_regs``
      - ``brm_inst_regs``
      - Register reads, configuration writes, COMMIT and its drain, counters
-       and both resets against a cycle model of the register map.
+       and both resets against a cycle model of the register map, and
+       ``m_reg_ready`` in every cycle: one cycle after each strobe, and none
+       for a strobe under ``presetn``.
    * - ``csr``
      - ``brm_csr`` with six ``brm_inst_regs``
      - APB transfers, byte strobes, PSLVERR, broadcast, COMMIT, interrupts,
        soft resets and slow answers of the register bus, against its model.
+       The wait states of every transfer against the interface's table, with
+       configuration writes held for 1 to about 300 cycles and answers
+       delayed as by SPY_DATA and PLAY, and PSLVERR and PRDATA zero while
+       PREADY is low. CNT_CLEAR reads zero, with PSLVERR under ``rst_n``.
+       ``s_apb_presetn`` in the first and later cycles of chip, instance,
+       unmapped and held transfers, with PREADY, PSLVERR and PRDATA zero
+       from the second low cycle through the first high one, a CNT_CLEAR
+       that takes effect only when begun before the reset, and a transfer
+       set up in the first cycle after it. ``s_apb_presetn`` during spy
+       accesses whose answer comes up to 8 cycles late, followed by chip,
+       configuration and instance transfers that take the wait states of the
+       table plus those up to the old answer, or up to the cycle after a
+       ``rst_n`` pulse.
+   * - ``csr_spy``
+     - ``brm_csr`` with ``brm_spy`` and ``brm_inst_regs`` of instance 0
+     - A PLAY write cut by ``s_apb_presetn`` in each of its access cycles and
+       by longer resets, and cut STOP and SPY_DATA accesses, each followed in
+       the first cycle after the rise by a SPY_STATUS, SPY_DATA, EVENTS or ID
+       access. Wait states, PSLVERR and data against the interface, the
+       longest hold of 8 cycles, and ``rst_n`` ending a hold.
    * - ``spy``, ``spy_small``
      - ``brm_spy`` at 21 and at 5 links
      - Captured and played words, SPY_DATA accesses, refusals while armed,
-       STOP and resets during a capture and a playback.
+       STOP and resets during a capture and a playback. Every checked access
+       is answered one cycle after its strobe, three for an accepted SPY_DATA
+       access and nine for PLAY, and SPY_CTRL reads zero without an error.
    * - ``ram_sp``
      - ``brm_ram_sp`` at 64 x 256 and 24 x 12
      - Read data against a model, and exactly one ``fakeram7_64x256`` in the
@@ -910,8 +965,10 @@ The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every
 output word, TUSER and TLAST with the transaction-level model. The instance
 testbench also requires the last beat of every event exactly 295 cycles after
-its T0, and the chip testbench exactly 300 cycles after the grid point at the
-chip ports. The chip testbench also predicts the 16 jets of every event of
+its T0, and beat 0 of each event as many cycles after beat 0 of the event
+before as their T0s are apart, which is exactly 60 for events sent back to
+back. The chip testbench requires the last beat exactly 300 cycles after the
+grid point at the chip ports. The chip testbench also predicts the 16 jets of every event of
 every lane with the jet model and checks each jet beat, its TUSER and the
 jet beat 15 exactly 440 cycles after the grid point.
 
@@ -923,7 +980,8 @@ jet beat 15 exactly 440 cycles after the grid point.
      - Checks
    * - ``inst_random``
      - 3,200 consecutive physics events at full link occupancy, one every 60
-       cycles, and then the counters by value and CNT_CLEAR
+       cycles, and then the counters by value and CNT_CLEAR. Fails unless
+       back-to-back events reached the outputs.
    * - ``inst_one_region``
      - 50 events at full occupancy with every object in one region
    * - ``inst_muon``
@@ -1377,3 +1435,84 @@ keeps the events in flight with their age and id and no counter of the unit.
 
 A failed induction leaves sby with the status UNKNOWN, which ``make formal``
 reports as a failure.
+
+Jet cone
+~~~~~~~~
+
+The jet cone proof (``brm_jet_cone_formal``) runs ``brm_jet_cone`` at 12
+candidates in three regions of four, with four jet steps, so the seeds leave
+14 cycles after ``s_cone_start``. The harness plays the capture bank. It takes
+pT, eta, phi, free bits, flags and the configuration from free inputs at
+``s_cone_start`` and holds them to the next start, and it clears the free bits
+of every join in the cycle after ``m_join_valid``, as ``brm_jet_capture``
+does. A new start comes no sooner than the cycle of the previous event's
+seeds, which the lane's 60-cycle spacing leaves far behind. As the sorter and
+the capture leave it, each region is in descending pT and no free candidate has
+pT 0. The first cycle is in reset, and ``rst_n`` is free afterwards.
+
+The ``steps`` task replaces the cone test of every lane (``in_cone``) by a free
+value with ``cutpoint``, because its properties hold whichever free candidates
+join. It also predefines ``BRM_DEFS_VH`` with 4-bit pT and JET_SEED fields,
+because with 20 bits the solver did not finish the induction step in five
+minutes. Four bits still give thresholds, ties and JET_SEED 0. The
+``cone0`` to ``cone11`` tasks keep the arithmetic and the full widths and
+watch one candidate each. The harness computes that candidate's ``deta``, its
+``dphi`` brought into -720 to 719, the clip at 255 and
+``deta^2 + dphi^2 <= JET_CONE`` with its own multipliers from the seed of the
+step. Its lemmas tie the lane's magnitudes and squares to these values, which
+splits the comparison of two square sums, which the solver did not finish in
+five minutes as one step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 14 20 26
+
+   * - Property
+     - Proof
+     - Engine and depth
+     - SVA
+     - Test bug and reported failure
+   * - A candidate joins at most one jet in an event
+     - ``brm_jet_cone.sby``, every task (``join_once``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_join_once``
+     - ``brm_jet_cone.v``: ``joined[c]`` without ``s_cone_free[c]``. The
+       ``steps`` task fails ``join_once`` in induction, and bmc at depth 20
+       on the same copy fails it at step 7, where a joined candidate joins
+       the next jet again.
+   * - Every constituent lies inside the cone of the seed that its jet
+       reports
+     - ``brm_jet_cone.sby``, ``cone0`` to ``cone11`` (``join_in_cone``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_join_in_cone``
+     - ``brm_jet_cone.v``: ``in_cone`` without ``~outside_reg``, so the clip
+       is lost. ``cone3`` fails the lemma ``join_inside`` in induction, and
+       bmc at depth 16 fails it at step 4, the first join step. With
+       ``join_inside`` and ``watch_table`` taken out of a copy of the
+       harness, bmc fails ``join_in_cone`` at step 15, where the seeds
+       leave.
+   * - A candidate at or above JET_SEED (1 when JET_SEED is 0) that is still
+       free after the last step sets the overflow bit, the bit is set in no
+       other event, and never for a flagged event
+     - ``brm_jet_cone.sby``, ``steps`` (``overflow_left``,
+       ``overflow_only_left``, ``overflow_flagged``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_overflow_left``, ``a_overflow_only_left``,
+       ``a_flagged_no_seed``
+     - ``brm_jet_cone.v``: ``head_pt >= seed_min_reg`` made ``>``. The
+       ``steps`` task fails ``overflow_left`` in induction, and bmc at depth
+       20 fails it at step 15, where a head exactly at JET_SEED is left.
+   * - The seeds leave exactly ``2 + 3 x N_JETS`` cycles after
+       ``s_cone_start``, and the steps are busy up to then and not after
+     - ``brm_jet_cone.sby``, every task (``seed_on_time``, ``steps_end``)
+     - smtbmc yices, unbounded (k-induction, 4 steps)
+     - ``brm_jet_cone_chk``: ``a_seed_valid_time``,
+       ``a_seed_valid_after_start``, ``a_steps_end``
+     - Not run
+
+The proof covers one watched candidate per task and four jet steps. Ties
+between regions and the choice of the seed are left to the ``jet_lane`` test
+and its model, because the properties hold for whichever seed the steps
+pick. In simulation the checker applies the cone and overflow rules to every
+candidate of the event, from its own copy of the bank taken at
+``s_cone_start``.
