@@ -195,12 +195,13 @@ GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
 REGIONIZER_SOURCE ?= $(GATE_NETLIST)
 GATE_TEST    ?= inst_random
 GATE_EVENTS  ?= 300
-GATE_UNITS   ?= tm_collector tm_distributor csr
+GATE_UNITS   ?= tm_collector tm_distributor csr jet_lane
 PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
 REGIONIZER_NETLIST ?= $(BUILD)/gate/brm_regionizer.v
 INST_UNITS_NETLIST ?= $(BUILD)/gate/inst_units.v
+JET_LANE_NETLIST ?= $(BUILD)/gate/brm_jet_lane.v
 SMALL_REGIONIZER_NETLIST ?= $(BUILD)/gate/synth/brm_regionizer.gate/results/asap7/brm_regionizer/base/1_2_yosys.v
-.PHONY: synth-full gate gate-pipe gate-regionizer gate-units xstart xstart-pipe
+.PHONY: synth-full gate gate-pipe gate-regionizer gate-units xstart xstart-pipe xstart-jet-lane
 synth-full:
 	@bash syn/synth_full.sh
 
@@ -222,16 +223,20 @@ gate-units:
 
 # Reset from an all-X start in Icarus, outside CI. The whole instance needs
 # about 45 GB there and the whole regionizer about 18 GB, so the instance
-# units and one region pipeline come from the full-size netlist, and the
-# regionizer is synthesized at three regions.
-xstart: $(INST_UNITS_NETLIST) $(SMALL_REGIONIZER_NETLIST) $(PIPE_NETLIST)
+# units, one region pipeline and one jet lane come from the full-size
+# netlists, and the regionizer is synthesized at three regions.
+xstart: $(INST_UNITS_NETLIST) $(SMALL_REGIONIZER_NETLIST) $(PIPE_NETLIST) $(JET_LANE_NETLIST)
 	@status=0; bash dv/gate/run_xstart.sh chip_units $(CHIP_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh inst_units $(INST_UNITS_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh regionizer $(SMALL_REGIONIZER_NETLIST) || status=1; \
-	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; exit $$status
+	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; \
+	  bash dv/gate/run_xstart.sh jet_lane $(JET_LANE_NETLIST) || status=1; exit $$status
 
 xstart-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
+
+xstart-jet-lane: $(JET_LANE_NETLIST)
+	@bash dv/gate/run_xstart.sh jet_lane $(JET_LANE_NETLIST)
 
 # Only the default netlist paths have rules. A netlist named on the command
 # line or in the environment is used as it is, because a rule would rebuild it
@@ -257,6 +262,12 @@ ifeq ($(origin REGIONIZER_NETLIST),file)
 $(REGIONIZER_NETLIST): $(REGIONIZER_SOURCE) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
 	python3 syn/extract_netlist.py $(REGIONIZER_SOURCE) brm_regionizer $@
+endif
+
+ifeq ($(origin JET_LANE_NETLIST),file)
+$(JET_LANE_NETLIST): $(CHIP_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
+	@mkdir -p $(dir $@)
+	python3 syn/extract_netlist.py $(CHIP_NETLIST) brm_jet_lane $@
 endif
 
 ifeq ($(origin INST_UNITS_NETLIST),file)

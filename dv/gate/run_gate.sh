@@ -14,6 +14,18 @@ export TMPDIR=/tmp
 if [ -z "${FLOW_HOME:-}" ]; then echo "FAIL gate $bench: FLOW_HOME not set"; exit 1; fi
 if [ ! -s "$netlist" ]; then echo "FAIL gate $bench: no netlist $netlist"; exit 1; fi
 
+# Source lines of a file list, with its nested lists read in place
+expand_list() {
+  local line
+  while read -r line; do
+    case $line in
+      -f\ *) expand_list < "${line#-f }" ;;
+      [-+]* | "") ;;
+      *) echo "$line" ;;
+    esac
+  done
+}
+
 # A unit name runs the unit testbench of dv/unit/UNIT with the netlist in place
 # of its RTL. instance_pipe and instance_regionizer run the instance testbench
 # with the netlist of brm_region_pipe in sector 0, or of brm_regionizer, and the
@@ -26,10 +38,12 @@ elif [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
 elif [ -f "dv/unit/$bench/files.f" ]; then
   # No bound checkers, because they read registers that synthesis renames,
   # and no load testbench, because it reads regionizer nets. The RTL below the
-  # unit stays in for a bench that drives such a module itself (brm_tm_pulses).
+  # unit stays in for a bench that drives such a module itself (brm_tm_pulses),
+  # and so do testbench packages such as the jet model.
   top=tb_$bench
-  sources=$(grep '^dv/unit/' "dv/unit/$bench/files.f" | grep -v 'tb_regionizer_load\.sv$' | tr '\n' ' ')
-  rtl_sources=$(grep '^rtl/.*\.v$' "dv/unit/$bench/files.f" | grep -v -x "rtl/brm_$bench.v" | tr '\n' ' ')
+  unit_files=$(expand_list < "dv/unit/$bench/files.f")
+  sources=$(grep '^dv/' <<< "$unit_files" | grep -v -e '^dv/checkers/' -e 'tb_regionizer_load\.sv$' | tr '\n' ' ')
+  rtl_sources=$(grep '^rtl/.*\.v$' <<< "$unit_files" | grep -v -x "rtl/brm_$bench.v" | tr '\n' ' ')
 else
   echo "FAIL gate: unknown bench $bench"; exit 1
 fi
@@ -54,16 +68,6 @@ if [ "$bench" = instance_pipe ] || [ "$bench" = instance_regionizer ]; then
   # module or a bound checker of the same name
   sed -E 's/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/' \
     "$netlist" > "$build/gate_netlist.v"
-  expand_list() {
-    local line
-    while read -r line; do
-      case $line in
-        -f\ *) expand_list < "${line#-f }" ;;
-        [-+]* | "") ;;
-        *) echo "$line" ;;
-      esac
-    done
-  }
   expand_list < dv/tb/bench.f > "$build/instance_files.txt"
   if [ "$bench" = instance_pipe ]; then
     # The RTL pipeline is renamed, and dv/gate/region_pipe_swap.v picks one of
