@@ -822,14 +822,15 @@ sees. The cut of the regionizer netlist into libraries has not been run on
 RTL.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector``,
-``brm_tm_distributor`` and ``brm_csr`` on their netlists from ``brm_top.v``,
-without the bound checkers, because they read RTL registers that synthesis
-renames. The runner defines ``BRM_GATE``, and the register block test then
+``brm_tm_distributor``, ``brm_csr`` and ``brm_jet_lane`` on their netlists
+from ``brm_top.v``, without the bound checkers, because they read RTL
+registers that synthesis renames. The runner defines ``BRM_GATE``, and the register block test then
 skips its preload of two chip counters to near their maximum, which writes
 ``count_reg`` of the RTL, together with the saturation check that follows.
 It prints a ``SKIP`` line for that step, so chip counter saturation is tested
-in RTL only. The
-runner cuts the unit and the modules below it out of the netlist and reads
+in RTL only. The jet lane testbench reads only the ports of the lane, and its
+jet model comes from ``dv/tb/brm_jet_pkg.sv``, which the runner reads with
+the other testbench files of the unit's file list. The runner cuts the unit and the modules below it out of the netlist and reads
 nothing else, because the merged netlist has connection lines of more than
 40,000 tokens, which Verilator refuses. The netlist of the ``top`` part
 holds every chip-level unit, so it can be named as ``CHIP_NETLIST`` when the
@@ -888,10 +889,17 @@ the run), so ``make xstart`` takes it in pieces:
    * - ``region_pipe``
      - ``brm_region_pipe`` (sector 0) from the instance netlist
      - TVALID, TLAST and TUSER bits 47:32 of the output stream
+   * - ``jet_lane``
+     - ``brm_jet_lane`` from the chip netlist
+     - TVALID and TLAST of the jet stream, its TUSER flags and jet overflow
+       (bits 42:32), and ``ev_jet_overflow``
 
 The ``inst_units`` and ``region_pipe`` netlists are cut out of the instance
-netlist by ``syn/extract_netlist.py``. ``make xstart-pipe`` runs the region
-pipeline alone.
+netlist by ``syn/extract_netlist.py``, and the jet lane out of
+``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_jet_lane.v``).
+``make xstart-pipe`` runs the region pipeline alone, and ``make
+xstart-jet-lane`` the jet lane. The jet lane bench holds both configuration
+banks at their reset defaults.
 
 The whole regionizer (about two million cells) would need about 18 GB in
 Icarus, so
@@ -915,61 +923,73 @@ each of its three reports.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The unit tests of the chip-level units and the four start-from-X benches ran
-on the netlists of ``make synth-full`` on release 1.0 (``make gate-units`` and
-``make xstart``). The two ``inst_random`` rows ran on netlists from the
-instance and regionizer parts of the tree before the collector lanes, whose
-instance RTL is that of release 1.0 apart from comments. The
-``inst_muon`` row ran on the regionizer netlist of the tree of commit 83265a1,
-before the store's bundle register, and has not been run on release 1.0's
-netlist. Build and run figures are wall time and, where the row gives it, the
-peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
-``GATE_MEMORY_GB`` at 9.
+The rows below name the tree whose netlists they ran on, and none of them
+has been repeated on the tree with the jet lanes. On that tree the
+``regionizer`` part of ``make synth-full`` finished, and ``make
+gate-regionizer`` built the instance testbench with its netlist (2,078,042
+cells, as before, because the regionizer RTL is that of release 1.0) in
+1,823 s with a peak of 2,212 MB over all processes, but the test itself did
+not run. The jet lane unit test and the jet lane start from X have not yet
+run on a netlist, because the ``top`` part of that tree was still in
+synthesis. The jet lane bench has only been run on the RTL in Icarus, where
+it passes and its copy without reset fails at all 181 samples. Build and run
+figures are wall time and, where the row gives it, the peak resident set of
+the largest process, with ``GATE_JOBS`` at 2 and ``GATE_MEMORY_GB`` at 9.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Tree
      - Netlist
      - Result
      - Build, run
    * - ``tm_collector`` unit test (``make gate-units``)
+     - release 1.0
      - ``brm_tm_collector`` with its six lanes, 33,588 cells
      - pass, 7 cases, 385 events, 21 substituted
      - 51 s and 494 MB, under 1 s
    * - ``tm_distributor`` unit test (``make gate-units``)
+     - release 1.0
      - ``brm_tm_distributor``, 101,622 cells
      - pass, 9 cases, 436 event starts, 99,554 steered words
      - 141 s and 2,111 MB, under 1 s
    * - ``csr`` unit test (``make gate-units``)
+     - release 1.0
      - ``brm_csr``, 1,638 cells
      - pass, 8,455 transfers (1,808 with PSLVERR), 70 commits, chip counter
        saturation skipped
      - 30 s and 247 MB, 1 s
    * - ``chip_units`` reset from X (``make xstart``)
+     - release 1.0
      - distributor, collector and CSR from the ``top`` part
      - pass, 865 control bits known
      - 27 s and 3,043 MB, 17 s and 534 MB
    * - ``inst_units`` reset from X (``make xstart``)
+     - release 1.0
      - both receivers, event sequencer, spy and instance registers, 134,811
        cells
      - pass, 3,984 control bits known
      - 11 s and 1,309 MB, 12 s and 465 MB
    * - ``regionizer`` reset from X (``make xstart``)
+     - release 1.0
      - ``brm_regionizer`` at three regions, 565,911 cells
      - pass, 28 control bits known in every cycle and 123 report bits at each
        of 3 reports
      - 40 s and 5,139 MB, 71 s and 1,951 MB
    * - ``region_pipe`` reset from X (``make xstart``)
+     - release 1.0
      - ``brm_region_pipe`` (sector 0), 450,308 cells
      - pass, 18 control bits known
      - 33 s and 4,321 MB, 41 s and 1,660 MB
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
+     - before the collector lanes
      - ``brm_region_pipe`` (sector 0), 450,308 cells, in Verilator
      - pass, 300 events checked, every word matched, latency 295 cycles for
        every event
      - 830 s (7.3 GB over all processes of the build), 87 s
    * - ``inst_random`` with the regionizer netlist (``make gate-regionizer``)
+     - before the collector lanes
      - ``brm_regionizer``, 2,078,042 cells, in Verilator as libraries and the
        top of the netlist
      - pass, 300 events checked, every word matched, latency 295 cycles for
@@ -977,6 +997,7 @@ peak resident set of the largest process, with ``GATE_JOBS`` at 2 and
      - 533 s, 51 s
    * - ``inst_muon`` with the regionizer netlist of commit 83265a1 (``make
        gate-regionizer GATE_TEST=inst_muon GATE_EVENTS=400``)
+     - commit 83265a1
      - ``brm_regionizer``, 2,021,682 cells, in Verilator as libraries and the
        top of the netlist
      - pass, 400 events checked, latency 295 cycles for every event, 122

@@ -456,7 +456,45 @@ Rows whose test is an instance or chip test (``dv/top_tests.txt``) are on
 build, so ``make mutants`` leaves them out and ``make mutants-top`` runs them
 one after another outside CI, with the same judgement.
 ``MUTANT_TOP_IDS`` on the make command line picks the rows to run (for
-example ``make mutants-top MUTANT_TOP_IDS=83``).
+example ``make mutants-top MUTANT_TOP_IDS=83``). The copy of each row is
+built with ``BUILD=build``, but its test runner reads ``BUILD`` from the
+environment, so a run with another ``BUILD`` must also set
+``TB_BUILD=build/tb`` and ``CHIP_BUILD=build/tb/chip``. Without them the
+runner finds no testbench and the row is wrongly counted as killed.
+
+The four rows are 83 to 86, and each old text is still at the line of its
+row on the tree with the jet lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and line
+     - Test
+     - Outcome on the tree with the jet lanes
+   * - 83
+     - ``brm_instance``, line 329
+     - ``inst_errors``
+     - killed
+   * - 84
+     - ``brm_instance``, line 301
+     - ``chip_spy``
+     - not built
+   * - 85
+     - ``brm_top``, line 104
+     - ``chip_reset``
+     - not built
+   * - 86
+     - ``brm_top``, line 100
+     - ``chip_reset``
+     - not run
+
+Rows 84 and 85 did not build, because the compiler ran out of memory on the
+root file of the chip testbench while other large jobs shared the machine.
+Row 86 was stopped during the same build. These three rows have no outcome
+on this tree, so ``make mutants-top`` has not passed on it. On the tree
+before the collector lanes, rows 83, 85 and 86 were killed and row 84
+survived, and ``dv/mutants/waivers.txt`` waives it with its reason.
 
 Row 83 gives the first muon link (link 18) the object limit of the track and
 calorimeter links. The random ``too_many`` events of ``inst_errors`` pick
