@@ -357,6 +357,10 @@ jet fields.
      - 1426.4
      - ``ev_subst`` to ``u_substituted.count[10]``
 
+The hold of a transfer behind an abandoned spy answer changed ``brm_csr``
+once more, and ``syn/synth.sh brm_csr`` on release 1.1 gives 2,932 cells and
+1511.9 ps, from ``s_apb_paddr[7]`` to ``irq_status_reg[0]``.
+
 A jet lane is the four jet units, 442,201 cells, and the six lanes add
 2,653,206 cells at chip level. Most of a lane is in two places. The two
 candidate banks hold 27,253 flops, and ASAP7 has no flop with an enable, so

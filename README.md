@@ -130,17 +130,20 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 | `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns | no |
 | `make synth-full` | Full-size synthesis of `brm_top` with its hierarchy kept, and its timing | no |
 | `make gate` (`gate-pipe`, `gate-regionizer`) | The instance test with a netlist in place of part of the RTL | no |
-| `make gate-units` | The distributor, collector and register block unit tests on their netlists | no |
+| `make gate-units` | The distributor, collector, register block and jet lane unit tests on their netlists | no |
 | `make xstart`, `make xstart-pipe` | Start from X of netlists in Icarus | no |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners | no |
 
 ## Measured results
 
-This tree is release 1.0 with the jet finder added. The rows of `make test`,
-`make coverage`, `make formal`, `make mutants` and `.ci/run`, and the jet rows,
-were measured on it. The full-size synthesis, gate-level, start-from-X and
-layout rows were measured on the release 1.0 tree, before the jet finder, and
-say so. The layout table says which tree each unit was laid out on.
+This tree is release 1.1: release 1.0 with the seeded-cone jet finder, its
+formal proof, the APB transfer rules of the interface and the hold of a
+transfer behind a spy answer that `s_apb_presetn` abandoned. Each row names
+the tree it was measured on. The rows of `make test`, `make coverage`,
+`make mutants` and `.ci/run` come from the tree before the closure work,
+whose RTL differs from this tree only in `brm_csr` (the spy answer hold,
+tested by `csr` and `csr_spy` on this tree). The layout and gate-level
+figures of the jet finder were not completed (see Known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -157,14 +160,14 @@ say so. The layout table says which tree each unit was laid out on.
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
-| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 23 tasks of 7 harnesses proved unbounded. Deliberate test bugs on copies failed the proofs of every harness, and five properties had no test bug run (Test plan, Formal proofs) | `make formal` |
+| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. The other 23 tasks ran on the tree before the closure work. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (827 of 829 points), branches 99.5 % (1,450 of 1,458), 77 points excluded, `brm_instance.v` 2 of 2 branches, all 99 cover points hit | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 80 rows (ids 1 to 70 and 79 to 94, six retired with their lines). Of the 76 unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `jet_lane`. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). The top-level rows ran on the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 49 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port). The four jet units and the changed `brm_csr` and `brm_inst_regs` were timed on this tree, worst 429.4 ps (`brm_jet_cone`) (Timing and layout, Results) | `make synth` |
-| Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On the release 1.0 tree, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops). Slow-corner slack 858.5 ps for the whole instance as one netlist (with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20`) and for the regionizer alone, 991.0 ps for the rest of the instance with the regionizer as a black box, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block, with no endpoint under 200 ps and no regionizer port with logic on both sides (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (450,308 cells) and with the regionizer netlist (2,078,042 cells), each in place of its RTL, with every word matched and latency 295 for every event, on the tree before the collector lanes, whose instance RTL differs from release 1.0 in comments only. The `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload. None of this has run on this tree, whose `brm_inst_regs`, `brm_instance` and `brm_csr` gained the jet registers and ports (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X) | `make xstart` |
-| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner) | `make pnr` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 80 rows (ids 1 to 70 and 79 to 94, six retired with their lines). Of the 76 unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `jet_lane`. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). On this tree `make mutants-top` ran row 83, killed by `inst_errors`; rows 84 to 86 did not complete, and their last results are from the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 49 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` on the tree of the jet finder, worst 429.4 ps (`brm_jet_cone`). `brm_csr`, changed on this tree, has 2,932 cells and 1511.9 ps (Timing and layout, Results) | `make synth` |
+| Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On this tree the instance part (5,789 s) and the regionizer part (4,620 s) finished, and the top part with the six jet lanes had not finished after about 2.7 hours on a shared machine, so this tree has no chip netlist, cell count or timing from `make synth-full`. The figures of release 1.0, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops), slow-corner slack 858.5 ps for the whole instance as one netlist and for the regionizer alone, 991.0 ps for the rest of the instance, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block (Timing and layout, Full-size synthesis) | `make synth-full` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree, `inst_random` (300 events at full link occupancy, seed 1) passes with the regionizer netlist of this tree's `make synth-full` (2,078,042 cells) in place of its RTL, every word matched and latency 295 for every event. The region pipeline run, the `inst_muon` run and `make gate-units`, jet lane included, were not repeated on this tree: the pipeline netlist comes from the instance part, which finished, but its build did not fit beside the other runs, and the chip-level units need the top part, which did not finish. Their last results: `inst_random` with the netlist of region pipeline 0 (450,308 cells) on the tree before the collector lanes, and the `tm_collector`, `tm_distributor` and `csr` unit tests on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X). The jet lane bench of `make xstart` was run on the lane's RTL only, where it passes and a copy without reset fails at all 181 samples. No netlist was run from X on this tree | `make xstart` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 units of release 1.0 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). The jet units (`brm_jet_out` whole, `brm_jet_capture.small`, `brm_jet_cone.small`, `brm_jet_sum.small`) were placed, clock-tree synthesized and globally routed with positive setup slack at the slow corner (770.4, 889.5, 816.4 and 1157.5 ps), but their detailed routing did not finish on this tree. Missed, see Known issues | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | aims at half an hour | 21.2 minutes and 137.9 CPU-minutes on eight cores, and 63.9 minutes and 126.1 CPU-minutes on two cores (`taskset -c 0-1`), both passing on this tree (Verification flow, Run time) | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -198,14 +201,15 @@ hangs the block.
 | Item | Reason |
 |---|---|
 | A jet lane has 442,201 cells, over its budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (125,676 cells for `brm_jet_capture`). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,815 cells for `brm_jet_cone`). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
-| The jet finder has not been laid out or run at gate level | The jet units were synthesized and timed unit by unit (`make synth`), but `make pnr`, `make synth-full`, `make gate-units`, `make xstart` and `make formal` do not include them yet. The properties of the cone (a candidate joins at most one jet, steps end in time, no seed for a flagged event) are checked in simulation by `brm_jet_cone_chk` only. |
+| The jet finder has not been laid out or run at gate level | `make pnr` placed, clock-tree synthesized and globally routed `brm_jet_out` (25,219 cells) and the reduced-size `brm_jet_capture.small` (11,459), `brm_jet_cone.small` (19,926) and `brm_jet_sum.small` (18,428) with positive setup and hold slack at both corners after global routing, but detailed routing, which needed 4 to 5 GB per unit, was stopped after about 2.5 hours, part of it by the memory of the shared build machine. No unit has a routed layout or sign-off figures. `make synth-full` did not finish its top part, so the jet lane has no full-size netlist, and `make gate-units` and `make xstart` have not run the jet lane at gate level. Its gate-level bench and start-from-X bench are in place, and the start-from-X bench passes on the lane's RTL. |
 | The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `jet_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
-| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. They last ran on the tree before the collector lanes. `brm_instance.v` and `brm_top.v` have changed since only in the jet ports and lanes, and the rows' lines are unchanged apart from their numbers. |
+| The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. On this tree row 83 was killed by `inst_errors`. The builds of rows 84 and 85 were stopped by the memory of the shared machine and row 86 was not run, so their last results are those of the tree before the collector lanes. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
 | `.ci/run` takes more than half an hour on two cores | It took 63.9 minutes on two cores on this tree, well inside the 120-minute limit of a landing. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
+| Not every figure was measured again on this tree | `make synth` timed only `brm_csr`, the one unit whose RTL changed on this tree, and the other units keep the figures of the trees named in their rows. The CI rows come from the tree before the closure work. A two-core `.ci/run` of this tree was started and stopped when the memory of the shared machine ran out during its chip testbench build. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
