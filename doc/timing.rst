@@ -927,14 +927,15 @@ each of its three reports.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The rows below name the tree whose netlists they ran on, and none of them
-has been repeated on the tree with the jet lanes. On that tree the
+The rows below name the tree whose netlists they ran on. On release 1.1 the
 ``regionizer`` part of ``make synth-full`` finished, and ``make
 gate-regionizer`` built the instance testbench with its netlist (2,078,042
 cells, as before, because the regionizer RTL is that of release 1.0) in
-1,823 s with a peak of 2,212 MB over all processes, but the test itself did
-not run. The jet lane unit test and the jet lane start from X have not yet
-run on a netlist, because the ``top`` part of that tree was still in
+1,823 s with a peak of 2,212 MB over all processes. ``inst_random`` then
+passed with it, 300 events with every word matched and latency 295 for every
+event, in 258 s on a loaded machine. No other row has been repeated on
+release 1.1. The jet lane unit test and the jet lane start from X have not
+run on a netlist, because the ``top`` part of release 1.1 did not finish its
 synthesis. The jet lane bench has only been run on the RTL in Icarus, where
 it passes and its copy without reset fails at all 181 samples. Build and run
 figures are wall time and, where the row gives it, the peak resident set of
