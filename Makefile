@@ -195,11 +195,11 @@ GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
 REGIONIZER_SOURCE ?= $(GATE_NETLIST)
 GATE_TEST    ?= inst_random
 GATE_EVENTS  ?= 300
-GATE_UNITS   ?= tm_collector tm_distributor csr jet_lane
+GATE_UNITS   ?= tm_collector tm_distributor csr object_lane
 PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
 REGIONIZER_NETLIST ?= $(BUILD)/gate/brm_regionizer.v
 INST_UNITS_NETLIST ?= $(BUILD)/gate/inst_units.v
-JET_LANE_NETLIST ?= $(BUILD)/gate/brm_jet_lane.v
+JET_LANE_NETLIST ?= $(BUILD)/gate/brm_object_lane.v
 SMALL_REGIONIZER_NETLIST ?= $(BUILD)/gate/synth/brm_regionizer.gate/results/asap7/brm_regionizer/base/1_2_yosys.v
 .PHONY: synth-full gate gate-pipe gate-regionizer gate-units xstart xstart-pipe xstart-jet-lane
 synth-full:
@@ -230,13 +230,13 @@ xstart: $(INST_UNITS_NETLIST) $(SMALL_REGIONIZER_NETLIST) $(PIPE_NETLIST) $(JET_
 	  bash dv/gate/run_xstart.sh inst_units $(INST_UNITS_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh regionizer $(SMALL_REGIONIZER_NETLIST) || status=1; \
 	  bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST) || status=1; \
-	  bash dv/gate/run_xstart.sh jet_lane $(JET_LANE_NETLIST) || status=1; exit $$status
+	  bash dv/gate/run_xstart.sh object_lane $(JET_LANE_NETLIST) || status=1; exit $$status
 
 xstart-pipe: $(PIPE_NETLIST)
 	@bash dv/gate/run_xstart.sh region_pipe $(PIPE_NETLIST)
 
 xstart-jet-lane: $(JET_LANE_NETLIST)
-	@bash dv/gate/run_xstart.sh jet_lane $(JET_LANE_NETLIST)
+	@bash dv/gate/run_xstart.sh object_lane $(JET_LANE_NETLIST)
 
 # Only the default netlist paths have rules. A netlist named on the command
 # line or in the environment is used as it is, because a rule would rebuild it
@@ -267,7 +267,7 @@ endif
 ifeq ($(origin JET_LANE_NETLIST),file)
 $(JET_LANE_NETLIST): $(CHIP_NETLIST) syn/extract_netlist.py syn/merge_netlists.py
 	@mkdir -p $(dir $@)
-	python3 syn/extract_netlist.py $(CHIP_NETLIST) brm_jet_lane $@
+	python3 syn/extract_netlist.py $(CHIP_NETLIST) brm_object_lane $@
 endif
 
 ifeq ($(origin INST_UNITS_NETLIST),file)

@@ -198,7 +198,7 @@ the plan as it then stood, and the RTL carries the fix.
        the output unit, the sums are copied in parallel to the output unit,
        and every stage keeps its own copy of the event id, flags, JET_SEED
        and JET_CONE.
-     - ``jet_lane`` part ``random`` (3,000 consecutive events at 60-cycle
+     - ``object_lane`` part ``random`` (3,000 consecutive events at 60-cycle
        spacing, most with 14 or more seeds placed differently from the event
        before, every jet word checked against the model).
    * - J2
@@ -224,7 +224,7 @@ the plan as it then stood, and the RTL carries the fix.
        through the cone steps to the sum feed, and the sum starts at a fixed
        cycle after the event's first beat. A bank is captured into again at
        least 120 cycles later, so shift-in and shift-out share one shift.
-     - ``jet_lane`` part ``spacing`` (random spacing of 60 to 200 cycles, one
+     - ``object_lane`` part ``spacing`` (random spacing of 60 to 200 cycles, one
        event alone after a pause, a 61-cycle gap), with the latency of every
        jet event checked.
    * - J4

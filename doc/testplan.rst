@@ -660,9 +660,9 @@ follow in Tau builder.
        ``spacing``
      - Every ``chip_*`` test. ``jet_accuracy`` hits all but
        ``c_jet_event_after_pause``.
-     - ``c_jet_capture_while_feeding0``, ``c_jet_capture_while_feeding1``,
+     - ``c_object_capture_while_feeding0``, ``c_object_capture_while_feeding1``,
        ``c_jet_take_in_sum``, ``c_jet_event_after_pause``,
-       ``c_jet_capture_parity1``
+       ``c_object_capture_parity1``
    * - Seeds from the region heads, ties to the lower region, the seed
        threshold at JET_SEED - 1 and JET_SEED, steps without a seed, and more
        than 16 seeds
@@ -696,7 +696,7 @@ follow in Tau builder.
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
        beat 15
      - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
-       ``c_jet_capture_relock_gap``
+       ``c_object_capture_relock_gap``
    * - Flagged, substituted and cut-short events give 16 null jets with their
        flags, and the overflow bit with JET_OVERFLOW
      - ``object_lane`` parts ``random`` and ``corner`` (bit 32 on one later beat
@@ -705,12 +705,12 @@ follow in Tau builder.
        reset, the cut event of review finding J4, and the counters read next
        to their landings and cleared by CNT_CLEAR bit 8.
      - ``c_jet_out_overflow``, ``c_jet_cone_flag_blocks_seed``,
-       ``c_jet_capture_late_error``
+       ``c_object_capture_late_error``
    * - ``rst_n`` during the jet beats of an event and during the capture of
        the next
      - ``object_lane`` part ``reset``
      - ``chip_jet``, ``chip_reset``
-     - ``c_jet_out_reset_in_beats``, ``c_jet_capture_reset_in_capture``
+     - ``c_jet_out_reset_in_beats``, ``c_object_capture_reset_in_capture``
 
 The ``object_lane`` testbench also counts these corners over its events
 (overflow, saturation, a phi wrap, a jet of all 288 candidates, a seed tie, an
@@ -829,12 +829,12 @@ the 8-bit magnitudes alone would put inside the cone.
 ``c_jet_cone_corner_at_wrap`` is a step whose constituents lie in four or more
 regions with one of them across the wrap. ``c_jet_cone_back_to_back_full`` is
 an event with 16 seeds that starts 60 cycles after another event with 16
-seeds, and ``c_jet_capture_relock_gap`` an event start 61 cycles after the one
+seeds, and ``c_object_capture_relock_gap`` an event start 61 cycles after the one
 before. The two reset points sample the cycle in which ``rst_n`` is low, so
 they carry no ``disable iff``.
 
 The new points of the cone, capture and output checkers were read from the
-coverage data of the ``jet_lane`` test alone.
+coverage data of the ``object_lane`` test alone.
 
 Testbenches
 -----------
@@ -1444,7 +1444,7 @@ candidates in three regions of four, with four jet steps, so the seeds leave
 14 cycles after ``s_cone_start``. The harness plays the capture bank. It takes
 pT, eta, phi, free bits, flags and the configuration from free inputs at
 ``s_cone_start`` and holds them to the next start, and it clears the free bits
-of every join in the cycle after ``m_join_valid``, as ``brm_jet_capture``
+of every join in the cycle after ``m_join_valid``, as ``brm_object_capture``
 does. A new start comes no sooner than the cycle of the previous event's
 seeds, which the lane's 60-cycle spacing leaves far behind. As the sorter and
 the capture leave it, each region is in descending pT and no free candidate has
@@ -1511,7 +1511,7 @@ five minutes as one step.
      - Not run
 
 The proof covers one watched candidate per task and four jet steps. Ties
-between regions and the choice of the seed are left to the ``jet_lane`` test
+between regions and the choice of the seed are left to the ``object_lane`` test
 and its model, because the properties hold for whichever seed the steps
 pick. In simulation the checker applies the cone and overflow rules to every
 candidate of the event, from its own copy of the bank taken at

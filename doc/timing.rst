@@ -332,7 +332,7 @@ jet fields.
      - Cells
      - Slack (ps)
      - Worst path
-   * - ``brm_jet_capture``
+   * - ``brm_object_capture``
      - 125,676
      - 1417.7
      - ``s_feed_start`` to ``m_feed_valid``
@@ -826,7 +826,7 @@ sees. The cut of the regionizer netlist into libraries has not been run on
 RTL.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector``,
-``brm_tm_distributor``, ``brm_csr`` and ``brm_jet_lane`` on their netlists
+``brm_tm_distributor``, ``brm_csr`` and ``brm_object_lane`` on their netlists
 from ``brm_top.v``, without the bound checkers, because they read RTL
 registers that synthesis renames. The runner defines ``BRM_GATE``, and the register block test then
 skips its preload of two chip counters to near their maximum, which writes
@@ -893,14 +893,14 @@ the run), so ``make xstart`` takes it in pieces:
    * - ``region_pipe``
      - ``brm_region_pipe`` (sector 0) from the instance netlist
      - TVALID, TLAST and TUSER bits 47:32 of the output stream
-   * - ``jet_lane``
-     - ``brm_jet_lane`` from the chip netlist
+   * - ``object_lane``
+     - ``brm_object_lane`` from the chip netlist
      - TVALID and TLAST of the jet stream, its TUSER flags and jet overflow
        (bits 42:32), and ``ev_jet_overflow``
 
 The ``inst_units`` and ``region_pipe`` netlists are cut out of the instance
 netlist by ``syn/extract_netlist.py``, and the jet lane out of
-``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_jet_lane.v``).
+``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_object_lane.v``).
 ``make xstart-pipe`` runs the region pipeline alone, and ``make
 xstart-jet-lane`` the jet lane. The jet lane bench holds both configuration
 banks at their reset defaults.

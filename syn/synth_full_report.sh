@@ -61,7 +61,7 @@ timed=()
 # The top part instantiates the boxed instance with parameters, which
 # OpenSTA does not read, so each chip-level unit is cut out of it first.
 if [ -n "$top" ]; then
-  for module in brm_tm_distributor brm_tm_collector brm_csr brm_jet_lane; do
+  for module in brm_tm_distributor brm_tm_collector brm_csr brm_object_lane; do
     python3 syn/extract_netlist.py "$top" "$module" "$build/$module.v" || exit 1
     timed+=("$build/$module.v $module")
   done

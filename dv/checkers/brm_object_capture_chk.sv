@@ -103,17 +103,17 @@ module brm_object_capture_chk (
   cover property (disable iff (!rst_n) (!beat_valid && state0[IDLE] && state1[IDLE]) [* PAUSE]
       ##1 event_start);
 
-  c_jet_capture_parity1 :
+  c_object_capture_parity1 :
   cover property (disable iff (!rst_n) event_start && beat_parity);
 
-  c_jet_capture_late_error :
+  c_object_capture_late_error :
   cover property (disable iff (!rst_n) capturing && beat_valid && beat_error && !capture_error);
 
-  c_jet_capture_relock_gap :
+  c_object_capture_relock_gap :
   cover property (disable iff (!rst_n) event_start && int'(since_event_reg) == RELOCK_GAP);
 
   // Reset cover points sample the cycle in which rst_n is low
-  c_jet_capture_reset_in_capture :
+  c_object_capture_reset_in_capture :
   cover property (!rst_n && capturing);
 
 endmodule

@@ -1,8 +1,8 @@
 `default_nettype none
 `timescale 1ns / 1ps
 `include "brm_defs.vh"
-// Gate-level reset from an all-X start for one brm_jet_lane
-module tb_xstart_jet_lane;
+// Gate-level reset from an all-X start for one brm_object_lane
+module tb_xstart_object_lane;
 
   localparam integer ResetCycles = 10;
   localparam integer EventPeriod = 60;
@@ -21,7 +21,7 @@ module tb_xstart_jet_lane;
   wire [`BRM_TUSER_W-1:0] tuser;
   wire overflow;
 
-  brm_jet_lane u_dut (
+  brm_object_lane u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_cand_tdata     ({(NStreams * `BRM_DATA_W) {1'b0}}),
