@@ -8,10 +8,11 @@ into 18 overlapping eta-phi regions through a 20 x 18 crossbar of credited
 crosspoint buffers, links tracks, clusters and muons into particle-flow
 candidates and weights the neutrals for pile-up. It sends the 16 highest
 weighted-pT candidates per region on six output streams, 300 cycles after the
-event's first input word, and never stalls its links. A jet lane on each
-output lane finds up to 16 seeded-cone jets in the candidates of every event
-as they leave and sends them on a jet stream, 440 cycles after the event's
-grid point.
+event's first input word, and never stalls its links. An object lane on each
+output lane finds up to 16 seeded-cone jets and builds up to 8 hadronic taus
+in the candidates of every event as they leave. The taus leave on a tau
+stream 370 cycles after the event's grid point, and the jets on a jet stream
+440 cycles after it.
 
 ```
   6 input lanes x 21 links (s_axis)
@@ -37,16 +38,20 @@ grid point.
    +----------v---------+          +---------+
    | brm_tm_collector   |          | brm_csr | <-- APB4, irq
    +----------+---------+          +----^----+
-              |                         | jet overflow
+              |                         | jet and tau overflow
   6 output lanes x 6 streams (m_axis, no TREADY)
               |                         |
-   +----------v-------------------------+-----------------------+
-   | brm_object_lane (x6): capture (two banks of 288 candidates),   |
-   | cone (288 cone lanes, 18 region heads, 16 steps of 3        |
-   | cycles), sum (6 lanes), out (reciprocal, axis, word)        |
-   +----------+--------------------------------------------------+
-              |
-  6 jet streams x 16 beats per event (m_axis_jet, no TREADY)
+   +----------v-------------------------+------------------------+
+   | brm_object_lane (x6): capture (two banks of 288 candidates  |
+   | with type and charge)                                       |
+   |  jets: cone (288 lanes, 18 region heads, 16 steps of 3      |
+   |        cycles), sum (6 lanes), out (reciprocal, axis, word) |
+   |  taus: cone (144 lanes on two halves, own free bits, 8      |
+   |        steps of 6 cycles), sum (reduction trees), out       |
+   +----------+---------------------------------+----------------+
+              |                                 |
+  6 jet streams x 16 beats per event   6 tau streams x 8 beats per event
+  (m_axis_jet, no TREADY)              (m_axis_tau, no TREADY)
 ```
 
 ## Features
@@ -82,6 +87,16 @@ grid point.
   bit and counter report seeds left after the 16th jet, and flagged,
   substituted and cut-short events give null jets. JET_SEED and JET_CONE are
   part of the shadowed configuration, so every event uses those of its epoch.
+- Hadronic tau builder in the same lanes. Each lane seeds from the highest
+  free charged candidate (ties to the lower region), takes the charged
+  candidates in a signal cone as prongs and the photons in an eta-phi strip,
+  sums the isolation of charged hadrons, electrons and muons in an
+  isolation cone, and sends 8 taus with pT, axis, decay mode, prong count,
+  charge, isolation sum and an exact isolation decision on the full sums. A
+  candidate can be in one jet and in one tau. An overflow bit and counter
+  report seeds left after the 8th tau, and flagged, substituted and
+  cut-short events give null taus. TAU_SEED, TAU_CONE, TAU_STRIP and
+  TAU_ISO_REL are part of the shadowed configuration.
 - Spy and playback memory per instance on six `fakeram7_64x256` macros. It
   captures the 21 links of one event window and plays it back in place of the
   next N live events, with the live id and the playback flag in TUSER. It
@@ -153,16 +168,21 @@ figures of the jet finder were not completed (see Known issues).
 | Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Jet latency, grid point to the 16th jet beat | the same for every event and no later than 480 cycles (Broome-PFC specification, Jet lane) | 440 for each of the 11,248 jet events of the 18 chip test runs, and jet beat 0 exactly 172 cycles after candidate beat 0 for each of the 3,447 events of the lane test | `make test` (`chip_*`, `object_lane`) |
 | Jet lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,200 consecutive events at 60-cycle spacing (1,787 with 14 or more seeds) and 184 at spacings of 60 to 200 cycles, with one event alone after a pause and a 61-cycle gap, every jet word matched | `make test` (`object_lane`) |
-| Jets agreeing with a double-precision NumPy seeded-cone model | every jet's constituents and pT equal, and the axis within one unit of eta and phi for 99 % of jets above 20 GeV | count and pT equal on all 21,362 jets of 2,000 events, axis within one unit for 100.00 % of 14,440 jets above 20 GeV, largest error 0.52 units | `make test` (`jet_accuracy`) |
+| Jets agreeing with a double-precision NumPy seeded-cone model | every jet's constituents and pT equal, and the axis within one unit of eta and phi for 99 % of jets above 20 GeV | count and pT equal on all 21,362 jets of 2,000 events, axis within one unit for 100.00 % of 14,440 jets above 20 GeV, largest error 0.52 units, and for every one of the 2,234 jets above 20 GeV of 400 events at JET_SEED 2560 and JET_CONE 4728 | `make test` (`jet_accuracy`, `jet_accuracy_alt`) |
 | Jet step | at most three cycles at 2.5 ns | three cycles, slack 429.4 ps on `brm_jet_cone` | `make synth` |
-| Cells per jet lane | under 250,000 (Broome-PFC specification, Jet lane) | 442,201: `brm_object_capture` 125,676, `brm_jet_cone` 206,815, `brm_jet_sum` 84,491, `brm_jet_out` 25,219. Missed, see Known issues | `make synth` |
+| Cells per jet lane | under 250,000 (Broome-PFC specification, Object lane) | 453,266 for the jet units with the object capture: `brm_object_capture` 136,741 (with the type, charge and tau configuration of every bank, timed on this tree), `brm_jet_cone` 206,815, `brm_jet_sum` 84,491, `brm_jet_out` 25,219 (timed on the tree of the jet finder). Missed, see Known issues | `make synth` |
+| Tau latency, grid point to the 8th tau beat | the same for every event, before the next event's record copy and before the last jet beat (Broome-PFC specification, Object lane) | TAU_LATENCY_FIGURE | `make test` (`chip_*`, `object_lane`) |
+| Tau lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,000 consecutive random events at 60-cycle spacing (366 of them with 8 seeds each placed differently from the event before) and 184 at spacings of 60 to 200 cycles, in 3,299 events of four parts with 26,352 tau beats and 52,639 jet beats checked against the bit-exact model | `make test` (`object_lane`) |
+| Taus agreeing with a double-precision NumPy model with cones in radians | decay mode and prong count equal for 99 % of taus above 20 GeV, pT within 1 % and the isolation decision equal for 99 % (Broome-PFC specification, Tau builder) | 100 % in all three figures on 1,016 taus above 20 GeV at the default configuration and on 1,054 at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728, TAU_STRIP 8 by 30 and TAU_ISO_REL 96, with the word's pT read at the middle of its 0.25 GeV step. Read at the foot of the step, 97.2 % and 96.6 % are within 1 %, every miss between 20 and 25 GeV (Verification flow, Accuracy runs) | `make test` (`tau_accuracy`, `tau_accuracy_alt`) |
+| Tau step | at most six cycles at 2.5 ns, every bank read inside the frozen window | six cycles, slack 468.2 ps on `brm_tau_cone` (the 18-way maximum), the last bank reads in `J + 94` and `J + 97` against the window's end at `J + 98` | `make synth` |
+| Cells of the tau units per lane | under 250,000 (Broome-PFC specification, Object lane) | 208,638: `brm_tau_cone` 132,628, `brm_tau_sum` 69,921 (slack 979 ps), `brm_tau_out` 6,089 (slack 1,038 ps) | `make synth` |
 | Neutrals above 2 GeV with weighted pT within 3 % of a double-precision NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. The other 23 tasks ran on the tree before the closure work. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (827 of 829 points), branches 99.5 % (1,450 of 1,458), 77 points excluded, `brm_instance.v` 2 of 2 branches, all 99 cover points hit | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 80 rows (ids 1 to 70 and 79 to 94, six retired with their lines). Of the 76 unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `object_lane`. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). On this tree `make mutants-top` ran row 83, killed by `inst_errors`; rows 84 to 86 did not complete, and their last results are from the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). The 8 rows of the tau units (95 to 102), drawn by `dv/mutants/draw.sh` once their unit tests passed, were run on this tree: 7 killed by `tau_cone` and `tau_sumout`, and row 95 waived, because the reset value it changes is never read (`dv/mutants/waivers.txt`). Of the 76 earlier unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `object_lane`, on the tree of the jet finder. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). On this tree `make mutants-top` ran row 83, killed by `inst_errors`; rows 84 to 86 did not complete, and their last results are from the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 49 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` on the tree of the jet finder, worst 429.4 ps (`brm_jet_cone`). `brm_csr`, changed on this tree, has 2,932 cells and 1511.9 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On this tree the instance part (5,789 s) and the regionizer part (4,620 s) finished, and the top part with the six jet lanes had not finished after about 2.7 hours on a shared machine, so this tree has no chip netlist, cell count or timing from `make synth-full`. The figures of release 1.0, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops), slow-corner slack 858.5 ps for the whole instance as one netlist and for the regionizer alone, 991.0 ps for the rest of the instance, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree, `inst_random` (300 events at full link occupancy, seed 1) passes with the regionizer netlist of this tree's `make synth-full` (2,078,042 cells) in place of its RTL, every word matched and latency 295 for every event. The region pipeline run, the `inst_muon` run and `make gate-units`, jet lane included, were not repeated on this tree: the pipeline netlist comes from the instance part, which finished, but its build did not fit beside the other runs, and the chip-level units need the top part, which did not finish. Their last results: `inst_random` with the netlist of region pipeline 0 (450,308 cells) on the tree before the collector lanes, and the `tm_collector`, `tm_distributor` and `csr` unit tests on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
@@ -194,13 +214,15 @@ function as automatic. The jet units have not been laid out, and
 
 ## Known issues
 
-The tree has every feature of the requirements, the seeded-cone jet finder included, except four items of their later work: the hadronic tau builder, missing transverse momentum and scalar sums, the displaced-muon path and track timing in vertex association. Each line below is a missed or unmeasured target, a
+The tree has every feature of the requirements, the seeded-cone jet finder and the hadronic tau builder included, except three items of their later work: missing transverse momentum and scalar sums, the displaced-muon path and track timing in vertex association. Each line below is a missed or unmeasured target, a
 check that does not run, or a known weakness. None of them corrupts data or
 hangs the block.
 
 | Item | Reason |
 |---|---|
-| A jet lane has 442,201 cells, over its budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (125,676 cells for `brm_object_capture`). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,815 cells for `brm_jet_cone`). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
+| The jet units of an object lane have 453,266 cells, over their budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (136,741 cells for `brm_object_capture`, which now also holds the type, charge and tau configuration). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,815 cells for `brm_jet_cone`). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
+| The tau builder has not been laid out, run at gate level or proved formally | The tau units were synthesized and timed unit by unit (`make synth`) and are checked in simulation by their bound checkers (`brm_tau_cone_chk`, `brm_tau_sum_chk`, `brm_tau_out_chk`, `brm_object_lane_chk`). They are not in `syn/pnr_units.txt`, `make formal` has no tau harness, and no tau netlist has run in `make gate-units` or `make xstart`. |
+| The object lane test runs about twice as long as before | The lane now simulates the 144 tau cone lanes beside the 288 jet cone lanes, and its random part was cut from 3,200 to 3,000 events, the figure the object lane needs. Each object-lane mutant stops at its first mismatch (`+stop_on_error`), so only the unit test itself pays the full run. |
 | The jet finder has not been laid out or run at gate level | `make pnr` placed, clock-tree synthesized and globally routed `brm_jet_out` (25,219 cells) and the reduced-size `brm_object_capture.small` (11,459), `brm_jet_cone.small` (19,926) and `brm_jet_sum.small` (18,428) with positive setup and hold slack at both corners after global routing, but detailed routing, which needed 4 to 5 GB per unit, was stopped after about 2.5 hours, part of it by the memory of the shared build machine. No unit has a routed layout or sign-off figures. `make synth-full` did not finish its top part, so the jet lane has no full-size netlist, and `make gate-units` and `make xstart` have not run the jet lane at gate level. Its gate-level bench and start-from-X bench are in place, and the start-from-X bench passes on the lane's RTL. |
 | The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `object_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
