@@ -106,7 +106,7 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t))))
 # Top-level tests: dv/top_tests.txt names the runner of each. The instance
 # and chip testbenches are built once and every test of theirs reuses them.
 top_runner = $(word 2,$(shell grep -E '^$(1)[[:space:]]' dv/top_tests.txt))
-top_needs = $(if $(filter dv/tb/run_tb.sh dv/tb/run_accuracy.sh,$(1)),$(INST_BIN),$(if $(filter dv/tb/run_chip.sh,$(1)),$(CHIP_BIN),$(if $(filter dv/tb/run_jet_accuracy.sh,$(1)),$(BUILD)/object_lane/Vtb_object_lane,$(INST_BIN) $(CHIP_BIN))))
+top_needs = $(if $(filter dv/tb/run_tb.sh dv/tb/run_accuracy.sh,$(1)),$(INST_BIN),$(if $(filter dv/tb/run_chip.sh,$(1)),$(CHIP_BIN),$(if $(filter dv/tb/run_jet_accuracy.sh dv/tb/run_tau_accuracy.sh,$(1)),$(BUILD)/object_lane/Vtb_object_lane,$(INST_BIN) $(CHIP_BIN))))
 define top_rule
 $(RESULTS)/$(1): $(call top_needs,$(call top_runner,$(1))) FORCE
 	@bash dv/run_all.sh top $(1)

@@ -25,6 +25,12 @@ package brm_chip_pkg;
   localparam int JetLatency = `BRM_JET_LATENCY;
   localparam int TuserJetOverflow = `BRM_ID_W + `BRM_FLAG_JET_OVERFLOW;
 
+  // Tau streams
+  localparam int TauBeats = `BRM_TAU_N;
+  localparam int TauFirstBeat = `BRM_TAU_T_OUT_FIRST;
+  localparam int TauLatency = `BRM_TAU_LATENCY;
+  localparam int TuserTauOverflow = `BRM_ID_W + `BRM_FLAG_TAU_OVERFLOW;
+
   // Chip registers
   localparam bit [15:0] RegId = 16'h0000;
   localparam bit [15:0] RegCommit = 16'h0004;
@@ -37,12 +43,17 @@ package brm_chip_pkg;
   localparam bit [15:0] RegOrderErrors = 16'h0020;
   localparam bit [15:0] RegDiscarded = 16'h0024;
   localparam bit [15:0] RegJetOverflow = 16'h0028;
+  localparam bit [15:0] RegTauOverflow = 16'h0040;
   localparam bit [15:0] RegLinkCone = 16'h0100;
   localparam bit [15:0] RegMuonCone = 16'h0104;
   localparam bit [15:0] RegEpWindow = 16'h0108;
   localparam bit [15:0] RegResThr = 16'h0140;
   localparam bit [15:0] RegJetSeed = 16'h0180;
   localparam bit [15:0] RegJetCone = 16'h0184;
+  localparam bit [15:0] RegTauSeed = 16'h0188;
+  localparam bit [15:0] RegTauCone = 16'h018C;
+  localparam bit [15:0] RegTauStrip = 16'h0190;
+  localparam bit [15:0] RegTauIsoRel = 16'h0194;
   localparam bit [31:0] CntClearChip = 32'h0000_0100;
   localparam bit [31:0] ChipId = 32'h4252_4D31;
 
@@ -93,6 +104,10 @@ package brm_chip_pkg;
 
   function automatic bit [15:0] jet_overflow_reg(int lane);
     return RegJetOverflow + 16'(4 * lane);
+  endfunction
+
+  function automatic bit [15:0] tau_overflow_reg(int lane);
+    return RegTauOverflow + 16'(4 * lane);
   endfunction
 
   function automatic bit [11:0] link_err_reg(int link, int kind);
@@ -601,6 +616,36 @@ package brm_chip_pkg;
     return c;
   endfunction
 
+  // Tau fields of a configuration bank, in the order the instance exports them
+  typedef struct packed {
+    bit [7:0]  iso_rel;
+    bit [7:0]  strip_phi;
+    bit [7:0]  strip_eta;
+    bit [15:0] iso;
+    bit [15:0] signal;
+    bit [19:0] seed;
+  } tau_cfg_t;
+
+  function automatic tau_cfg_t tau_defaults();
+    tau_cfg_t c;
+    c.seed = `BRM_TAU_SEED_DEFAULT;
+    c.signal = `BRM_TAU_SIGNAL_DEFAULT;
+    c.iso = `BRM_TAU_ISO_DEFAULT;
+    c.strip_eta = `BRM_TAU_STRIP_ETA_DEFAULT;
+    c.strip_phi = `BRM_TAU_STRIP_PHI_DEFAULT;
+    c.iso_rel = `BRM_TAU_ISO_REL_DEFAULT;
+    return c;
+  endfunction
+
+  function automatic string tau_cfg_text(tau_cfg_t c);
+    return $sformatf("TAU_SEED %0d TAU_SIGNAL %0d TAU_ISO %0d TAU_STRIP_ETA %0d TAU_STRIP_PHI %0d TAU_ISO_REL %0d",
+                     c.seed, c.signal, c.iso, c.strip_eta, c.strip_phi, c.iso_rel);
+  endfunction
+
+  function automatic bit is_tau_reg(bit [15:0] addr);
+    return addr == RegTauSeed || addr == RegTauCone || addr == RegTauStrip || addr == RegTauIsoRel;
+  endfunction
+
   // One event expected on an output lane
   class brm_chip_expect;
     brm_event ev;
@@ -649,6 +694,8 @@ package brm_chip_pkg;
     brm_cfg epoch_cfg[$];
     jet_cfg_t jet_shadow;
     jet_cfg_t jet_epoch[$];
+    tau_cfg_t tau_shadow;
+    tau_cfg_t tau_epoch[$];
     brm_epoch_tracker epochs[NLanes];
     int acks;
     bit commit_pending;
@@ -714,6 +761,8 @@ package brm_chip_pkg;
       epoch_cfg.push_back(shadow.copy());
       jet_shadow = jet_defaults();
       jet_epoch.push_back(jet_shadow);
+      tau_shadow = tau_defaults();
+      tau_epoch.push_back(tau_shadow);
       parity0 = 0;
       latency_min = 1 << 30;
       latency_max = -1;
@@ -823,6 +872,7 @@ package brm_chip_pkg;
     function void on_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
       if (addr[15:12] == 4'h0 && brm_cfg::is_cfg_addr(addr[11:0])) shadow.write(addr[11:0], data, strb);
       if (addr == RegJetSeed || addr == RegJetCone) jet_write(addr, data, strb);
+      if (is_tau_reg(addr)) tau_write(addr, data, strb);
     endfunction
 
     local function void jet_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -837,6 +887,27 @@ package brm_chip_pkg;
       return (addr == RegJetSeed) ? 32'(jet_shadow.seed) : 32'(jet_shadow.cone);
     endfunction
 
+    local function void tau_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] value;
+      value = tau_read(addr);
+      for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+      case (addr)
+        RegTauSeed: tau_shadow.seed = value[19:0];
+        RegTauCone: {tau_shadow.iso, tau_shadow.signal} = value;
+        RegTauStrip: {tau_shadow.strip_phi, tau_shadow.strip_eta} = value[15:0];
+        default: tau_shadow.iso_rel = value[7:0];
+      endcase
+    endfunction
+
+    function bit [31:0] tau_read(bit [15:0] addr);
+      case (addr)
+        RegTauSeed: return 32'(tau_shadow.seed);
+        RegTauCone: return {tau_shadow.iso, tau_shadow.signal};
+        RegTauStrip: return {16'h0, tau_shadow.strip_phi, tau_shadow.strip_eta};
+        default: return 32'(tau_shadow.iso_rel);
+      endcase
+    endfunction
+
     // CNT_CLEAR with its access phase in this cycle. The counters it names
     // read zero two cycles later.
     function void on_cnt_clear(longint access, bit [31:0] data, bit [3:0] strb);
@@ -849,7 +920,7 @@ package brm_chip_pkg;
     // Configuration held by the lane's bank of one parity in a cycle, as an
     // index of epoch_cfg. A bank is written at the end of its copy cycle. The
     // bank that no copy has reached yet holds the defaults (-1).
-    function int jet_bank(int lane, bit parity, longint cycle);
+    function int cfg_bank(int lane, bit parity, longint cycle);
       int found;
       found = -1;
       for (int n = 0; n < epochs[lane].size(); n++)
@@ -862,9 +933,14 @@ package brm_chip_pkg;
       return (index < 0) ? jet_defaults() : jet_epoch[index];
     endfunction
 
+    function tau_cfg_t tau_cfg_of(int index);
+      return (index < 0) ? tau_defaults() : tau_epoch[index];
+    endfunction
+
     function void on_commit_req(longint cycle);
       epoch_cfg.push_back(shadow.copy());
       jet_epoch.push_back(jet_shadow);
+      tau_epoch.push_back(tau_shadow);
       commit_pending = 1;
       commit_written = 0;
     endfunction
@@ -907,6 +983,7 @@ package brm_chip_pkg;
       irq.presetn_fall(cycle);
       shadow.set_defaults();
       jet_shadow = jet_defaults();
+      tau_shadow = tau_defaults();
       for (int s = 0; s < NLanes; s++) if (soft_active[s]) soft_end(s, cycle + 1);
       if (commit_pending) begin
         dropped = 0;
@@ -914,6 +991,7 @@ package brm_chip_pkg;
         if (!commit_written || dropped == NLanes) begin
           void'(epoch_cfg.pop_back());
           void'(jet_epoch.pop_back());
+          void'(tau_epoch.pop_back());
         end
       end
       commit_pending = 0;
@@ -1491,6 +1569,8 @@ package brm_chip_pkg;
     function void sample(int lane, longint cycle, bit rst_n_last, bit [NStreams*64-1:0] cand_tdata,
                          bit [NStreams-1:0] cand_tvalid, bit [NStreams*48-1:0] cand_tuser,
                          bit [63:0] tdata, bit tvalid, bit tlast, bit [47:0] tuser);
+      if (!tvalid && (tdata != 0 || tuser != 0))
+        mismatch(lane, cycle, null, $sformatf("jet TDATA %016h TUSER %012h with TVALID low", tdata, tuser));
       if (!rst_n_last) begin
         if (tvalid) mismatch(lane, cycle, null, "jet TVALID high, rst_n low in the cycle before");
         return;
@@ -1542,7 +1622,7 @@ package brm_chip_pkg;
       e.id = id[lane];
       e.grid = grid[lane];
       e.first = cand_first[lane] + JetFirstBeat;
-      e.cfg_index = chip.jet_bank(lane, parity[lane], cand_first[lane]);
+      e.cfg_index = chip.cfg_bank(lane, parity[lane], cand_first[lane]);
       e.cfg = chip.jet_cfg_of(e.cfg_index);
       words = cand[lane];
       brm_jet_pkg::brm_jet_model::find(words, id[lane], flags[lane], e.cfg.seed, e.cfg.cone, e.jets, e.tuser);
@@ -1559,7 +1639,7 @@ package brm_chip_pkg;
                  parity[lane], e.cfg_index, own_index[lane]));
 
       // Events whose jets the other bank would change
-      other = chip.jet_cfg_of(chip.jet_bank(lane, !parity[lane], cand_first[lane]));
+      other = chip.jet_cfg_of(chip.cfg_bank(lane, !parity[lane], cand_first[lane]));
       if (flags[lane][`BRM_FLAG_ERROR] || other == e.cfg) return;
       brm_jet_pkg::brm_jet_model::find(words, id[lane], flags[lane], other.seed, other.cone, other_jets,
                                        other_tuser);
@@ -1621,6 +1701,293 @@ package brm_chip_pkg;
       if (e.grid >= 0) begin
         if (cycle - e.grid != JetLatency)
           mismatch(lane, cycle, e, $sformatf("jet beat 15 at grid + %0d, expected + %0d", cycle - e.grid, JetLatency));
+        if (cycle - e.grid < latency_min) latency_min = cycle - e.grid;
+        if (cycle - e.grid > latency_max) latency_max = cycle - e.grid;
+      end
+      if (watch[lane].exists(e.id)) watched[lane][e.id] = e;
+    endfunction
+  endclass
+
+  // Taus expected of one event, from its candidates as they left
+  class brm_tau_expect;
+    int lane;
+    bit [31:0] id;
+    longint grid;
+    longint first;
+    int cfg_index;
+    tau_cfg_t cfg;
+    bit [63:0] taus[TauBeats];
+    bit [47:0] tuser;
+    bit failed;
+  endclass
+
+  // Tau stream of every output lane against the tau model, in the same way
+  // as the jet scoreboard, with TAU_OVERFLOW counts in the chip counter log
+  class brm_tau_scoreboard;
+    localparam int MaxPrinted = 40;
+
+    brm_chip_scoreboard chip;
+
+    // Event being collected on each lane
+    bit collecting[NLanes];
+    int cand_beat[NLanes];
+    longint cand_first[NLanes];
+    longint grid[NLanes];
+    int own_index[NLanes];
+    bit [31:0] id[NLanes];
+    bit parity[NLanes];
+    bit [9:0] flags[NLanes];
+    bit [63:0] cand[NLanes][JetCands];
+
+    brm_tau_expect pending[NLanes][$];
+    bit watch[NLanes][bit [31:0]];
+    brm_tau_expect watched[NLanes][bit [31:0]];
+
+    // Results
+    int events;
+    int lane_events[NLanes];
+    int events_with_taus;
+    int taus_found;
+    int events_full;
+    int events_flagged;
+    int lane_subst[NLanes];
+    int lane_overflow[NLanes];
+    int events_overflow;
+    int events_sensitive;
+    int isolated;
+    int modes[8];
+    int cfg_events[bit [`BRM_TAU_CFG_W-1:0]];
+    int cfg_with_taus[bit [`BRM_TAU_CFG_W-1:0]];
+    int events_lost;
+    longint latency_min;
+    longint latency_max;
+    int errors;
+    int failed_events;
+    int printed;
+
+    function new(brm_chip_scoreboard scoreboard);
+      chip = scoreboard;
+      latency_min = 1 << 30;
+      latency_max = -1;
+    endfunction
+
+    local function void mismatch(int lane, longint cycle, brm_tau_expect e, string what);
+      errors++;
+      if (e != null && !e.failed) begin
+        e.failed = 1;
+        failed_events++;
+      end
+      if (printed >= MaxPrinted) return;
+      printed++;
+      if (e == null) $display("TAU MISMATCH lane %0d cycle %0d: %s", lane, cycle, what);
+      else
+        $display("TAU MISMATCH lane %0d event %08h (grid point %0d, tau beat 0 due at %0d, %s) cycle %0d: %s",
+                 lane, e.id, e.grid, e.first, tau_cfg_text(e.cfg), cycle, what);
+      if (printed == MaxPrinted) $display("TAU MISMATCH: further mismatches are counted only");
+    endfunction
+
+    // The class model of the tau builder
+    local function void model(bit [63:0] words[JetCands], bit [31:0] event_id, bit [9:0] event_flags,
+                              tau_cfg_t cfg, output bit [63:0] taus[TauBeats], output bit [47:0] tuser);
+      brm_tau_pkg::brm_tau_model::build(words, event_id, event_flags, cfg, taus, tuser);
+    endfunction
+
+    // Unflagged events that used a configuration
+    function int used_cfg(tau_cfg_t c);
+      return cfg_events.exists(c) ? cfg_events[c] : 0;
+    endfunction
+
+    function void print_configurations();
+      foreach (cfg_events[c])
+        $display("tau configuration %s: %0d unflagged events, %0d of them with taus", tau_cfg_text(c),
+                 cfg_events[c], cfg_with_taus.exists(c) ? cfg_with_taus[c] : 0);
+      $display("tau decay modes 0 to 5: %0d %0d %0d %0d %0d %0d, %0d isolated, %0d events with 8 taus",
+               modes[0], modes[1], modes[2], modes[3], modes[4], modes[5], isolated, events_full);
+    endfunction
+
+    function void watch_event(int lane, bit [31:0] event_id);
+      watch[lane][event_id] = 1;
+    endfunction
+
+    function bit idle();
+      for (int s = 0; s < NLanes; s++) if (collecting[s] || pending[s].size() != 0) return 0;
+      return 1;
+    endfunction
+
+    // rst_n: the event being collected and every tau event in flight are lost
+    function void on_rst();
+      for (int s = 0; s < NLanes; s++) begin
+        events_lost += pending[s].size() + int'(collecting[s]);
+        pending[s].delete();
+        collecting[s] = 0;
+      end
+    endfunction
+
+    // Tau beat 0 of the earliest event in flight due at or after a cycle, or
+    // -1. With overflow set, only events with the overflow bit count.
+    function longint next_taus(longint from, bit overflow, output int lane);
+      longint found;
+      found = -1;
+      lane  = -1;
+      for (int s = 0; s < NLanes; s++)
+      foreach (pending[s][i])
+      if ((!overflow || pending[s][i].tuser[TuserTauOverflow]) && pending[s][i].first >= from &&
+          (found < 0 || pending[s][i].first < found)) begin
+        found = pending[s][i].first;
+        lane  = s;
+      end
+      return found;
+    endfunction
+
+    function void sample_all(longint cycle, bit rst_n_last, bit [OutStreams*64-1:0] cand_tdata,
+                             bit [OutStreams-1:0] cand_tvalid, bit [OutStreams*48-1:0] cand_tuser,
+                             bit [NLanes*64-1:0] tdata, bit [NLanes-1:0] tvalid, bit [NLanes-1:0] tlast,
+                             bit [NLanes*48-1:0] tuser);
+      for (int s = 0; s < NLanes; s++)
+      sample(s, cycle, rst_n_last, cand_tdata[NStreams*64*s+:NStreams*64], cand_tvalid[NStreams*s+:NStreams],
+             cand_tuser[NStreams*48*s+:NStreams*48], tdata[64*s+:64], tvalid[s], tlast[s], tuser[48*s+:48]);
+    endfunction
+
+    function void sample(int lane, longint cycle, bit rst_n_last, bit [NStreams*64-1:0] cand_tdata,
+                         bit [NStreams-1:0] cand_tvalid, bit [NStreams*48-1:0] cand_tuser,
+                         bit [63:0] tdata, bit tvalid, bit tlast, bit [47:0] tuser);
+      if (!tvalid && (tdata != 0 || tuser != 0))
+        mismatch(lane, cycle, null, $sformatf("tau TDATA %016h TUSER %012h with TVALID low", tdata, tuser));
+      if (!rst_n_last) begin
+        if (tvalid) mismatch(lane, cycle, null, "tau TVALID high, rst_n low in the cycle before");
+        return;
+      end
+      collect(lane, cycle, cand_tdata, cand_tvalid, cand_tuser);
+      check(lane, cycle, tdata, tvalid, tlast, tuser);
+    endfunction
+
+    local function void collect(int lane, longint cycle, bit [NStreams*64-1:0] tdata,
+                                bit [NStreams-1:0] tvalid, bit [NStreams*48-1:0] tuser);
+      brm_chip_expect x;
+      if (!collecting[lane]) begin
+        if (!tvalid[0]) return;
+        x = chip.current[lane];
+        collecting[lane] = 1;
+        cand_beat[lane] = 0;
+        cand_first[lane] = cycle;
+        grid[lane] = (x != null) ? x.grid : -1;
+        own_index[lane] = (x != null && chip.expected[lane] != null) ? chip.last_epoch[lane] : -1;
+        id[lane] = tuser[`BRM_TUSER_ID];
+        parity[lane] = tuser[TuserEpoch];
+        flags[lane] = '0;
+      end else if (!tvalid[0]) begin
+        mismatch(lane, cycle, null, $sformatf("candidate stream 0 stopped after beat %0d", cand_beat[lane] - 1));
+        collecting[lane] = 0;
+        return;
+      end
+
+      for (int p = 0; p < NStreams; p++) begin
+        cand[lane][OutBeats*p+cand_beat[lane]] = tdata[64*p+:64];
+        flags[lane] |= tuser[48*p+`BRM_ID_W+:`BRM_JET_FLAGS_W];
+      end
+      cand_beat[lane]++;
+      if (cand_beat[lane] == OutBeats) begin
+        predict(lane);
+        collecting[lane] = 0;
+      end
+    endfunction
+
+    local function void predict(int lane);
+      brm_tau_expect e;
+      tau_cfg_t other;
+      bit [63:0] words[JetCands];
+      bit [63:0] other_taus[TauBeats];
+      bit [47:0] other_tuser;
+      bit differs;
+      e = new();
+      e.lane = lane;
+      e.id = id[lane];
+      e.grid = grid[lane];
+      e.first = cand_first[lane] + TauFirstBeat;
+      e.cfg_index = chip.cfg_bank(lane, parity[lane], cand_first[lane]);
+      e.cfg = chip.tau_cfg_of(e.cfg_index);
+      words = cand[lane];
+      model(words, id[lane], flags[lane], e.cfg, e.taus, e.tuser);
+      pending[lane].push_back(e);
+      if (!flags[lane][`BRM_FLAG_ERROR]) begin
+        cfg_events[e.cfg]++;
+        if (e.taus[0] != 0) cfg_with_taus[e.cfg]++;
+      end
+
+      // A delivered event finds its own epoch in the bank of its parity
+      if (!flags[lane][`BRM_FLAG_ERROR] && own_index[lane] >= 0 && e.cfg_index != own_index[lane])
+        mismatch(lane, cand_first[lane], e, $sformatf(
+                 "bank of parity %0d holds configuration %0d at candidate beat 0, the event's epoch has %0d",
+                 parity[lane], e.cfg_index, own_index[lane]));
+
+      // Events whose taus the other bank would change
+      other = chip.tau_cfg_of(chip.cfg_bank(lane, !parity[lane], cand_first[lane]));
+      if (flags[lane][`BRM_FLAG_ERROR] || other == e.cfg) return;
+      model(words, id[lane], flags[lane], other, other_taus, other_tuser);
+      differs = (other_tuser != e.tuser);
+      for (int k = 0; k < TauBeats; k++) if (other_taus[k] != e.taus[k]) differs = 1;
+      if (differs) events_sensitive++;
+    endfunction
+
+    local function void check(int lane, longint cycle, bit [63:0] tdata, bit tvalid, bit tlast,
+                              bit [47:0] tuser);
+      brm_tau_expect e;
+      int k;
+      e = (pending[lane].size() != 0) ? pending[lane][0] : null;
+      if (e == null || cycle < e.first) begin
+        if (tvalid)
+          mismatch(lane, cycle, null, $sformatf("tau beat with no tau event due, TDATA %016h TUSER %012h%s",
+                   tdata, tuser, (e == null) ? "" : $sformatf(", next event %08h due at %0d", e.id, e.first)));
+        return;
+      end
+
+      k = int'(cycle - e.first);
+      if (!tvalid) begin
+        mismatch(lane, cycle, e, $sformatf("tau beat %0d missing, expected TDATA %016h TUSER %012h", k,
+                 e.taus[k], e.tuser));
+      end else begin
+        if (tdata != e.taus[k])
+          mismatch(lane, cycle, e, $sformatf("tau beat %0d TDATA: expected %016h observed %016h", k,
+                   e.taus[k], tdata));
+        if (tuser != e.tuser)
+          mismatch(lane, cycle, e, $sformatf("tau beat %0d TUSER: expected %012h observed %012h", k,
+                   e.tuser, tuser));
+        if (tlast != (k == TauBeats - 1))
+          mismatch(lane, cycle, e, $sformatf("tau beat %0d TLAST %0d", k, tlast));
+      end
+      if (k == 0)
+        chip.chip_counts.add(int'(tau_overflow_reg(lane)), cycle + 1, cycle, longint'(e.tuser[TuserTauOverflow]));
+      if (k == TauBeats - 1) finish(lane, cycle, e);
+    endfunction
+
+    local function void finish(int lane, longint cycle, brm_tau_expect e);
+      int found;
+      void'(pending[lane].pop_front());
+      events++;
+      lane_events[lane]++;
+      found = 0;
+      for (int k = 0; k < TauBeats; k++) begin
+        if (e.taus[k] == 0) continue;
+        found++;
+        modes[e.taus[k][`BRM_TAU_WMODE]]++;
+        if (e.taus[k][`BRM_TAU_WISOLATED]) isolated++;
+      end
+      taus_found += found;
+      if (found != 0) events_with_taus++;
+      if (found == TauBeats) events_full++;
+      if (e.tuser[TuserError]) begin
+        events_flagged++;
+        if (found != 0 || e.tuser[TuserTauOverflow])
+          mismatch(lane, cycle, e, "model: a flagged event with taus or the overflow bit");
+      end
+      if (e.tuser[TuserSubst]) lane_subst[lane]++;
+      if (e.tuser[TuserTauOverflow]) begin
+        lane_overflow[lane]++;
+        events_overflow++;
+      end
+      if (e.grid >= 0) begin
+        if (cycle - e.grid != TauLatency)
+          mismatch(lane, cycle, e, $sformatf("tau beat 7 at grid + %0d, expected + %0d", cycle - e.grid, TauLatency));
         if (cycle - e.grid < latency_min) latency_min = cycle - e.grid;
         if (cycle - e.grid > latency_max) latency_max = cycle - e.grid;
       end

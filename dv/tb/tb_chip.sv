@@ -22,6 +22,10 @@ module tb_chip;
   wire  [       NLanes-1:0] m_axis_jet_tvalid;
   wire  [       NLanes-1:0] m_axis_jet_tlast;
   wire  [    NLanes*48-1:0] m_axis_jet_tuser;
+  wire  [    NLanes*64-1:0] m_axis_tau_tdata;
+  wire  [       NLanes-1:0] m_axis_tau_tvalid;
+  wire  [       NLanes-1:0] m_axis_tau_tlast;
+  wire  [    NLanes*48-1:0] m_axis_tau_tuser;
   logic [             15:0] s_apb_paddr;
   logic                     s_apb_psel;
   logic                     s_apb_penable;
@@ -50,6 +54,10 @@ module tb_chip;
       .m_axis_jet_tvalid (m_axis_jet_tvalid),
       .m_axis_jet_tlast  (m_axis_jet_tlast),
       .m_axis_jet_tuser  (m_axis_jet_tuser),
+      .m_axis_tau_tdata  (m_axis_tau_tdata),
+      .m_axis_tau_tvalid (m_axis_tau_tvalid),
+      .m_axis_tau_tlast  (m_axis_tau_tlast),
+      .m_axis_tau_tuser  (m_axis_tau_tuser),
       .s_apb_paddr       (s_apb_paddr),
       .s_apb_psel        (s_apb_psel),
       .s_apb_penable     (s_apb_penable),
@@ -75,6 +83,7 @@ module tb_chip;
   brm_lane_driver     lanes;
   brm_chip_scoreboard sb;
   brm_jet_scoreboard  jets;
+  brm_tau_scoreboard  taus;
 
   bit                 stage_rst_n;
   bit                 stage_presetn;
@@ -168,7 +177,7 @@ module tb_chip;
     end
   endtask
 
-  // Jet streams, sampled once tick has checked the cycle's candidates. This
+  // Jet and tau streams, sampled once tick has checked the cycle's candidates. This
   // runs outside tick because Verilator inlines every call of tick, and the
   // sampling would be copied into each.
   always @(negedge clk) begin
@@ -177,6 +186,11 @@ module tb_chip;
       jets.sample_all(cycle, rst_n_last, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tuser,
                       m_axis_jet_tdata, m_axis_jet_tvalid, m_axis_jet_tlast, m_axis_jet_tuser);
       if (!rst_n && rst_n_last) jets.on_rst();
+    end
+    if (taus != null) begin
+      taus.sample_all(cycle, rst_n_last, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tuser,
+                      m_axis_tau_tdata, m_axis_tau_tvalid, m_axis_tau_tlast, m_axis_tau_tuser);
+      if (!rst_n && rst_n_last) taus.on_rst();
     end
   end
 
@@ -378,7 +392,7 @@ module tb_chip;
   endtask
 
   task automatic drain();
-    while (!(lanes.idle() && sb.idle() && jets.idle())) tick();
+    while (!(lanes.idle() && sb.idle() && jets.idle() && taus.idle())) tick();
     ticks(20);
   endtask
 
@@ -2295,6 +2309,282 @@ module tb_chip;
              jets.lane_overflow[2], jets.lane_overflow[3], jets.lane_overflow[4], jets.lane_overflow[5]);
   endtask
 
+  // Mode 16: tau configuration epochs, resets and TAU_OVERFLOW under traffic
+
+  // Tau beat 0 of the next event with the overflow bit, at least lead cycles ahead
+  task automatic wait_tau_overflow(int lead, output longint first, output int lane);
+    longint t0;
+    t0 = cycle;
+    first = taus.next_taus(cycle + lead, 1, lane);
+    while (first < 0) begin
+      if (cycle - t0 > 40 * EventPeriod) $fatal(1, "no event with the tau overflow bit in %0d cycles", cycle - t0);
+      tick();
+      first = taus.next_taus(cycle + lead, 1, lane);
+    end
+  endtask
+
+  task automatic check_tau_registers(string when);
+    apb_check(RegTauSeed, sb.tau_read(RegTauSeed), '1, {"TAU_SEED ", when});
+    apb_check(RegTauCone, sb.tau_read(RegTauCone), '1, {"TAU_CONE ", when});
+    apb_check(RegTauStrip, sb.tau_read(RegTauStrip), '1, {"TAU_STRIP ", when});
+    apb_check(RegTauIsoRel, sb.tau_read(RegTauIsoRel), '1, {"TAU_ISO_REL ", when});
+  endtask
+
+  // The four tau registers. TAU_SEED ends on a beat of an event of the lane,
+  // and TAU_CONE goes in byte writes when split is set.
+  task automatic write_tau(int lane, tau_cfg_t c, bit split);
+    write_in_event(lane, $urandom_range(OutBeats - 1, 0), RegTauSeed, 32'(c.seed));
+    if (split) begin
+      apb_write(RegTauCone, {c.iso, c.signal} & 32'h0000_00FF, 4'h1);
+      write_in_event(lane, $urandom_range(OutBeats - 1, 0), RegTauCone, {c.iso, c.signal} & 32'hFFFF_FF00,
+                     4'hE);
+    end else begin
+      apb_write(RegTauCone, {c.iso, c.signal});
+    end
+    apb_write(RegTauStrip, {16'h0, c.strip_phi, c.strip_eta});
+    apb_write(RegTauIsoRel, 32'(c.iso_rel));
+  endtask
+
+  function automatic tau_cfg_t tau_setting(int seed, int signal, int iso, int strip_eta, int strip_phi,
+                                           int iso_rel);
+    tau_cfg_t c;
+    c.seed = 20'(seed);
+    c.signal = 16'(signal);
+    c.iso = 16'(iso);
+    c.strip_eta = 8'(strip_eta);
+    c.strip_phi = 8'(strip_phi);
+    c.iso_rel = 8'(iso_rel);
+    return c;
+  endfunction
+
+  task automatic run_tau();
+    tau_cfg_t settings[$];
+    tau_cfg_t held;
+    int copy_offsets[3];
+    int lane;
+    int soft_lane;
+    int cut_lane;
+    int subst_before;
+    int lost_before;
+    int events_before[NLanes];
+    int lengths[$];
+    int length;
+    int position;
+    longint after;
+    longint grid;
+    longint first;
+    longint landing;
+    longint access;
+    longint low;
+    longint rewrite;
+    bit [31:0] expected;
+    bit [31:0] cut_id;
+    brm_chip_expect x;
+    brm_tau_expect cut_taus;
+
+    // Every field changes from one round to the next. The last round keeps a
+    // low seed, so that TAU_OVERFLOW has counts to read.
+    settings.push_back(tau_setting(400, 2000, 20000, 10, 40, 255));
+    settings.push_back(tau_setting(2560, 200, 2000, 0, 0, 0));
+    settings.push_back(tau_setting(1280, 65535, 65535, 255, 255, 128));
+    settings.push_back(tau_setting(768, 1200, 4728, 8, 30, 96));
+    settings.push_back(tau_defaults());
+    settings.push_back(tau_setting(300, 120, 1500, 3, 12, 32));
+
+    // Copy cycles from candidate beat 0 of an event of the lane: in the
+    // capture, in the tau steps and on the tau beats
+    copy_offsets = '{30, 76, 113};
+    start_traffic(n_events);
+    ticks(400);
+
+    // Defaults and field widths
+    apb_check(RegTauSeed, 32'(`BRM_TAU_SEED_DEFAULT), '1, "TAU_SEED default");
+    apb_check(RegTauCone, {16'(`BRM_TAU_ISO_DEFAULT), 16'(`BRM_TAU_SIGNAL_DEFAULT)}, '1, "TAU_CONE default");
+    apb_check(RegTauStrip, {16'h0, 8'(`BRM_TAU_STRIP_PHI_DEFAULT), 8'(`BRM_TAU_STRIP_ETA_DEFAULT)}, '1,
+              "TAU_STRIP default");
+    apb_check(RegTauIsoRel, 32'(`BRM_TAU_ISO_REL_DEFAULT), '1, "TAU_ISO_REL default");
+    apb_write(RegTauSeed, 32'hFFFF_FFFF);
+    apb_write(RegTauCone, 32'hFFFF_FFFF);
+    apb_write(RegTauStrip, 32'hFFFF_FFFF);
+    apb_write(RegTauIsoRel, 32'hFFFF_FFFF);
+    check_tau_registers("after writing all ones");
+
+    // Commit rounds, with the copy at an event start or inside the object
+    // lane's work on an event
+    foreach (settings[n]) begin
+      lane = n % NLanes;
+      write_tau(lane, settings[n], n % 2 == 1);
+      check_tau_registers($sformatf("in commit round %0d", n));
+
+      after = cycle + 20;
+      if (sb.copy_done() + `BRM_COMMIT_DRAIN > after) after = sb.copy_done() + `BRM_COMMIT_DRAIN;
+      if (n % 2 == 0) begin
+        grid = next_grid(lane, after);
+        commit(0, grid + DistStages - 1 - (n / 2) % 2);
+      end else begin
+        x = null;
+        while (x == null) begin
+          x = next_event(lane, ((after > cycle + 10) ? after : cycle + 10) - copy_offsets[n / 2 % 3] + 1);
+          if (x == null) tick();
+        end
+        commit(0, x.due() + copy_offsets[n / 2 % 3] - 1);
+      end
+
+      // A second COMMIT inside the drain, with a TAU_ISO_REL write that waits for it
+      if (n == 1 || n == 3) begin
+        held = settings[n];
+        held.signal = 16'(held.signal + 300);
+        apb_write(RegTauCone, {held.iso, held.signal});
+        sb.on_commit_req(cycle);
+        apb_write(RegCommit, 32'h1);
+        apb_check(RegCommit, 32'h1, 32'h1, "COMMIT inside the drain");
+        apb_write(RegTauIsoRel, 32'(settings[n].iso_rel));
+        if (apb.waits == 0) $fatal(1, "TAU_ISO_REL write during a pending COMMIT got no wait states");
+        sb.on_commit_ack();
+        commits_done++;
+        apb_check(RegCommit, 32'h0, 32'h1, "COMMIT after the held TAU_ISO_REL write");
+        check_status("after the held TAU_ISO_REL write");
+        check_tau_registers("after the held write");
+      end
+      ticks($urandom_range(400, 150));
+    end
+
+    // TAU_OVERFLOW next to its landings, in the cycle before and on it
+    for (int s = 0; s < NLanes; s++) check_chip_counter(tau_overflow_reg(s), $sformatf("TAU_OVERFLOW %0d", s));
+    for (int n = 0; n < 4; n++) begin
+      wait_tau_overflow(10, first, lane);
+      landing = first + 1;
+      counter_read_at(-1, tau_overflow_reg(lane), landing - 1 + n % 2, $sformatf(
+                      "TAU_OVERFLOW %0d, count due in cycle %0d", lane, landing));
+    end
+
+    // CNT_CLEAR bit 8, then once with its zero cycle on a landing, which
+    // clears the count, and once a cycle before it, which keeps it
+    apb_write(RegCntClear, CntClearChip);
+    for (int s = 0; s < NLanes; s++)
+      check_chip_counter(tau_overflow_reg(s), $sformatf("TAU_OVERFLOW %0d after CNT_CLEAR", s));
+    for (int n = 0; n < 2; n++) begin
+      wait_tau_overflow(10 + write_waits, first, lane);
+      landing = first + 1;
+      access = landing - 2 - n;
+      apb_write_at(access + write_waits, RegCntClear, CntClearChip);
+      if (apb.setup_cycle + 1 != access)
+        $fatal(1, "CNT_CLEAR access phase at %0d, planned %0d", apb.setup_cycle + 1, access);
+      counter_read_at(-1, tau_overflow_reg(lane), landing + 2, $sformatf(
+                      "TAU_OVERFLOW %0d after CNT_CLEAR at %0d from its landing", lane, access + 2 - landing));
+      expected = sb.chip_counter(tau_overflow_reg(lane), landing + 2);
+      if (expected != 32'(n)) $fatal(1, "model TAU_OVERFLOW %0d after CNT_CLEAR case %0d", expected, n);
+    end
+
+    // rst_n during the tau beats of an event, released outside every header window
+    lost_before = taus.events_lost;
+    first = taus.next_taus(cycle + 12, 0, lane);
+    while (first < 0) begin
+      tick();
+      first = taus.next_taus(cycle + 12, 0, lane);
+    end
+    low = first + $urandom_range(TauBeats - 2, 1);
+    for (int n = 2; n <= SlotSpacing + 2; n++) if (clean_release(low + n)) lengths.push_back(n);
+    length = lengths[$urandom_range(lengths.size() - 1, 0)];
+    $display("tau test: rst_n low from %0d for %0d cycles, tau beat %0d of lane %0d", low, length, low - first,
+             lane);
+    rst_pulse(low, length);
+    if (taus.events_lost == lost_before) $fatal(1, "rst_n met no tau event in flight");
+    for (int s = 0; s < NLanes; s++) events_before[s] = taus.lane_events[s];
+    for (int s = 0; s < NLanes; s++) while (taus.lane_events[s] < events_before[s] + 3) tick();
+    for (int s = 0; s < NLanes; s++)
+      check_chip_counter(tau_overflow_reg(s), $sformatf("TAU_OVERFLOW %0d after rst_n", s));
+    check_tau_registers("after rst_n");
+
+    // Soft reset of one instance: its lane goes on with null events
+    soft_lane = 4;
+    subst_before = taus.lane_subst[soft_lane];
+    soft_reset(soft_lane, 1);
+    ticks(200);
+    soft_reset(soft_lane, 0);
+    sb.require_clean(soft_lane, cycle, 5);
+
+    // A COMMIT pending on a drain that a soft reset ends early. The first
+    // COMMIT copies in the start cycle of an event of the lane, so the event
+    // keeps the old epoch. The soft reset then cuts it after beat 0, and the
+    // second COMMIT rewrites the old epoch's bank in the cycle before that
+    // beat, so only the flags keep its taus null.
+    cut_lane = 2;
+    write_tau(cut_lane, settings[0], 0);
+    after = cycle + 20;
+    if (sb.copy_done() + `BRM_COMMIT_DRAIN > after) after = sb.copy_done() + `BRM_COMMIT_DRAIN;
+    grid = next_grid(cut_lane, after);
+    commit(0, grid + DistStages - 1);
+    x = null;
+    foreach (sb.queue[cut_lane][i]) if (sb.queue[cut_lane][i].grid == grid) x = sb.queue[cut_lane][i];
+    if (x == null) $fatal(1, "no event at grid point %0d of lane %0d", grid, cut_lane);
+    position = sb.epochs[cut_lane].position(grid + DistStages);
+    if (sb.epochs[cut_lane].copy_at(position + 1) != grid + DistStages)
+      $fatal(1, "first COMMIT copied at %0d, planned %0d", sb.epochs[cut_lane].copy_at(position + 1), grid + DistStages);
+    apb_write(RegTauSeed, 32'd2560);
+    apb_write(RegTauCone, {16'd2000, 16'd200});
+    sb.on_commit_req(cycle);
+    apb_write(RegCommit, 32'h1);
+    apb_check(RegCommit, 32'h1, 32'h1, "COMMIT pending on the drain");
+    apb_write_at(x.due() - 4 + write_waits, RegSoftReset, 32'(1 << cut_lane));
+    sb.soft_begin(cut_lane, access_next());
+    if (x.cut_cycle != x.due() + 1)
+      $fatal(1, "soft reset cuts event %08h at cycle %0d, its beat 1 is at %0d", x.ev.start_id, x.cut_cycle, x.due() + 1);
+    rewrite = sb.epochs[cut_lane].copy_at(position + 2);
+    if (sb.epochs[cut_lane].size() != position + 3 || rewrite != x.due() - 1)
+      $fatal(1, "second COMMIT copied by instance %0d at %0d, beat 0 of the cut event at %0d", cut_lane, rewrite,
+             x.due());
+    cut_id = x.ev.start_id;
+    taus.watch_event(cut_lane, cut_id);
+    $display("tau test: lane %0d event %08h of epoch %0d cut after beat 0 at %0d, its bank rewritten in cycle %0d",
+             cut_lane, cut_id, position, x.due(), rewrite);
+    wait_commit_clear(1);
+    sb.on_commit_ack();
+    commits_done++;
+    ticks(150);
+    soft_reset(cut_lane, 0);
+    sb.require_clean(cut_lane, cycle, 5);
+    check_tau_registers("after the soft resets");
+
+    while (sb.clean_left[soft_lane] > 0 || sb.clean_seen[soft_lane] < 5 || sb.clean_left[cut_lane] > 0 ||
+           sb.clean_seen[cut_lane] < 5)
+      tick();
+    ticks(EventPeriod * $urandom_range(3, 1) + $urandom_range(EventPeriod - 1, 0));
+    apb_write(RegCntClear, CntClearChip);
+    lanes.events_left = 0;
+    drain();
+
+    check_edge_reads();
+    check_instance_counters(1);
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
+    check_chip_counter(RegOrderErrors, "ORDER_ERRORS");
+    check_chip_counter(RegTmErrors, "TM_ERRORS");
+
+    // What the test must have met
+    if (!taus.watched[cut_lane].exists(cut_id)) $fatal(1, "taus of the cut event %08h were never checked", cut_id);
+    cut_taus = taus.watched[cut_lane][cut_id];
+    if (!cut_taus.tuser[TuserError] || !cut_taus.tuser[TuserSubst] ||
+        cut_taus.cfg_index != sb.epochs[cut_lane].cfg_index[position + 2])
+      $fatal(1, "cut event %08h: tau TUSER %012h, bank configuration %0d", cut_id, cut_taus.tuser, cut_taus.cfg_index);
+    if (taus.lane_subst[soft_lane] == subst_before) $fatal(1, "no substituted tau event on lane %0d", soft_lane);
+    if (taus.events_sensitive == 0) $fatal(1, "no event whose taus depend on its epoch");
+    if (taus.events_overflow == 0) $fatal(1, "no event with the tau overflow bit");
+    if (taus.events_full == 0) $fatal(1, "no event with 8 taus");
+    if (sb.parity_seen[0] == 0 || sb.parity_seen[1] == 0)
+      $fatal(1, "events saw only one epoch parity (%0d/%0d)", sb.parity_seen[0], sb.parity_seen[1]);
+    foreach (settings[n])
+      if (taus.used_cfg(settings[n]) == 0) $fatal(1, "no unflagged event used %s", tau_cfg_text(settings[n]));
+  endtask
+
+  // TAU_OVERFLOW of every lane once the last taus have left
+  task automatic check_tau_overflow();
+    while (!taus.idle()) tick();
+    for (int s = 0; s < NLanes; s++)
+      check_chip_counter(tau_overflow_reg(s), $sformatf("TAU_OVERFLOW %0d at the end", s));
+    $display("tau overflow events per lane: %0d %0d %0d %0d %0d %0d", taus.lane_overflow[0], taus.lane_overflow[1],
+             taus.lane_overflow[2], taus.lane_overflow[3], taus.lane_overflow[4], taus.lane_overflow[5]);
+  endtask
+
   // IRQ_STATUS reads and the irq pin against the model, once the drain has
   // shown every count, then the interrupt edges that the test met
   task automatic check_irq();
@@ -2354,6 +2644,7 @@ module tb_chip;
     lanes = new(pileup, full);
     sb = new();
     jets = new(sb);
+    taus = new(sb);
     cycle = 0;
     rst_n = 0;
     s_apb_presetn = 0;
@@ -2394,17 +2685,23 @@ module tb_chip;
       "chip_order_errors": run_order_errors();
       "chip_irq_tm": run_irq_tm();
       "chip_jet": run_jet();
+      "chip_tau": run_tau();
       default: $fatal(1, "unknown test %s", test);
     endcase
     check_jet_overflow();
+    check_tau_overflow();
     check_irq();
     if (jets.errors != 0)
       finding($sformatf("%0d jet stream mismatches in %0d events, the first ones listed above", jets.errors,
                         jets.failed_events));
+    if (taus.errors != 0)
+      finding($sformatf("%0d tau stream mismatches in %0d events, the first ones listed above", taus.errors,
+                        taus.failed_events));
     if (findings != 0) $fatal(1, "%0d checks failed, listed above", findings);
 
     if (sb.events_out == 0) $fatal(1, "no event was checked");
     if (jets.events == 0) $fatal(1, "no jet event was checked");
+    if (taus.events == 0) $fatal(1, "no tau event was checked");
     $display("latency at the chip ports: %0d..%0d cycles from the grid point to beat 47",
              sb.latency_min, sb.latency_max);
     $display("events per lane: %0d %0d %0d %0d %0d %0d, flagged %0d, substituted %0d, truncated %0d, epoch parity 0/1 %0d/%0d",
@@ -2418,9 +2715,13 @@ module tb_chip;
                sb.soft_sets, sb.soft_sets_late, sb.soft_sets_late_counted);
     $display("latency of the jet streams: %0d..%0d cycles from the grid point to jet beat 15, %0d jet events lost to rst_n",
              jets.latency_min, jets.latency_max, jets.events_lost);
-    $display("TEST PASSED %s: %0d events checked on %0d lanes, latency %0d..%0d, %0d jet events checked (%0d with jets, %0d flagged, %0d with overflow, %0d depend on their epoch), %0d register checks, %0d cycles",
+    $display("latency of the tau streams: %0d..%0d cycles from the grid point to tau beat 7, %0d tau events lost to rst_n",
+             taus.latency_min, taus.latency_max, taus.events_lost);
+    taus.print_configurations();
+    $display("TEST PASSED %s: %0d events checked on %0d lanes, latency %0d..%0d, %0d jet events checked (%0d with jets, %0d flagged, %0d with overflow, %0d depend on their epoch), %0d tau events checked (%0d taus, %0d flagged, %0d with overflow, %0d depend on their epoch), %0d register checks, %0d cycles",
              test, sb.events_out, NLanes, sb.latency_min, sb.latency_max, jets.events, jets.events_with_jets,
-             jets.events_flagged, jets.events_overflow, jets.events_sensitive, reg_checks, cycle);
+             jets.events_flagged, jets.events_overflow, jets.events_sensitive, taus.events, taus.taus_found,
+             taus.events_flagged, taus.events_overflow, taus.events_sensitive, reg_checks, cycle);
     $finish;
   end
 
