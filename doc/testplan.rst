@@ -695,6 +695,63 @@ empty and a flagged event, an event of parity 1, and 300 or more events with 14
 or more seeds), and a run of all its parts fails when one of them was never
 met.
 
+Tau builder
+-----------
+
+The chip testbench predicts the 8 taus of every event of every lane with the
+bit-exact tau model, from the 288 candidate words as they leave the chip and
+the tau configuration of the bank that the event's parity names at its beat 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Feature
+     - Unit tests
+     - Top-level tests
+     - Cover points
+   * - Every tau word and its TUSER, with TLAST on beat 7, and TDATA and
+       TUSER zero while TVALID is low (jet streams too)
+     - ``object_lane``
+     - Every ``chip_*`` test
+     -
+   * - Fixed tau latency, beat ``t`` at ``G + 363 + t``, for delivered,
+       flagged, substituted and cut-short events
+     - ``object_lane``
+     - Every ``chip_*`` test checks 370 cycles from the grid point to tau
+       beat 7
+     -
+   * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
+       byte strobes, a write held by a pending COMMIT, and each event's taus
+       built with its own epoch
+     -
+     - ``chip_tau`` runs six settings that change every field, with the copy
+       at an event start, in the capture, in the tau steps and on the tau
+       beats of an event of the lane
+     -
+   * - TAU_OVERFLOW, counted in the cycle after tau beat 0 and cleared by
+       CNT_CLEAR bit 8
+     -
+     - Every ``chip_*`` test reads it at the end. ``chip_tau`` reads it next
+       to its landings and clears it next to a landing.
+     -
+   * - ``rst_n`` during the tau beats of an event, and a soft reset that
+       leaves the lane on the collector's null events
+     -
+     - ``chip_tau``, ``chip_reset``
+     -
+   * - An event of the older epoch cut short at its first beat after its bank
+       was rewritten (review finding J4 for taus) gives 8 null taus with its
+       flags
+     -
+     - ``chip_tau``
+     -
+   * - Decay mode, prong count, pT and isolation decision against a
+       double-precision model with cones in radians
+     -
+     - ``tau_accuracy``, ``tau_accuracy_alt``
+     -
+
 Testbenches
 -----------
 
@@ -799,7 +856,9 @@ testbench also requires the last beat of every event exactly 295 cycles after
 its T0, and the chip testbench exactly 300 cycles after the grid point at the
 chip ports. The chip testbench also predicts the 16 jets of every event of
 every lane with the jet model and checks each jet beat, its TUSER and the
-jet beat 15 exactly 440 cycles after the grid point.
+jet beat 15 exactly 440 cycles after the grid point. In the same way it
+predicts the 8 taus with the tau model and checks tau beat 7 exactly 370
+cycles after the grid point.
 
 .. list-table::
    :header-rows: 1
@@ -834,6 +893,13 @@ jet beat 15 exactly 440 cycles after the grid point.
      - 2,000 random events of the ``jet_lane`` testbench, judged by the NumPy
        jet model: every jet's constituent count and pT equal, and the axis
        within one unit of eta and of phi for 99 % of the jets above 20 GeV
+   * - ``jet_accuracy_alt``
+     - The same on 600 events at JET_SEED 2560 and JET_CONE 4728
+   * - ``tau_accuracy``, ``tau_accuracy_alt``
+     - 600 random events of the object lane testbench at the default tau
+       configuration and at another value of every tau field, judged by the
+       NumPy tau model: for 99 % of the taus above 20 GeV, decay mode and
+       prong count equal, pT within 1 % and the isolation decision equal
    * - ``chip_random``
      - 360 events over the six lanes, in order per lane with their ids
    * - ``chip_config``
@@ -875,6 +941,12 @@ jet beat 15 exactly 440 cycles after the grid point.
        checked against its own epoch, a held write during a pending COMMIT,
        JET_OVERFLOW next to its landings and CNT_CLEAR bit 8, ``rst_n`` at a
        jet beat, a soft reset, and the event of review finding J4
+   * - ``chip_tau``
+     - Six COMMITs of the four tau registers during traffic, each event's taus
+       checked against its own epoch, shadow writes inside events, a held
+       write during a pending COMMIT, TAU_OVERFLOW next to its landings and
+       CNT_CLEAR bit 8, ``rst_n`` at a tau beat, a soft reset, and the event
+       of review finding J4 for taus
 
 Coverage
 --------

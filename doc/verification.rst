@@ -293,7 +293,36 @@ to a dump in the build folder. ``dv/models/brm_jet_model.py`` then finds the
 jets again in double precision with the same seeds, tie-break and integer
 cone test, and compares each jet's constituent count, pT and axis with the
 lane's word. A malformed or empty dump, an unparsed line or a run without
-a jet above 20 GeV fails the test.
+a jet above 20 GeV fails the test. ``jet_accuracy_alt`` repeats the run on
+600 events with JET_SEED 2560 (10 GeV) and JET_CONE 4728 (dR below 0.3),
+which the testbench takes as ``+jet_seed`` and ``+jet_cone``.
+
+The tau accuracy tests (``tau_accuracy`` at the default tau configuration and
+``tau_accuracy_alt`` at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728,
+TAU_STRIP_ETA 8, TAU_STRIP_PHI 30 and TAU_ISO_REL 96) run the object lane
+testbench on 600 random events, with ``+tau_dump`` and the ``+tau_*``
+settings. The dump holds each
+event's id, flags and tau configuration, its candidates with type and charge
+bit, and the 8 tau words. ``dv/models/brm_tau_model.py`` builds the taus again
+in double precision, with positions and cones in radians (a signal cone of
+``sqrt(TAU_SIGNAL)`` x pi/720 and so on), real-valued sums and the same seeds,
+types, tie rule and step order. It matches each model tau above 20 GeV to the
+lane's tau at the same seed and counts the taus with equal decay mode and
+prong count, with pT within 1 % and with the same isolation decision. Each
+figure must reach 99 %. A lane tau above 20 GeV that the model does not find
+counts as a miss in all three, and so does a model tau that the lane lacks.
+The run script checks that the dump shows every tau setting it asked for, so
+a testbench that ignores a plusarg cannot pass with the defaults.
+
+Two details of the tau model are worth knowing. The model takes the distance
+as the difference of the two integer positions scaled by pi/720, not as the
+difference of two scaled positions. Both are double precision, but the second
+rounds a photon that sits exactly on a strip edge either way, and strip edges
+are met often because positions are integers. TAU_SIGNAL and TAU_ISO of both
+runs are not sums of two squares, so no candidate lies exactly on a cone edge.
+The tau word truncates pT to 0.25 GeV, which is more than 1 % of a 20 GeV tau,
+so we read the word's pT at the middle of its step. The model also prints the
+figure with the word read at the foot of its step, for comparison.
 
 In the accuracy runs of this tree, every miss of the weighted-pT target is a
 neutral whose alpha lies less than 0.13 above its band's median. Its weight
