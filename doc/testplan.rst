@@ -772,7 +772,8 @@ settings as it does for the jets.
        before (review finding T1)
      - ``object_lane`` parts ``random`` (3,200 events at 60-cycle spacing),
        ``spacing`` and ``corner`` (25 events of moved seeds)
-     - Every ``chip_*`` test
+     - Every ``chip_*`` test checks tau beat ``t`` at ``G + 363 + t`` and
+       the zero words, on the jet streams too
      -
    * - Flagged events give 8 null taus with their flags and bit 42 clear,
        also when the flag is on one later beat of one stream and the event
@@ -790,43 +791,9 @@ settings as it does for the jets.
      - ``object_lane`` part ``reset``
      - ``chip_tau``, ``chip_reset``
      -
-
-The testbench counts these tau corners over its checked events: the overflow
-bit, a saturated pT and a saturated isolation sum, a tau across the phi wrap,
-a seed tie and a tie across the halves, isolation exactly on the boundary,
-isolated and non-isolated taus, each of the six decay modes, and 300 or more
-events with 8 seeds that all moved from the event before. A run of all its
-parts fails when one of them was never met.
-
-Tau builder
------------
-
-The chip testbench predicts the 8 taus of every event of every lane with the
-bit-exact tau model, from the 288 candidate words as they leave the chip and
-the tau configuration of the bank that the event's parity names at its beat 0.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 22 26
-
-   * - Feature
-     - Unit tests
-     - Top-level tests
-     - Cover points
-   * - Every tau word and its TUSER, with TLAST on beat 7, and TDATA and
-       TUSER zero while TVALID is low (jet streams too)
-     - ``object_lane``
-     - Every ``chip_*`` test
-     -
-   * - Fixed tau latency, beat ``t`` at ``G + 363 + t``, for delivered,
-       flagged, substituted and cut-short events
-     - ``object_lane``
-     - Every ``chip_*`` test checks 370 cycles from the grid point to tau
-       beat 7
-     -
    * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
-       byte strobes, a write held by a pending COMMIT, and each event's taus
-       built with its own epoch
+       byte strobes, a write held by a pending COMMIT, and the taus of each
+       event built with its own epoch
      -
      - ``chip_tau`` runs six settings that change every field, with the copy
        at an event start, in the capture, in the tau steps and on the tau
@@ -838,14 +805,10 @@ the tau configuration of the bank that the event's parity names at its beat 0.
      - Every ``chip_*`` test reads it at the end. ``chip_tau`` reads it next
        to its landings and clears it next to a landing.
      -
-   * - ``rst_n`` during the tau beats of an event, and a soft reset that
-       leaves the lane on the collector's null events
-     -
-     - ``chip_tau``, ``chip_reset``
-     -
-   * - An event of the older epoch cut short at its first beat after its bank
-       was rewritten (review finding J4 for taus) gives 8 null taus with its
-       flags
+   * - A soft reset, after which the lane goes on with the collector's null
+       events, and an event of the older epoch cut short at its first beat
+       after its bank was rewritten (review finding J4), which gives 8 null
+       taus with its flags
      -
      - ``chip_tau``
      -
@@ -854,6 +817,13 @@ the tau configuration of the bank that the event's parity names at its beat 0.
      -
      - ``tau_accuracy``, ``tau_accuracy_alt``
      -
+
+The testbench counts these tau corners over its checked events: the overflow
+bit, a saturated pT and a saturated isolation sum, a tau across the phi wrap,
+a seed tie and a tie across the halves, isolation exactly on the boundary,
+isolated and non-isolated taus, each of the six decay modes, and 300 or more
+events with 8 seeds that all moved from the event before. A run of all its
+parts fails when one of them was never met.
 
 Testbenches
 -----------
