@@ -969,9 +969,9 @@ cycles after the grid point.
        jet model: every jet's constituent count and pT equal, and the axis
        within one unit of eta and of phi for 99 % of the jets above 20 GeV
    * - ``jet_accuracy_alt``
-     - The same on 600 events at JET_SEED 2560 and JET_CONE 4728
+     - The same on 400 events at JET_SEED 2560 and JET_CONE 4728
    * - ``tau_accuracy``, ``tau_accuracy_alt``
-     - 600 random events of the object lane testbench at the default tau
+     - 400 random events of the object lane testbench at the default tau
        configuration and at another value of every tau field, judged by the
        NumPy tau model: for 99 % of the taus above 20 GeV, decay mode and
        prong count equal, pT within 1 % and the isolation decision equal

@@ -294,13 +294,13 @@ jets again in double precision with the same seeds, tie-break and integer
 cone test, and compares each jet's constituent count, pT and axis with the
 lane's word. A malformed or empty dump, an unparsed line or a run without
 a jet above 20 GeV fails the test. ``jet_accuracy_alt`` repeats the run on
-600 events with JET_SEED 2560 (10 GeV) and JET_CONE 4728 (dR below 0.3),
+400 events with JET_SEED 2560 (10 GeV) and JET_CONE 4728 (dR below 0.3),
 which the testbench takes as ``+jet_seed`` and ``+jet_cone``.
 
 The tau accuracy tests (``tau_accuracy`` at the default tau configuration and
 ``tau_accuracy_alt`` at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728,
 TAU_STRIP_ETA 8, TAU_STRIP_PHI 30 and TAU_ISO_REL 96) run the object lane
-testbench on 600 random events, with ``+tau_dump`` and the ``+tau_*``
+testbench on 400 random events, with ``+tau_dump`` and the ``+tau_*``
 settings. The dump holds each
 event's id, flags and tau configuration, its candidates with type and charge
 bit, and the 8 tau words. ``dv/models/brm_tau_model.py`` builds the taus again

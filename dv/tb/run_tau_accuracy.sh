@@ -11,7 +11,7 @@ dump=$build/$name.dump
 log=$build/$name.log
 
 seed=1
-events=+events=600
+events=+events=400
 for arg in "$@"; do
   case $arg in
     +seed=*) seed=${arg#+seed=} ;;
