@@ -794,7 +794,8 @@ settings as it does for the jets.
        before (review finding T1)
      - ``object_lane`` parts ``random`` (3,000 events at 60-cycle spacing),
        ``spacing`` and ``corner`` (25 events of moved seeds)
-     - Every ``chip_*`` test
+     - Every ``chip_*`` test checks tau beat ``t`` at ``G + 363 + t`` and
+       the zero words, on the jet streams too
      - ``c_object_lane_capture_in_tau_window``
    * - Flagged events give 8 null taus with their flags and bit 42 clear,
        also when the flag is on one later beat of one stream and the event
@@ -811,6 +812,32 @@ settings as it does for the jets.
        the next
      - ``object_lane`` part ``reset``
      - ``chip_tau``, ``chip_reset``
+     -
+   * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
+       byte strobes, a write held by a pending COMMIT, and the taus of each
+       event built with its own epoch
+     -
+     - ``chip_tau`` runs six settings that change every field, with the copy
+       at an event start, in the capture, in the tau steps and on the tau
+       beats of an event of the lane
+     -
+   * - TAU_OVERFLOW, counted in the cycle after tau beat 0 and cleared by
+       CNT_CLEAR bit 8
+     -
+     - Every ``chip_*`` test reads it at the end. ``chip_tau`` reads it next
+       to its landings and clears it next to a landing.
+     -
+   * - A soft reset, after which the lane goes on with the collector's null
+       events, and an event of the older epoch cut short at its first beat
+       after its bank was rewritten (review finding J4), which gives 8 null
+       taus with its flags
+     -
+     - ``chip_tau``
+     -
+   * - Decay mode, prong count, pT and isolation decision against a
+       double-precision model with cones in radians
+     -
+     - ``tau_accuracy``, ``tau_accuracy_alt``
      -
 
 The testbench counts these tau corners over its checked events: the overflow
@@ -970,7 +997,9 @@ before as their T0s are apart, which is exactly 60 for events sent back to
 back. The chip testbench requires the last beat exactly 300 cycles after the
 grid point at the chip ports. The chip testbench also predicts the 16 jets of every event of
 every lane with the jet model and checks each jet beat, its TUSER and the
-jet beat 15 exactly 440 cycles after the grid point.
+jet beat 15 exactly 440 cycles after the grid point. In the same way it
+predicts the 8 taus with the tau model and checks tau beat 7 exactly 370
+cycles after the grid point.
 
 .. list-table::
    :header-rows: 1
@@ -1006,6 +1035,13 @@ jet beat 15 exactly 440 cycles after the grid point.
      - 2,000 random events of the ``object_lane`` testbench, judged by the NumPy
        jet model: every jet's constituent count and pT equal, and the axis
        within one unit of eta and of phi for 99 % of the jets above 20 GeV
+   * - ``jet_accuracy_alt``
+     - The same on 400 events at JET_SEED 2560 and JET_CONE 4728
+   * - ``tau_accuracy``, ``tau_accuracy_alt``
+     - 400 random events of the object lane testbench at the default tau
+       configuration and at another value of every tau field, judged by the
+       NumPy tau model: for 99 % of the taus above 20 GeV, decay mode and
+       prong count equal, pT within 1 % and the isolation decision equal
    * - ``chip_random``
      - 360 events over the six lanes, in order per lane with their ids
    * - ``chip_config``
@@ -1047,6 +1083,12 @@ jet beat 15 exactly 440 cycles after the grid point.
        checked against its own epoch, a held write during a pending COMMIT,
        JET_OVERFLOW next to its landings and CNT_CLEAR bit 8, ``rst_n`` at a
        jet beat, a soft reset, and the event of review finding J4
+   * - ``chip_tau``
+     - Six COMMITs of the four tau registers during traffic, each event's taus
+       checked against its own epoch, shadow writes inside events, a held
+       write during a pending COMMIT, TAU_OVERFLOW next to its landings and
+       CNT_CLEAR bit 8, ``rst_n`` at a tau beat, a soft reset, and the event
+       of review finding J4 for taus
 
 Coverage
 --------
