@@ -361,6 +361,50 @@ The hold of a transfer behind an abandoned spy answer changed ``brm_csr``
 once more, and ``syn/synth.sh brm_csr`` on release 1.1 gives 2,932 cells and
 1511.9 ps, from ``s_apb_paddr[7]`` to ``irq_status_reg[0]``.
 
+The tau builder adds three units and changes three. ``syn/synth.sh`` on
+the tree with the tau builder gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Slack (ps)
+     - Worst path
+   * - ``brm_tau_cone``
+     - 132,628
+     - 468.2
+     - ``head_reg`` to ``m_step_phi`` (the 18-way maximum)
+   * - ``brm_tau_sum``
+     - 69,921
+     - 979.0
+     - the third level of the isolation pT tree
+   * - ``brm_tau_out``
+     - 6,089
+     - 1038.0
+     - ``s_rec_valid`` to the product register
+   * - ``brm_object_capture``
+     - 136,741
+     - 1412.2
+     - ``s_feed_start`` to ``m_feed_valid``
+   * - ``brm_inst_regs``
+     - 62,641
+     - 1218.3
+     - ``ev_link_valid`` to ``g_link[20].g_kind[0].u_count.count[10]``
+   * - ``brm_csr``
+     - 4,105
+     - 1484.0
+     - ``ev_tau_overflow[0]`` to ``g_tau_overflow[0].u_count.count[16]``
+
+The tau units of a lane come to 208,638 cells, under their budget of
+250,000. Most of it is the 144 cone lanes, each with two differences, the
+phi wrap, two 8-bit squares summed twice (against the signal and the
+isolation bound), the strip compare and the type rules, about 830 cells a
+lane, and the three pT trees of the sum unit. The lanes' distance stage,
+with the half select and the 500 ps input delay, has 664 ps of slack, so
+the six-cycle step closes without the spare cycle. The object capture grew
+by 11,065 cells for the type, charge and tau configuration of its banks.
+
 A jet lane is the four jet units, 442,201 cells, and the six lanes add
 2,653,206 cells at chip level. Most of a lane is in two places. The two
 candidate banks hold 27,253 flops, and ASAP7 has no flop with an enable, so
