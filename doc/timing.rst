@@ -399,8 +399,8 @@ the tree with the tau builder gives:
 The tau units of a lane come to 208,638 cells, under their budget of
 250,000. Most of it is the 144 cone lanes, each with two differences, the
 phi wrap, two 8-bit squares summed twice (against the signal and the
-isolation bound), the strip compare and the type rules, about 830 cells a
-lane, and the three pT trees of the sum unit. The lanes' distance stage,
+isolation bound), the strip compare and the type rules,
+and in the three pT trees of the sum unit. The lanes' distance stage,
 with the half select and the 500 ps input delay, has 664 ps of slack, so
 the six-cycle step closes without the spare cycle. The object capture grew
 by 11,065 cells for the type, charge and tau configuration of its banks.
