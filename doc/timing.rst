@@ -397,7 +397,7 @@ the tree with the tau builder gives:
      - ``ev_tau_overflow[0]`` to ``g_tau_overflow[0].u_count.count[16]``
 
 The tau units of a lane come to 208,638 cells, under their budget of
-250,000. Most of it is the 144 cone lanes, each with two differences, the
+250,000. Most of it is in the 144 cone lanes, each with two differences, the
 phi wrap, two 8-bit squares summed twice (against the signal and the
 isolation bound), the strip compare and the type rules,
 and in the three pT trees of the sum unit. The lanes' distance stage,
