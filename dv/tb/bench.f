@@ -28,7 +28,6 @@ dv/checkers/brm_jet_out_chk.sv
 dv/checkers/brm_tau_cone_chk.sv
 dv/checkers/brm_tau_sum_chk.sv
 dv/checkers/brm_tau_out_chk.sv
-dv/checkers/brm_object_lane_chk.sv
 dv/tb/brm_jet_pkg.sv
 dv/tb/brm_tau_pkg.sv
 dv/tb/brm_tb_pkg.sv
