@@ -811,7 +811,7 @@ settings as it does for the jets.
    * - ``rst_n`` during the tau beats of an event and during the capture of
        the next
      - ``object_lane`` part ``reset``
-     - ``chip_tau``, ``chip_reset``
+     - ``chip_tau`` (during tau beats 1 to 6 only), ``chip_reset``
      -
    * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
        byte strobes, a write held by a pending COMMIT, and the taus of each
