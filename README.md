@@ -151,14 +151,15 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 
 ## Measured results
 
-This tree is release 1.1: release 1.0 with the seeded-cone jet finder, its
+This tree is release 1.1 with the hadronic tau builder added: the jet lane
+became the object lane, and its capture banks gained the candidates' type
+and charge. Release 1.1 is release 1.0 with the seeded-cone jet finder, its
 formal proof, the APB transfer rules of the interface and the hold of a
-transfer behind a spy answer that `s_apb_presetn` abandoned. Each row names
-the tree it was measured on. The rows of `make test`, `make coverage`,
-`make mutants` and `.ci/run` come from the tree before the closure work,
-whose RTL differs from this tree only in `brm_csr` (the spy answer hold,
-tested by `csr` and `csr_spy` on this tree). The layout and gate-level
-figures of the jet finder were not completed (see Known issues).
+transfer behind a spy answer that `s_apb_presetn` abandoned. The rows of
+`make test`, `make coverage`, `make formal`, `make mutants` and `.ci/run`
+come from one `.ci/run` of this tree on eight cores, and each other row
+names the tree it was measured on. The layout and gate-level figures of the
+jet finder were not completed (see Known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
