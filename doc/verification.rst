@@ -324,12 +324,11 @@ The tau word truncates pT to 0.25 GeV, which is more than 1 % of a 20 GeV tau,
 so we read the word's pT at the middle of its step. The model also prints the
 figure with the word read at the foot of its step, for comparison.
 
-On this tree both tau runs reach 100 % in all three figures, on 1,016 taus
-above 20 GeV at the default configuration and 1,054 at the other, and the
+On this tree both tau runs reach 100 % in all three figures, on 1,003 taus
+above 20 GeV at the default configuration and 1,043 at the other, and the
 lane and the model find the same taus. Read at the foot of its step, the
-word's pT is within 1 % for only 97.2 % and 96.6 % of those taus, all of the
-misses between 20 and 25 GeV. ``jet_accuracy_alt`` finds the axis within one
-unit for every one of its 2,234 jets above 20 GeV.
+word's pT is within 1 % for only 95.91 % and 96.74 % of those taus. ``jet_accuracy_alt`` finds the axis within one
+unit for every one of its 2,224 jets above 20 GeV.
 
 In the accuracy runs of this tree, every miss of the weighted-pT target is a
 neutral whose alpha lies less than 0.13 above its band's median. Its weight

@@ -169,12 +169,12 @@ jet finder were not completed (see Known issues).
 | Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
 | Jet latency, grid point to the 16th jet beat | the same for every event and no later than 480 cycles (Broome-PFC specification, Jet lane) | 440 for each of the 11,248 jet events of the 18 chip test runs, and jet beat 0 exactly 172 cycles after candidate beat 0 for each of the 3,447 events of the lane test | `make test` (`chip_*`, `object_lane`) |
 | Jet lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,200 consecutive events at 60-cycle spacing (1,787 with 14 or more seeds) and 184 at spacings of 60 to 200 cycles, with one event alone after a pause and a 61-cycle gap, every jet word matched | `make test` (`object_lane`) |
-| Jets agreeing with a double-precision NumPy seeded-cone model | every jet's constituents and pT equal, and the axis within one unit of eta and phi for 99 % of jets above 20 GeV | count and pT equal on all 21,362 jets of 2,000 events, axis within one unit for 100.00 % of 14,440 jets above 20 GeV, largest error 0.52 units, and for every one of the 2,234 jets above 20 GeV of 400 events at JET_SEED 2560 and JET_CONE 4728 | `make test` (`jet_accuracy`, `jet_accuracy_alt`) |
+| Jets agreeing with a double-precision NumPy seeded-cone model | every jet's constituents and pT equal, and the axis within one unit of eta and phi for 99 % of jets above 20 GeV | count and pT equal on all 21,295 jets of 2,000 events and axis within one unit for 100.00 % of 14,286 jets above 20 GeV, and count and pT equal and axis within one unit for every one of the 2,224 jets above 20 GeV of 400 events at JET_SEED 2560 and JET_CONE 4728 | `make test` (`jet_accuracy`, `jet_accuracy_alt`) |
 | Jet step | at most three cycles at 2.5 ns | three cycles, slack 429.4 ps on `brm_jet_cone` | `make synth` |
 | Cells per jet lane | under 250,000 (Broome-PFC specification, Object lane) | 453,266 for the jet units with the object capture: `brm_object_capture` 136,741 (with the type, charge and tau configuration of every bank, timed on this tree), `brm_jet_cone` 206,815, `brm_jet_sum` 84,491, `brm_jet_out` 25,219 (timed on the tree of the jet finder). Missed, see Known issues | `make synth` |
 | Tau latency, grid point to the 8th tau beat | the same for every event, before the next event's record copy and before the last jet beat (Broome-PFC specification, Object lane) | 370 for every event of `chip_random` (360 events), `chip_jet` (586) and `chip_tau` (589, nine tau configurations with COMMIT during traffic, `rst_n` during tau beats, a soft reset and the cut-short event of review finding J4), with tau beat `t` at grid point + 363 + `t`, and in the lane test tau beat `t` exactly 110 + `t` cycles after candidate beat 0 for every event. Every `chip_*` test checks it | `make test` (`chip_*`, `object_lane`) |
 | Tau lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,000 consecutive random events at 60-cycle spacing (366 of them with 8 seeds each placed differently from the event before) and 184 at spacings of 60 to 200 cycles, in 3,299 events of four parts with 26,352 tau beats and 52,639 jet beats checked against the bit-exact model | `make test` (`object_lane`) |
-| Taus agreeing with a double-precision NumPy model with cones in radians | decay mode and prong count equal for 99 % of taus above 20 GeV, pT within 1 % and the isolation decision equal for 99 % (Broome-PFC specification, Tau builder) | 100 % in all three figures on 1,016 taus above 20 GeV at the default configuration and on 1,054 at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728, TAU_STRIP 8 by 30 and TAU_ISO_REL 96, with the word's pT read at the middle of its 0.25 GeV step. Read at the foot of the step, 97.2 % and 96.6 % are within 1 %, every miss between 20 and 25 GeV (Verification flow, Accuracy runs) | `make test` (`tau_accuracy`, `tau_accuracy_alt`) |
+| Taus agreeing with a double-precision NumPy model with cones in radians | decay mode and prong count equal for 99 % of taus above 20 GeV, pT within 1 % and the isolation decision equal for 99 % (Broome-PFC specification, Tau builder) | 100 % in all three figures on 1,003 taus above 20 GeV of 400 events at the default configuration and on 1,043 at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728, TAU_STRIP 8 by 30 and TAU_ISO_REL 96, with the word's pT read at the middle of its 0.25 GeV step. Read at the foot of the step, 95.91 % and 96.74 % are within 1 % (Verification flow, Accuracy runs) | `make test` (`tau_accuracy`, `tau_accuracy_alt`) |
 | Tau step | at most six cycles at 2.5 ns, every bank read inside the frozen window | six cycles, slack 468.2 ps on `brm_tau_cone` (the 18-way maximum), the last bank reads in `J + 94` and `J + 97` against the window's end at `J + 98` | `make synth` |
 | Cells of the tau units per lane | under 250,000 (Broome-PFC specification, Object lane) | 208,638: `brm_tau_cone` 132,628, `brm_tau_sum` 69,921 (slack 979 ps), `brm_tau_out` 6,089 (slack 1,038 ps) | `make synth` |
 | Neutrals above 2 GeV with weighted pT within 3 % of a double-precision NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
@@ -233,7 +233,7 @@ hangs the block.
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
 | `.ci/run` takes more than half an hour on two cores | It took 63.9 minutes on two cores on this tree, well inside the 120-minute limit of a landing. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run (`brm_csr`, `brm_inst_regs`, `brm_object_capture` and the three tau units), and the other units keep the figures of the trees named in their rows. `make synth-full`, `make gate` apart from `gate-regionizer`, `make gate-units`, `make xstart`, `make pnr` and `make mutants-top` apart from row 83 were not completed on release 1.1 or on this tree, as their rows say. The two-core time of `.ci/run` was not measured on release 1.1 or on this tree: a two-core run of release 1.1 was stopped when the memory of the shared build machine ran out during its chip testbench build, and this tree was run on eight cores only. |
-| The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 97.2 % and 96.6 % of the taus above 20 GeV are within 1 %, below the 99 % of the target, every miss between 20 and 25 GeV. |
+| The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
