@@ -184,7 +184,7 @@ jet finder were not completed (see Known issues).
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. The other 23 tasks ran on the tree before the closure work. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (827 of 829 points), branches 99.5 % (1,450 of 1,458), 77 points excluded, `brm_instance.v` 2 of 2 branches, all 99 cover points hit | `make coverage` |
 | Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). The 8 rows of the tau units (95 to 102), drawn by `dv/mutants/draw.sh` once their unit tests passed, were run on this tree: 7 killed by `tau_cone` and `tau_sumout`, and row 95 waived, because the reset value it changes is never read (`dv/mutants/waivers.txt`). Of the 76 earlier unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `object_lane`, on the tree of the jet finder. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). On this tree `make mutants-top` ran row 83, killed by `inst_errors`; rows 84 to 86 did not complete, and their last results are from the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 49 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` on the tree of the jet finder, worst 429.4 ps (`brm_jet_cone`). `brm_csr`, changed on this tree, has 2,932 cells and 1511.9 ps (Timing and layout, Results) | `make synth` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` on the tree of the jet finder, worst 429.4 ps (`brm_jet_cone`). On release 1.1 `brm_csr` has 2,932 cells and 1511.9 ps. On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On this tree the instance part (5,789 s) and the regionizer part (4,620 s) finished, and the top part with the six jet lanes had not finished after about 2.7 hours on a shared machine, so this tree has no chip netlist, cell count or timing from `make synth-full`. The figures of release 1.0, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops), slow-corner slack 858.5 ps for the whole instance as one netlist and for the regionizer alone, 991.0 ps for the rest of the instance, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree, `inst_random` (300 events at full link occupancy, seed 1) passes with the regionizer netlist of this tree's `make synth-full` (2,078,042 cells) in place of its RTL, every word matched and latency 295 for every event. The region pipeline run, the `inst_muon` run and `make gate-units`, jet lane included, were not repeated on this tree: the pipeline netlist comes from the instance part, which finished, but its build did not fit beside the other runs, and the chip-level units need the top part, which did not finish. Their last results: `inst_random` with the netlist of region pipeline 0 (450,308 cells) on the tree before the collector lanes, and the `tm_collector`, `tm_distributor` and `csr` unit tests on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X). The jet lane bench of `make xstart` was run on the lane's RTL only, where it passes and a copy without reset fails at all 181 samples. No netlist was run from X on this tree | `make xstart` |
