@@ -192,7 +192,10 @@ Run time
 --------
 
 The CI times in the measured results of the README were taken on clean
-clones with an empty ``HOME``.
+clones with an empty ``HOME``. The rows marked "this tree" below are of the
+tree of the jet finder. The tree with the tau builder was run once on eight
+cores of a machine shared with other runs, and its two-core time has not
+been measured.
 
 .. list-table::
    :header-rows: 1

@@ -189,7 +189,7 @@ jet finder were not completed (see Known issues).
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree, `inst_random` (300 events at full link occupancy, seed 1) passes with the regionizer netlist of this tree's `make synth-full` (2,078,042 cells) in place of its RTL, every word matched and latency 295 for every event. The region pipeline run, the `inst_muon` run and `make gate-units`, jet lane included, were not repeated on this tree: the pipeline netlist comes from the instance part, which finished, but its build did not fit beside the other runs, and the chip-level units need the top part, which did not finish. Their last results: `inst_random` with the netlist of region pipeline 0 (450,308 cells) on the tree before the collector lanes, and the `tm_collector`, `tm_distributor` and `csr` unit tests on their netlists of release 1.0 (33,588, 101,622 and 1,638 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X). The jet lane bench of `make xstart` was run on the lane's RTL only, where it passes and a copy without reset fails at all 181 samples. No netlist was run from X on this tree | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 31 of 31 units of release 1.0 pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). The jet units (`brm_jet_out` whole, `brm_object_capture.small`, `brm_jet_cone.small`, `brm_jet_sum.small`) were placed, clock-tree synthesized and globally routed with positive setup slack at the slow corner (770.4, 889.5, 816.4 and 1157.5 ps), but their detailed routing did not finish on this tree. Missed, see Known issues | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 21.2 minutes and 137.9 CPU-minutes on eight cores, and 63.9 minutes and 126.1 CPU-minutes on two cores (`taskset -c 0-1`), both passing on this tree (Verification flow, Run time) | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | On the tree of the jet finder, 21.2 minutes and 137.9 CPU-minutes on eight cores, and 63.9 minutes and 126.1 CPU-minutes on two cores (`taskset -c 0-1`), both passing. This tree was run once on eight cores of a machine shared with other runs, and not on two cores (Known issues, Verification flow, Run time) | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
