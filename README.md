@@ -231,7 +231,7 @@ hangs the block.
 | The mutant rows of `brm_instance` and `brm_top` run outside CI | Each needs an instance or chip build, so `make mutants-top` runs them and `make mutants` does not. On this tree row 83 was killed by `inst_errors`. The builds of rows 84 and 85 were stopped by the memory of the shared machine and row 86 was not run, so their last results are those of the tree before the collector lanes. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 63.9 minutes on two cores on this tree, well inside the 120-minute limit of a landing. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
+| `.ci/run` takes more than half an hour on two cores | It took 63.9 minutes on two cores on the tree of the jet finder, well inside the 120-minute limit of a landing. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run (`brm_csr`, `brm_inst_regs`, `brm_object_capture` and the three tau units), and the other units keep the figures of the trees named in their rows. `make synth-full`, `make gate` apart from `gate-regionizer`, `make gate-units`, `make xstart`, `make pnr` and `make mutants-top` apart from row 83 were not completed on release 1.1 or on this tree, as their rows say. The two-core time of `.ci/run` was not measured on release 1.1 or on this tree: a two-core run of release 1.1 was stopped when the memory of the shared build machine ran out during its chip testbench build, and this tree was run on eight cores only. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
