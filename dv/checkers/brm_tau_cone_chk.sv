@@ -180,8 +180,11 @@ module brm_tau_cone_chk #(
   assert property (disable iff (!rst_n) m_mask_valid |->
                    (int'(m_mask_step) < N_TAUS) && (32'(m_mask_step) == mask_step));
 
+  // The masks are data registers, so in the first cycle after a reset they
+  // can still hold the tests of the cycle before it. The sum unit reads them
+  // only with m_mask_valid.
   a_mask_only_valid :
-  assert property (disable iff (!rst_n) !m_mask_valid |-> !any_mask);
+  assert property (disable iff (!rst_n) (!m_mask_valid && $past(rst_n)) |-> !any_mask);
 
   // Masks
   a_join_once :
