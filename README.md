@@ -156,9 +156,11 @@ became the object lane, and its capture banks gained the candidates' type
 and charge. Release 1.1 is release 1.0 with the seeded-cone jet finder, its
 formal proof, the APB transfer rules of the interface and the hold of a
 transfer behind a spy answer that `s_apb_presetn` abandoned. The rows of
-`make test`, `make coverage`, `make formal`, `make mutants` and `.ci/run`
-come from one `.ci/run` of this tree on eight cores, and each other row
-names the tree it was measured on. The layout and gate-level figures of the
+`make test` and `make formal` come from one `.ci/run` of this tree on eight
+cores, in which every test passed but `chip_irq_rst_short` (see Known
+issues), so its coverage report was not made. The coverage row is that of
+the tree of the jet finder, and each other row names the tree it was
+measured on. The layout and gate-level figures of the
 jet finder were not completed (see Known issues).
 
 | Figure | Target | Measured | Make target |
@@ -181,8 +183,8 @@ jet finder were not completed (see Known issues).
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
-| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. The other 23 tasks ran on the tree before the closure work. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (827 of 829 points), branches 99.5 % (1,450 of 1,458), 77 points excluded, `brm_instance.v` 2 of 2 branches, all 99 cover points hit | `make coverage` |
+| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | On the tree of the jet finder: lines 99.8 % (827 of 829 points), branches 99.5 % (1,450 of 1,458), 77 points excluded, `brm_instance.v` 2 of 2 branches, all 99 cover points hit. Not measured on this tree, because the one CI run of this tree stopped before its coverage report | `make coverage` |
 | Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). The 8 rows of the tau units (95 to 102), drawn by `dv/mutants/draw.sh` once their unit tests passed, were run on this tree: 7 killed by `tau_cone` and `tau_sumout`, and row 95 waived, because the reset value it changes is never read (`dv/mutants/waivers.txt`). Of the 76 earlier unit-level rows, 71 killed and rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), the 8 rows of the jet units (87 to 94) all killed by `object_lane`, on the tree of the jet finder. Of the 4 rows on `brm_instance` and `brm_top`, 83 killed by `inst_errors`, 85 and 86 by `chip_reset`, and 84 waived as equivalent by reasoning (`dv/mutants/waivers.txt`). On this tree `make mutants-top` ran row 83, killed by `inst_errors`; rows 84 to 86 did not complete, and their last results are from the tree before the collector lanes (Verification flow, Mutants). | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` on the tree of the jet finder, worst 429.4 ps (`brm_jet_cone`). On release 1.1 `brm_csr` has 2,932 cells and 1511.9 ps. On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | On this tree the instance part (5,789 s) and the regionizer part (4,620 s) finished, and the top part with the six jet lanes had not finished after about 2.7 hours on a shared machine, so this tree has no chip netlist, cell count or timing from `make synth-full`. The figures of release 1.0, without the jet lanes: 29,768,085 cells for the chip and 4,938,537 per instance (586,967 flops), slow-corner slack 858.5 ps for the whole instance as one netlist and for the regionizer alone, 991.0 ps for the rest of the instance, 957.1 ps for the distributor, 1570.5 ps for the collector and 1573.6 ps for the CSR block (Timing and layout, Full-size synthesis) | `make synth-full` |
