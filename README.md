@@ -157,8 +157,11 @@ and charge. Release 1.1 is release 1.0 with the seeded-cone jet finder, its
 formal proof, the APB transfer rules of the interface and the hold of a
 transfer behind a spy answer that `s_apb_presetn` abandoned. The rows of
 `make test` and `make formal` come from one `.ci/run` of this tree on eight
-cores, in which every test passed but `chip_irq_rst_short` (see Known
-issues), so its coverage report was not made. The coverage row is that of
+cores, in which every test passed but `chip_irq_rst_short`, which stopped on an
+assertion of the tau cone checker that was too strict in the cycle after a
+one-cycle `rst_n`. With the checker corrected it passes (43 events, tau
+latency 370 on every event), but the coverage report of that run was not
+made. The coverage row is that of
 the tree of the jet finder, and each other row names the tree it was
 measured on. The layout and gate-level figures of the
 jet finder were not completed (see Known issues).
@@ -235,7 +238,6 @@ hangs the block.
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
 | `.ci/run` takes more than half an hour on two cores | It took 63.9 minutes on two cores on the tree of the jet finder, well inside the 120-minute limit of a landing. Most of the time goes into the top-level test runs, the instance and chip testbench builds and the mutants (Verification flow, Run time). |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run (`brm_csr`, `brm_inst_regs`, `brm_object_capture` and the three tau units), and the other units keep the figures of the trees named in their rows. `make synth-full`, `make gate` apart from `gate-regionizer`, `make gate-units`, `make xstart`, `make pnr` and `make mutants-top` apart from row 83 were not completed on release 1.1 or on this tree, as their rows say. The two-core time of `.ci/run` was not measured on release 1.1 or on this tree: a two-core run of release 1.1 was stopped when the memory of the shared build machine ran out during its chip testbench build, and this tree was run on eight cores only. |
-| `chip_irq_rst_short` is listed as a known failure | In the one CI run of this tree it stopped on the tau cone assertion that masks are zero without their valid bit, in the cycle after a one-cycle `rst_n`, where the masks, which are data registers, still held the tests of the cycle before the reset. The sum unit reads them only with the valid bit. The assertion now exempts that cycle and passes the `tau_cone` test, but the chip test has not been run since, so it stays in `dv/known_failures.txt` until it has. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | The mutant runner can count a row as killed when its build folder is not the default | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
 | The jet cone proof does not show that every candidate in the cone joins | The proof shows that a candidate joins at most one jet and that every constituent lies inside its jet's cone. A free candidate inside the cone that fails to join is caught only by the model in the `object_lane` test and the chip tests. |
