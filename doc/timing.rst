@@ -515,8 +515,7 @@ synthesizes three parts:
      - ``brm_instance``
      - 9
 
-The instance and the regionizer run side by side, and the top follows the
-regionizer. Each part is built in ``build/synth_full/<part>/``, and parts can
+The three parts run side by side, each in one process. Each part is built in ``build/synth_full/<part>/``, and parts can
 be named on the command line (``syn/synth_full.sh instance regionizer``).
 ``syn/merge_netlists.py`` joins the netlists into
 ``build/synth_full/brm_top.v`` and ``brm_instance.v``. The run is stopped

@@ -25,7 +25,7 @@ mkdir -p "$build"
 wanted=" ${*:-instance regionizer top} "
 
 # Three parts, each synthesized once: the regionizer, the instance around it
-# and the chip top around the instance. Two lanes run side by side.
+# and the chip top around the instance. The three run side by side.
 files=$(grep -h -v -e '^-' -e '^+' -e '^[[:space:]]*$' rtl/brm.f rtl/brm_*.f | sort -u)
 
 run_part() {
@@ -73,7 +73,8 @@ rm -f "$build/seconds.txt" "$build/peak_mb.txt" "$build/memory_stop.txt"
 started=$SECONDS
 (
   run_part instance brm_instance brm_regionizer &
-  (run_part regionizer brm_regionizer ""; run_part top brm_top brm_instance) &
+  run_part regionizer brm_regionizer "" &
+  run_part top brm_top brm_instance &
   wait
 ) &
 lanes=$!
