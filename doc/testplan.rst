@@ -8,7 +8,11 @@ specification, and the instance and chip testbenches run the tests of
 The bound checkers in ``dv/checkers`` carry the assertions, and they also
 carry the cover points that show each interesting case really happened. They
 are bound in the unit testbenches and in the instance and chip testbenches,
-and the chip testbench binds them inside each of its six instances.
+and the chip testbench binds them inside each of its six instances and six
+object lanes. The object lane's own checker (``brm_object_lane_chk``) is the
+exception. It reads the state of the lane's units, which the lane's
+hierarchical block in the chip build hides, so it is bound in the object
+lane testbench only.
 
 Features are listed in the order an event meets them, each with its unit
 tests, top-level tests and cover points. A cover point is a ``cover
@@ -18,7 +22,7 @@ sees the condition.
 The top-level column is read from each test's own coverage data of ``make
 test``, so it names the tests that hit the row's cover points when they run
 alone. Where a test hits only some of them, the cell says which. "Every test"
-means all 28 tests of ``dv/top_tests.txt``. A cover point that no top-level
+means all 28 instance and chip tests of ``dv/top_tests.txt``. A cover point that no top-level
 test hits alone is named in the unit column together with the unit tests that
 hit it. ``make coverage`` still counts a point as covered when any test, unit
 or top-level, hits it.
@@ -810,9 +814,10 @@ settings as it does for the jets.
      -
    * - ``rst_n`` during the tau beats of an event and during the capture of
        the next
-     - ``object_lane`` part ``reset``
-     - ``chip_tau`` (during tau beats 1 to 6 only), ``chip_reset``
-     -
+     - ``object_lane`` part ``reset`` (one-cycle resets in tau beats 0, 3
+       and 7)
+     - ``chip_tau`` (during tau beats 1 to 6), ``chip_reset``
+     - ``c_tau_out_reset_in_beats``
    * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
        byte strobes, a write held by a pending COMMIT, and the taus of each
        event built with its own epoch

@@ -138,6 +138,9 @@ module brm_tau_out_chk #(
   c_tau_out_not_isolated :
   cover property (disable iff (!rst_n) live && !word[`BRM_TAU_WISOLATED]);
 
+  c_tau_out_reset_in_beats :
+  cover property (m_axis_tau_tvalid && !rst_n);
+
   c_tau_out_isolated_wide_pt :
   cover property (disable iff (!rst_n) live && word[`BRM_TAU_WISOLATED] && longint'(pt) >= WIDE_PT);
 

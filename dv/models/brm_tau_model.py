@@ -415,6 +415,8 @@ def main():
             problems.append(f"{name} for {100 * fraction:.2f} % of taus above 20 GeV")
     if tally.flagged_taus:
         problems.append(f"{tally.flagged_taus} taus in flagged events")
+    if tally.charge_misses:
+        problems.append(f"charge sum differs on {tally.charge_misses} taus")
 
     summary = ", ".join(f"{name} {100 * fraction:.2f} %" for name, fraction in fractions)
     if problems:

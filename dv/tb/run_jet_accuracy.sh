@@ -36,4 +36,18 @@ if ! "$bin" +test=accuracy +jet_dump="$dump" "$events" +seed="$seed" \
 fi
 sed -n 's/^TEST PASSED /testbench passed /p' "$log"
 
+# Every setting asked for must show in the dump, or the bench has ignored it
+settings=(jet_seed jet_cone)
+header=$(grep -m1 '^event ' "$dump" || true)
+for arg in "$@"; do
+  for i in "${!settings[@]}"; do
+    [[ $arg == +${settings[i]}=* ]] || continue
+    value=$(awk -v field=$((i + 4)) '{print $field}' <<< "$header")
+    if [[ $value != "${arg#*=}" ]]; then
+      echo "TEST FAILED jet accuracy: the dump has ${settings[i]} '${value}', the run asked for ${arg#*=}"
+      exit 1
+    fi
+  done
+done
+
 python3 dv/models/brm_jet_model.py "$dump"

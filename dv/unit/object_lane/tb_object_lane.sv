@@ -18,6 +18,7 @@ module tb_object_lane;
   localparam int EtaSplit = `BRM_ETA_SPLIT;
   localparam int PtMax = (1 << `BRM_JET_CAND_PT_W) - 1;
   localparam int TauCfgW = `BRM_TAU_CFG_W;
+  localparam int TauResetBeats[3] = '{0, 3, 7};
   localparam bit [19:0] DefSeed = `BRM_DEF_JET_SEED;
   localparam bit [15:0] DefCone = `BRM_DEF_JET_CONE;
   localparam bit [19:0] DefTauSeed = `BRM_TAU_SEED_DEFAULT;
@@ -1623,6 +1624,16 @@ module tb_object_lane;
     for (int n = 0; n < 4; n++) send(random_event(1'b0), Spacing);
     drain();
 
+    // One-cycle resets in the first, a middle and the last tau beat of an event
+    foreach (TauResetBeats[r]) begin
+      for (int n = 0; n < 2; n++) send(random_event(1'b0), Spacing);
+      launch(random_event(1'b0));
+      idle(TauOutFirst + TauResetBeats[r]);
+      reset_for(1);
+      for (int n = 0; n < 3; n++) send(random_event(1'b0), Spacing);
+      drain();
+    end
+
     // Long reset over the output of several events, first event one cycle after the release
     for (int n = 0; n < 4; n++) send(random_event(1'b0), Spacing);
     idle(120);
@@ -1716,6 +1727,8 @@ module tb_object_lane;
     for (int k = 0; k < NJets; k++) previous_seeds[k] = -1;
     for (int k = 0; k < NTaus; k++) previous_tau_seeds[k] = -1;
     run_all = test == "all";
+    if (!(test inside {"all", "accuracy", "random", "spacing", "corner", "reset"}))
+      $fatal(1, "unknown +test=%s", test);
 
     // Configuration of the accuracy part
     accuracy_cfg = {DefCone, DefSeed};
@@ -1822,7 +1835,8 @@ module tb_object_lane;
       if (!corners_ok) $display("ERROR corners missing");
     end
 
-    if (total_errors == 0 && corners_ok && idle_errors == 0) begin
+    if (event_count == 0) $display("ERROR no event checked");
+    if (total_errors == 0 && corners_ok && idle_errors == 0 && event_count > 0) begin
       $display("TEST PASSED object_lane: %0d events, %0d jet beats and %0d tau beats checked, %0d with 14 or more seeds, %0d overflow, %0d with 8 moved tau seeds",
                event_count, beat_checks[0] + beat_checks[1] + beat_checks[2] + beat_checks[3] + beat_checks[4],
                tau_beat_checks[0] + tau_beat_checks[1] + tau_beat_checks[2] + tau_beat_checks[3] +
