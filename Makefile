@@ -194,6 +194,9 @@ CHIP_NETLIST ?= $(BUILD)/synth_full/brm_top.v
 GATE_NETLIST ?= $(BUILD)/synth_full/brm_instance.v
 REGIONIZER_SOURCE ?= $(GATE_NETLIST)
 GATE_TEST    ?= inst_random
+# The regionizer netlist also runs inst_muon, on the same build, because the
+# muon cap is decided by bits that inst_random seldom shows at the outputs
+GATE_REGIONIZER_TESTS ?= $(sort $(GATE_TEST) inst_muon)
 GATE_EVENTS  ?= 300
 GATE_UNITS   ?= tm_collector tm_distributor csr object_lane
 PIPE_NETLIST ?= $(BUILD)/gate/brm_region_pipe.v
@@ -212,10 +215,10 @@ gate:
 	@status=0; $(MAKE) gate-pipe || status=1; $(MAKE) gate-regionizer || status=1; exit $$status
 
 gate-pipe: $(PIPE_NETLIST)
-	@bash dv/gate/run_gate.sh instance_pipe $(PIPE_NETLIST) +test=$(GATE_TEST) +seed=1 +events=$(GATE_EVENTS)
+	@GATE_TESTS="$(GATE_TEST)" bash dv/gate/run_gate.sh instance_pipe $(PIPE_NETLIST) +seed=1 +events=$(GATE_EVENTS)
 
 gate-regionizer: $(REGIONIZER_NETLIST)
-	@bash dv/gate/run_gate.sh instance_regionizer $(REGIONIZER_NETLIST) +test=$(GATE_TEST) +seed=1 +events=$(GATE_EVENTS)
+	@GATE_TESTS="$(GATE_REGIONIZER_TESTS)" bash dv/gate/run_gate.sh instance_regionizer $(REGIONIZER_NETLIST) +seed=1 +events=$(GATE_EVENTS)
 
 gate-units:
 	@status=0; for unit in $(GATE_UNITS); do \

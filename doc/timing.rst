@@ -833,7 +833,10 @@ netlist of the regionizer (``make gate-regionizer``). Every other unit of the
 instance stays in RTL with its bound checkers and assertions on. The test is
 ``inst_random`` (``GATE_TEST``) on seed 1 for 300 events (``GATE_EVENTS``) at
 full link occupancy, and the scoreboard checks every output word and the
-295-cycle latency at the instance ports, as in ``make test``.
+295-cycle latency at the instance ports, as in ``make test``. The regionizer
+build also runs ``inst_muon`` (``GATE_REGIONIZER_TESTS``), which makes the
+lowest pT bits of the muons decide the cap of four muons per region (see
+below). ``run_gate.sh`` runs each test of ``GATE_TESTS`` on the one build.
 
 The pipeline of sector 0 is cut out of the instance netlist
 (``GATE_NETLIST``) by ``syn/extract_netlist.py``, and the regionizer out of
@@ -938,15 +941,16 @@ the run), so ``make xstart`` takes it in pieces:
      - TVALID, TLAST and TUSER bits 47:32 of the output stream
    * - ``object_lane``
      - ``brm_object_lane`` from the chip netlist
-     - TVALID and TLAST of the jet stream, its TUSER flags and jet overflow
-       (bits 42:32), and ``ev_jet_overflow``
+     - TVALID and TLAST of the jet and the tau stream, the flags and
+       overflow bit of each stream's TUSER (bits 42:32), ``ev_jet_overflow``
+       and ``ev_tau_overflow``
 
 The ``inst_units`` and ``region_pipe`` netlists are cut out of the instance
 netlist by ``syn/extract_netlist.py``, and the jet lane out of
 ``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_object_lane.v``).
 ``make xstart-pipe`` runs the region pipeline alone, and ``make
-xstart-jet-lane`` the jet lane. The jet lane bench holds both configuration
-banks at their reset defaults.
+xstart-jet-lane`` the object lane. The object lane bench holds both jet and
+both tau configurations at their reset defaults.
 
 The whole regionizer (about two million cells) would need about 18 GB in
 Icarus, so

@@ -199,17 +199,31 @@ if [ $status -ne 0 ] || [ ! -x "$build/V$top" ]; then
   exit 1
 fi
 
-# Run
-started=$SECONDS
-/usr/bin/time -v -o "$build/run_time.txt" "$build/V$top" +verilator+rand+reset+2 +verilator+seed+1 "$@" \
-  > "$build/run.log" 2>&1
-status=$?
-run_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/run_time.txt")
-echo "run: $((SECONDS - started)) s, peak $((${run_peak:-0} / 1024)) MB" >> "$build/figures.txt"
-if [ $status -ne 0 ] || ! grep -q '^TEST PASSED' "$build/run.log"; then
-  echo "FAIL gate $bench (exit $status)"
-  tail -20 "$build/run.log"
-  exit 1
+# Run: once with the plusargs given, or, for an instance bench with GATE_TESTS
+# set, once per test of that list on the same build
+if [ -n "${GATE_TESTS:-}" ] && [[ $bench == instance* ]]; then
+  runs=(${GATE_TESTS})
+else
+  runs=("")
 fi
-echo "PASS gate $bench: $(grep '^TEST PASSED' "$build/run.log" | head -1 | cut -c13-)"
+failed=0
+for test in "${runs[@]}"; do
+  suffix=${test:+_$test}
+  args=("$@")
+  [ -n "$test" ] && args+=("+test=$test")
+  started=$SECONDS
+  /usr/bin/time -v -o "$build/run_time$suffix.txt" "$build/V$top" +verilator+rand+reset+2 +verilator+seed+1 \
+    "${args[@]}" > "$build/run$suffix.log" 2>&1
+  status=$?
+  run_peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/run_time$suffix.txt")
+  echo "run${test:+ $test}: $((SECONDS - started)) s, peak $((${run_peak:-0} / 1024)) MB" >> "$build/figures.txt"
+  if [ $status -ne 0 ] || ! grep -q '^TEST PASSED' "$build/run$suffix.log"; then
+    echo "FAIL gate $bench${test:+ $test} (exit $status)"
+    tail -20 "$build/run$suffix.log"
+    failed=1
+  else
+    echo "PASS gate $bench${test:+ $test}: $(grep '^TEST PASSED' "$build/run$suffix.log" | head -1 | cut -c13-)"
+  fi
+done
 tr '\n' ' ' < "$build/figures.txt"; echo
+exit $failed

@@ -127,7 +127,7 @@ need OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`) and Icarus Verilog. CI
 runs `.ci/run` on a clean clone, which installs what is missing and then runs
 
 ```
-make -k JOBS=$(nproc) lint test coverage elab formal mutants
+make -k JOBS=$(nproc) lint test coverage elab formal
 ```
 
 A single test builds only what it needs, for example `make test-inst_corner`.
@@ -139,13 +139,13 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 | `make coverage` | Line, branch and cover point coverage of the `make test` runs | yes |
 | `make elab` | Yosys on the whole chip, for latches, loops, undriven and multiply driven nets | yes |
 | `make formal` | The SymbiYosys proofs of `dv/formal` | yes |
-| `make mutants` | The unit-level faults of `dv/mutants/mutants.tsv`, each against its unit test | yes |
+| `make mutants` | The unit-level faults of `dv/mutants/mutants.tsv`, each against its unit test, and the eqy proofs of the equivalent ones | no |
 | `make mutants-top` | The faults on `brm_instance` and `brm_top`, each against its instance or chip test | no |
 | `make soak` | Longer instance and chip random runs on other seeds | no |
 | `make synth` | ASAP7 synthesis and timing of each unit at 2.5 ns | no |
 | `make synth-full` | Full-size synthesis of `brm_top` with its hierarchy kept, and its timing | no |
 | `make gate` (`gate-pipe`, `gate-regionizer`) | The instance test with a netlist in place of part of the RTL | no |
-| `make gate-units` | The distributor, collector, register block and jet lane unit tests on their netlists | no |
+| `make gate-units` | The distributor, collector, register block and object lane unit tests on their netlists | no |
 | `make xstart`, `make xstart-pipe` | Start from X of netlists in Icarus | no |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners | no |
 
