@@ -9,9 +9,10 @@ own (``make synth``), synthesize the whole chip with its hierarchy kept and
 time it in large parts (``make synth-full``), simulate netlists of the largest
 parts (``make gate``, ``make xstart``) and lay out every unit up to 40,000
 cells, and the larger ones through their parts (``make pnr``). None of these
-targets runs in CI. The jet finder was added after release 1.0, and only its
-units and the two register units it changed have been synthesized again
-(Synthesis, Results). Every other figure below was measured on release 1.0.
+targets runs in CI. Each figure below names its tree where it is not this
+tree. ``make synth`` timed the units of release 1.0 on that tree, and the
+units that the jet finder and the tau builder added or changed again
+(Synthesis, Results).
 
 Synthesis
 ---------
@@ -320,8 +321,9 @@ followed by the weight engines at 1,167,936 cells (24%). The 18
 ``brm_ingress`` copies are counted with the defaults of link 0.
 
 The jet finder added four units and changed two. These six were timed again
-on this tree with ``make synth`` (``syn/synth.sh`` with the unit names). The
-other 43 units are unchanged, except that the configuration bank ports of
+with ``make synth`` (``syn/synth.sh`` with the unit names) when the jet
+finder was added. The RTL of ``brm_jet_cone``, ``brm_jet_sum`` and
+``brm_jet_out`` is the same on this tree. The other 43 units are unchanged, except that the configuration bank ports of
 the region pipeline units are 36 bits wider, and none of them reads the new
 jet fields.
 
@@ -362,7 +364,7 @@ once more, and ``syn/synth.sh brm_csr`` on release 1.1 gives 2,932 cells and
 1511.9 ps, from ``s_apb_paddr[7]`` to ``irq_status_reg[0]``.
 
 The tau builder adds three units and changes three. ``syn/synth.sh`` on
-the tree with the tau builder gives:
+this tree gives:
 
 .. list-table::
    :header-rows: 1
@@ -405,8 +407,9 @@ with the half select and the 500 ps input delay, has 664 ps of slack, so
 the six-cycle step closes without the spare cycle. The object capture grew
 by 11,065 cells for the type, charge and tau configuration of its banks.
 
-A jet lane is the four jet units, 442,201 cells, and the six lanes add
-2,653,206 cells at chip level. Most of a lane is in two places. The two
+The jet units of a lane with the object capture come to 453,757 cells in the
+full-size netlist (see Full-size synthesis), over their budget of 250,000.
+Most of it is in two places. The two
 candidate banks hold 27,253 flops, and ASAP7 has no flop with an enable, so
 each of them carries its own hold multiplexer. Each of the 288 cone lanes has
 two differences, the phi wrap, two 8-bit squares and the cone compare, about
@@ -524,8 +527,12 @@ default), and each part has a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours).
 ``syn/synth_full_report.sh`` then counts the cells, lists the largest
 fanouts, checks the regionizer boundary and runs the timing.
 
-On release 1.0 the three parts took 706 s (instance), 538 s (regionizer) and
-84 s (top), with a peak of 2.9 GB over all processes, and the target passed.
+On this tree the three parts took 1,611 s (instance), 1,310 s (regionizer)
+and 3,818 s (top, with the six object lanes), side by side, with a peak of
+6.7 GB over all processes, and the whole target with its report took 4,786 s
+and passed. The object lane is one module per lane in this run, so its units
+are synthesized once and shared by the six lanes. On release 1.0, without
+the lanes, the top took 84 s.
 
 Cell count
 ~~~~~~~~~~
@@ -535,9 +542,16 @@ them by the copies of that module under the top, so the wiring flops of the
 containers are counted too. Each macro counts as one cell. The per-module
 counts are in ``build/synth_full/cells.txt``.
 
-On release 1.0 the chip has 29,768,085 cells and one instance 4,938,537, of
-which 586,967 are flops. That is 146,129 cells (3.0%) per instance more than
-the roll-up of ``make synth`` on release 1.0 (see Synthesis, Results).
+On this tree the chip has 33,823,480 cells (3,929,175 flops), one instance
+4,937,515 (587,303 flops) and one object lane 676,434. The lane is
+``brm_object_capture`` 136,741, ``brm_jet_cone`` 206,798, ``brm_jet_sum``
+84,981, ``brm_jet_out`` 25,237, ``brm_tau_cone`` 133,741, ``brm_tau_sum``
+82,816 and ``brm_tau_out`` 6,120, so the jet units with the capture come to
+453,757 cells and the tau units to 222,677. The six lanes add 4,058,604 cells
+to the chip. On release 1.0 the chip had 29,768,085 cells and one instance
+4,938,537, of which 586,967 were flops. That is 146,129 cells (3.0%) per
+instance more than the roll-up of ``make synth`` on release 1.0 (see
+Synthesis, Results).
 On the design before the register copies, where the chip came to 29,120,730
 cells and one instance to 4,831,021, the difference was about 2.5%, most of it
 in the weight engines (83,616 more cells per instance) and the linkers (14,070
@@ -570,7 +584,8 @@ That run needs about 17 GB, so it is made only when ``SYNTH_FULL_STA`` names
 ``brm_instance`` and ``SYNTH_FULL_MEMORY_GB`` is raised (see Whole instance).
 The report prints a ``SKIP`` line for it otherwise.
 
-On release 1.0 every run met timing:
+On this tree every run met timing. The whole instance was not timed on this
+tree, and its row is that of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -587,32 +602,44 @@ On release 1.0 every run met timing:
      - 0
      - 7.5 GB
    * - ``brm_instance`` with the regionizer as a black box
-     - 991.0
-     - ``u_sorter/sort5_reg[46]`` to ``sort4_reg[269]`` in ``g_pipe[0]``
+     - 942.8
+     - ``u_weight/u_back/tag_reg[0][93]`` to ``u_weight/neutral_wpt_reg[10][12]``
+       in ``g_pipe[0]``
      - 0
-     - 9.2 GB
-   * - ``brm_instance`` whole
+     - 9.3 GB
+   * - ``brm_instance`` whole (release 1.0)
      - 858.5
      - the regionizer's worst path above
      - 0
      - 16.5 GB
+   * - ``brm_object_lane``
+     - 495.9
+     - ``u_jet_cone/head_reg[446]`` to ``u_jet_cone/table_phi_reg[119]``
+     - 0
+     - 2.2 GB
    * - ``brm_tm_distributor``
-     - 957.1
-     - ``g_slot[0].u_slot/locked_reg`` to ``u_tm_error_pulses/pending_reg[2]``
+     - 1052.7
+     - ``g_slot[0].u_slot/locked_reg`` to ``u_tm_error_pulses/m_pulse``
      - 0
-     - 606 MB
+     - 611 MB
    * - ``brm_tm_collector``
-     - 1570.5
-     - ``g_lane[3].u_lane/match_reg[1]`` to ``u_subst_pulses/pending_reg[2]``
+     - 1577.2
+     - ``g_lane[3].u_lane/due_reg`` to ``u_subst_pulses/m_pulse``
      - 0
-     - 271 MB
+     - 270 MB
    * - ``brm_csr``
-     - 1573.6
-     - ``s_apb_paddr[7]`` to ``s_apb_prdata[12]``
+     - 1551.6
+     - ``s_apb_paddr[14]`` to ``m_cnt_clear[0]``
      - 0
-     - 136 MB
+     - 144 MB
 
-The distributor has 607.5 ps less than its 1564.6 ps in ``make synth``. Its
+The object lane's worst path is the jet seed maximum of ``brm_jet_cone``, as
+in ``make synth`` (429.4 ps there), and the tau cone has more left. On
+release 1.0 the instance with the regionizer as a black box had 991.0 ps,
+the distributor 957.1 ps, the collector 1570.5 ps and the register block
+1573.6 ps.
+
+The distributor has 511.9 ps less than its 1564.6 ps in ``make synth``. Its
 worst path runs from a slot's ``locked_reg`` through the slot's error logic
 into the error pulse counter, which is another module here, and the flat
 unit of ``make synth`` was optimized across that boundary.
@@ -737,7 +764,7 @@ path, and every other cell counts as logic, inverters included. A bit with
 logic on both sides is listed in ``boundary_regionizer.txt`` and fails the
 report.
 
-On the tree before the store's bundle register no port bit has logic on both
+On this tree no port bit has logic on both
 sides (``RESULT 0 port bits with logic on both sides`` and ``PASS boundary
 brm_regionizer`` from ``make synth-full``). The banks and counts to the region
 pipelines (6,375 bits per pipeline), ``rpt_valid``, ``rpt_drops`` and
@@ -974,17 +1001,18 @@ each of its three reports.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The rows below name the tree whose netlists they ran on. On release 1.1 the
-``regionizer`` part of ``make synth-full`` finished, and ``make
-gate-regionizer`` built the instance testbench with its netlist (2,078,042
-cells, as before, because the regionizer RTL is that of release 1.0) in
-1,823 s with a peak of 2,212 MB over all processes. ``inst_random`` then
-passed with it, 300 events with every word matched and latency 295 for every
-event, in 258 s on a loaded machine. No other row has been repeated on
-release 1.1. The jet lane unit test and the jet lane start from X have not
-run on a netlist, because the ``top`` part of release 1.1 did not finish its
-synthesis. The jet lane bench has only been run on the RTL in Icarus, where
-it passes and its copy without reset fails at all 181 samples. Build and run
+The rows below name the tree whose netlists they ran on. On this tree
+``make gate-units`` ran the collector, distributor and register block tests
+on the netlists of this tree's ``make synth-full`` and all three passed. The
+object lane test did not run on a netlist: Verilator had not finished
+verilating the flat 676,434-cell lane after about two hours on a loaded
+machine, and the run was stopped. A lane netlist cut into libraries, as the
+regionizer's is, would be the next step. On release 1.1 ``make
+gate-regionizer`` built the instance testbench with the regionizer netlist
+(2,078,042 cells, as before, because the regionizer RTL is that of release
+1.0) in 1,823 s with a peak of 2,212 MB over all processes, and
+``inst_random`` passed with it, 300 events with every word matched and
+latency 295 for every event. Build and run
 figures are wall time and, where the row gives it, the peak resident set of
 the largest process, with ``GATE_JOBS`` at 2 and ``GATE_MEMORY_GB`` at 9.
 
@@ -996,6 +1024,13 @@ the largest process, with ``GATE_JOBS`` at 2 and ``GATE_MEMORY_GB`` at 9.
      - Netlist
      - Result
      - Build, run
+   * - ``tm_collector``, ``tm_distributor`` and ``csr`` unit tests (``make
+       gate-units``)
+     - this tree
+     - 33,526, 101,997 and 4,248 cells
+     - pass (7 cases and 385 events, 9 cases and 436 event starts, 9,126
+       transfers with chip counter saturation skipped)
+     - 112 s, 467 s and 367 s, each run under 2 s
    * - ``tm_collector`` unit test (``make gate-units``)
      - release 1.0
      - ``brm_tm_collector`` with its six lanes, 33,588 cells
@@ -1264,6 +1299,12 @@ covered by its lane (1,411 port bits) like the larger units:
      - ``brm_pf_builder.small`` (4 tracks and 4 clusters)
    * - ``brm_spy``
      - ``brm_spy.small`` (reduced size)
+   * - ``brm_object_capture``
+     - ``brm_object_capture.small`` (2 streams of 12 beats)
+   * - ``brm_jet_cone``
+     - ``brm_jet_cone.small`` (24 candidates in 3 regions of 8, 4 jet steps)
+   * - ``brm_jet_sum``
+     - ``brm_jet_sum.small`` (2 streams of 12 beats, 4 jets)
 
 ``brm_pf_builder`` takes its track and cluster counts as parameters
 (``N_TRK``, ``N_CLU``), which default to the region capacities of 24 and 16.
@@ -1274,6 +1315,23 @@ clusters it has 11,880 cells after synthesis (8 and 8 give 22,477, 12 and 8
 give 29,792). ``brm_spy`` (63,857 cells) has no sub-units that would cover
 its own logic, so it is laid out at a reduced size too.
 ``brm_strobe_copy.pipe``, the widest strobe copy, stands for the others.
+
+The object capture, the jet cone and the jet sum have taken their stream,
+beat, candidate, region and jet counts as parameters since they were
+written, so each reduced variant is the product RTL at other values, and no
+copy of the RTL was edited to make it. There is therefore no edited copy
+whose default size would need an equivalence check against the product.
+Each variant keeps every kind of logic of its unit. The capture keeps both
+banks and the feed and join bits of each stream. The cone keeps the phi wrap
+and cone test of every lane, one head per region, the 3-way maximum with its
+tie to the lower region, and the overflow test after its last step. ``make
+formal`` proves a smaller cone still (12 candidates in 3 regions of 4, with
+narrower fields), see Test plan, Formal proofs. The sum keeps a lane per stream with its distances and products, and the
+carry-save tree and accumulator of every jet. Only the
+widths of the selects and maxima shrink. ``brm_jet_out`` (25,219 cells) is
+laid out whole. The tau units are not laid out (see the README, Known
+issues).
+
 Paths that cross from one of these modules into its neighbour inside the
 larger unit are timed only against the port budgets of the SDC.
 
@@ -1462,9 +1520,12 @@ of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_trunc_store``,
 ``brm_region_out.mu``, ``brm_region_out.clu``, ``brm_tm_collect_lane`` and
-``brm_pipe_load`` were laid out on release 1.0. The RTL of every other unit
-has changed only in comments, local names and the declaration of a function
-as automatic since its run.
+``brm_pipe_load`` were laid out on release 1.0. ``brm_csr`` and the four jet
+units were laid out on this tree, with two units side by side and three
+router threads each, in at most 77 minutes per unit and at most 8.5 GB for the
+detailed router of ``brm_jet_out``. The RTL of every other unit has changed
+only in comments, local names and the declaration of a function as automatic
+since its run.
 
 .. list-table::
    :header-rows: 1
@@ -1578,12 +1639,12 @@ as automatic since its run.
      - 0
      - pass
    * - ``brm_csr``
-     - 1,872
-     - 582.6
-     - 44%
-     - 1391.6 / 1721.2
-     - 58.8 / 36.1
-     - 2,146
+     - 4,310
+     - 1474.1
+     - 42%
+     - 1227.4 / 1610.4
+     - 57.7 / 35.1
+     - 4,574
      - 0
      - pass
    * - ``brm_link_lane``
@@ -1755,6 +1816,42 @@ as automatic since its run.
      - 202.8 / 1311.9
      - 18.0 / 18.4
      - 35,319
+     - 0
+     - pass
+   * - ``brm_object_capture.small``
+     - 14,158
+     - 4788.8
+     - 43%
+     - 1010.2 / 1425.5
+     - 51.4 / 36.6
+     - 14,433
+     - 0
+     - pass
+   * - ``brm_jet_sum.small``
+     - 18,470
+     - 5801.4
+     - 41%
+     - 1203.0 / 1786.3
+     - 13.5 / 15.9
+     - 18,598
+     - 0
+     - pass
+   * - ``brm_jet_cone.small``
+     - 20,281
+     - 6013.1
+     - 41%
+     - 847.1 / 1337.5
+     - 47.4 / 35.0
+     - 21,345
+     - 0
+     - pass
+   * - ``brm_jet_out``
+     - 26,500
+     - 8491.8
+     - 42%
+     - 832.3 / 1559.3
+     - 52.1 / 25.9
+     - 28,561
      - 0
      - pass
 

@@ -9,13 +9,16 @@ with a job per core:
 
 .. code-block:: sh
 
-   make -k JOBS=$(nproc) lint test coverage elab formal mutants
+   make -k JOBS=$(nproc) lint test coverage elab formal
 
 Every build and every test run is a job of that make, so ``JOBS`` (or ``-j``)
 bounds the whole load, and the C++ compiles of the testbenches take their
 slots from the same jobserver. Outside CI the default is two jobs. With
 ``-k`` a failing job does not stop the others, and make still exits non-zero.
-The script prints the core count and the wall and CPU time of the make. A
+The script prints the core count and the wall and CPU time of the make.
+``make mutants`` is not part of CI. Each of its rows rebuilds a unit
+testbench, and on two cores the rows alone take over an hour, so they run
+with the other release checks outside CI (see Mutants). A
 target of a single test, such as ``make test-inst_corner`` or
 ``make test-regionizer``, builds only what it needs.
 
@@ -192,10 +195,10 @@ Run time
 --------
 
 The CI times in the measured results of the README were taken on clean
-clones with an empty ``HOME``. The rows marked "this tree" below are of the
-tree of the jet finder. The tree with the tau builder was run once on eight
-cores of a machine shared with other runs, and its two-core time has not
-been measured.
+clones with an empty ``HOME``. The row marked "this tree" ran the steps of
+``.ci/run`` without the mutants, on two cores of a machine whose other six
+cores were busy with layout and synthesis. The earlier rows ran the mutants
+as well.
 
 .. list-table::
    :header-rows: 1
@@ -204,14 +207,18 @@ been measured.
      - Wall
      - User and system
      - Tree
+   * - two (``taskset -c 0-1``)
+     - 4,743 s
+     - 9,206 s and 240 s
+     - this tree
    * - eight
      - 1,271 s
      - 7,546 s and 732 s
-     - this tree
+     - the jet finder's tree
    * - two (``taskset -c 0-1``)
      - 3,831 s
      - 6,967 s and 598 s
-     - this tree
+     - the jet finder's tree
    * - six (``taskset -c 0-5``)
      - 1,388 s
      - 5,841 s and 651 s
@@ -221,11 +228,15 @@ been measured.
      - 5,310 s and 376 s
      - release 1.0 before the testbench style edits and the eqy proofs
 
-Both runs on this tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
+The run on this tree passed 52 of 52 tests, 7 lint and 2 elaboration checks,
+the coverage check and 36 proof tasks. ``make mutants`` on this tree, run
+apart with two jobs, killed 78 of the 84 unit-level rows, proved rows 13, 32,
+40, 54 and 81 equivalent with eqy and left row 95, which is waived, in 3,519
+s. Both runs on the jet finder's tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
 the coverage check, 71 killed and 5 proved equivalent mutants and 23 proof
 tasks. The two runs on release 1.0 passed 42 of 42 tests, 63 killed and 5
-proved equivalent mutants and the same checks and proofs. The runs on this
-tree used 8,278 CPU-seconds on eight cores and 7,565 on two, against 6,492
+proved equivalent mutants and the same checks and proofs. The runs on the jet
+finder's tree used 8,278 CPU-seconds on eight cores and 7,565 on two, against 6,492
 for release 1.0 on six cores. The jet finder adds the jet lane test, the jet
 accuracy run, eight mutants that each rebuild the lane testbench, and six jet
 lanes to the chip testbench. The two-core run of release 1.0 proved the five
