@@ -199,16 +199,19 @@ covered through their sub-units or at reduced size: `brm_region_out` by its
 `brm_tm_pulses`, `brm_tm_collector` (whose ports set a die too large for
 the detailed router) by `brm_tm_collect_lane` and `brm_tm_pulses`,
 `brm_pf_builder` by `brm_pf_builder.small` (4 tracks and
-4 clusters), and `brm_spy` by `brm_spy.small` (5 links on two macros).
+4 clusters), `brm_spy` by `brm_spy.small` (5 links on two macros), and
+`brm_object_capture`, `brm_jet_cone` and `brm_jet_sum` by their `.small`
+parameter sets, which keep the phi wrap, the region heads, the tie to the
+lower region and the overflow test. `brm_jet_out` is laid out whole.
 `brm_strobe_copy.pipe`, the widest strobe copy, stands for the others.
 
 The table of every unit, with its cells, core area, utilization, setup and
 hold at both corners, routed nets and DRC count, is in Timing and layout
 (Place and route, Results). `brm_trunc_store`, `brm_region_out.mu`,
 `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` were laid
-out on the release 1.0 tree. The RTL of every other unit had changed by then
-since its layout only in comments, local names and the declaration of a
-function as automatic. The jet units have not been laid out, and
+out on the release 1.0 tree, and `brm_csr` and the four jet units on this
+tree. The RTL of every other unit has changed since its layout only in
+comments, local names and the declaration of a function as automatic, and
 `brm_counter`, which stands for `brm_inst_regs`, is unchanged.
 
 ## Known issues
