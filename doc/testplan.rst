@@ -1015,7 +1015,11 @@ cycles after the grid point.
    * - ``inst_random``
      - 3,200 consecutive physics events at full link occupancy, one every 60
        cycles, and then the counters by value and CNT_CLEAR. Fails unless
-       back-to-back events reached the outputs.
+       every event reached the outputs exactly 60 cycles after the one before
+       it. ``inst_one_region``, ``inst_muon`` and the accuracy runs check the
+       same spacing. A copy of the testbench that sends every 97th event one
+       cycle late fails ``inst_random`` with 3,167 of 3,199 pairs 60 cycles
+       apart.
    * - ``inst_one_region``
      - 50 events at full occupancy with every object in one region
    * - ``inst_muon``

@@ -839,8 +839,11 @@ module tb_instance;
              sb.latency_min, sb.latency_max, sb.start_gap_min, sb.start_gap_max);
     $display("output events every %0d..%0d cycles, %0d back-to-back pairs %0d cycles apart",
              sb.out_gap_min, sb.out_gap_max, sb.back_to_back, EventPeriod);
-    if (test == "inst_random" && sb.back_to_back == 0)
-      $fatal(1, "no back-to-back events reached the outputs");
+    // Continuous traffic must leave one event every period, every pair
+    if ((test == "inst_random" || test == "inst_muon" || test == "inst_one_region" ||
+         test == "inst_accuracy") && (sb.events_out < 2 || sb.back_to_back != sb.events_out - 1))
+      $fatal(1, "%0d of %0d consecutive output events were %0d cycles apart", sb.back_to_back,
+             sb.events_out - 1, EventPeriod);
     $display(
         "throughput: %0d events started, %0d checked (%0d flagged), %0d beats on each stream, %0d commits",
         sb.events_started, sb.events_out, sb.events_flagged, sb.beats_out, commits_done);
