@@ -132,10 +132,22 @@ else
   # meet the RTL modules of the same name
   sed -i -E "s/^module brm_/module gate_brm_/; s/^([[:space:]]+)brm_([A-Za-z0-9_]+ )/\1gate_brm_\2/; \
     s/^module gate_brm_$bench\b/module brm_$bench/" "$build/netlist.v"
+
+  # As for the regionizer, every module below the unit that flattens to more
+  # than 20,000 lines is verilated alone into a library, and the unit build
+  # reads the rest of the netlist and the library wrappers. Verilator did not
+  # get through the flat object lane (about 680,000 cells) in two hours.
+  python3 dv/gate/split_netlist.py "$build/netlist.v" "brm_$bench" "$build/split" \
+    > "$build/split.log" || { echo "FAIL gate $bench: netlist split"; exit 1; }
+  netlist_files=$build/split/brm_$bench.v
+  while read -r block; do
+    netlist_files="$netlist_files $build/lib/$block/$block.sv"
+    libraries="$libraries $build_path/lib/$block/lib$block.a"
+  done < "$build/split/blocks.txt"
   verilate="verilator --cc --exe --main --timing -Irtl +define+BRM_GATE --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN \
     --output-split 20000 --output-split-cfuncs 2000 \
-    $build/cells.v $build/netlist.v dv/models/fakeram7_64x256.v $rtl_sources $sources"
+    $build/cells.v $netlist_files dv/models/fakeram7_64x256.v $rtl_sources $sources $libraries"
   compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 fi
 
@@ -146,7 +158,7 @@ build_library() {
   verilator --cc --lib-create "$block" --top-module "$block" --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-MULTIDRIVEN -O2 \
     --output-split 20000 --output-split-cfuncs 2000 --Mdir "$build/lib/$block" \
-    "$build/cells.v" "$build/split/$block.v" > "$build/lib/$block.log" 2>&1 &&
+    "$build/cells.v" dv/models/fakeram7_64x256.v "$build/split/$block.v" > "$build/lib/$block.log" 2>&1 &&
     make -C "$build/lib/$block" -f "V$block.mk" "lib$block.a" \
       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/lib/$block.log" 2>&1 ||
     { echo "library $block failed, see $build/lib/$block.log"; exit 255; }
