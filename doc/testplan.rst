@@ -943,8 +943,10 @@ after their unit cases, which is named in the table.
        soft resets and slow answers of the register bus, against its model.
        The wait states of every transfer against the interface's table, with
        configuration writes held for 1 to about 300 cycles and answers
-       delayed as by SPY_DATA and PLAY, and PSLVERR and PRDATA zero while
-       PREADY is low. CNT_CLEAR reads zero, with PSLVERR under ``rst_n``.
+       delayed as by SPY_DATA and PLAY, PSLVERR and PRDATA zero while
+       PREADY is low, and PRDATA zero for every write. Reads drive random
+       PWDATA, so CNT_CLEAR reads zero and clears nothing even with its bits
+       set, with PSLVERR under ``rst_n``.
        ``s_apb_presetn`` in the first and later cycles of chip, instance,
        unmapped and held transfers, with PREADY, PSLVERR and PRDATA zero
        from the second low cycle through the first high one, a CNT_CLEAR
@@ -960,7 +962,8 @@ after their unit cases, which is named in the table.
        by longer resets, and cut STOP and SPY_DATA accesses, each followed in
        the first cycle after the rise by a SPY_STATUS, SPY_DATA, EVENTS or ID
        access. Wait states, PSLVERR and data against the interface, the
-       longest hold of 8 cycles, and ``rst_n`` ending a hold.
+       longest hold of 8 cycles, and ``rst_n`` ending a hold. A SPY_CTRL
+       read with every PWDATA bit set returns zero and leaves playback armed.
    * - ``spy``, ``spy_small``
      - ``brm_spy`` at 21 and at 5 links
      - Captured and played words, SPY_DATA accesses, refusals while armed,

@@ -574,7 +574,7 @@ module tb_csr;
     penable = 1'b0;
     paddr   = a;
     pwrite  = write;
-    pwdata  = d;
+    pwdata  = write ? d : $urandom;
     pstrb   = write ? s : 4'h0;
     pprot   = 3'($urandom);
     @(negedge clk);
@@ -627,7 +627,7 @@ module tb_csr;
           waits,
           waits_expect
       );
-    if (err !== err_expect || (!write && rdata !== data_expect))
+    if (err !== err_expect || rdata !== (write ? 32'd0 : data_expect))
       $fatal(
           1,
           "%s 0x%04h data 0x%08h strb %h (rst_n %0d soft %b): expected err %0d data 0x%08h, observed err %0d data 0x%08h",

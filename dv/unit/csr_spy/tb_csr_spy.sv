@@ -241,7 +241,7 @@ module tb_csr_spy;
     logic        err;
     int          waits;
     apb(a, write, d, cut, rdata, err, waits);
-    if (waits != waits_expect || err !== err_expect || (!write && rdata !== data_expect))
+    if (waits != waits_expect || err !== err_expect || rdata !== (write ? 32'd0 : data_expect))
       $fatal(
           1,
           "%s: %0d wait states, PSLVERR %0d, data 0x%08h, expected %0d, %0d, 0x%08h",
@@ -320,6 +320,11 @@ module tb_csr_spy;
     check(A_SPY_CTRL, 1'b1, CMD_PLAY_ONE, -1, WAITS_PLAY, 1'b0, 32'd0, "PLAY write");
     check(A_SPY_STATUS, 1'b0, 32'd0, -1, WAITS_INSTANCE, 1'b0, STATE_PLAY_ARMED,
           "SPY_STATUS armed");
+
+    // A read of the write-only SPY_CTRL returns zero and leaves playback armed
+    check(A_SPY_CTRL, 1'b0, 32'hFFFF_FFFF, -1, WAITS_INSTANCE, 1'b0, 32'd0, "SPY_CTRL read");
+    check(A_SPY_STATUS, 1'b0, 32'd0, -1, WAITS_INSTANCE, 1'b0, STATE_PLAY_ARMED,
+          "SPY_STATUS armed after a SPY_CTRL read");
     stop_playback();
     count_events(3);
     check(A_EVENTS, 1'b0, 32'd0, -1, WAITS_INSTANCE, 1'b0, 32'(events_counted), "EVENTS");
