@@ -359,10 +359,6 @@ jet fields.
      - 1426.4
      - ``ev_subst`` to ``u_substituted.count[10]``
 
-The hold of a transfer behind an abandoned spy answer changed ``brm_csr``
-once more, and ``syn/synth.sh brm_csr`` on release 1.1 gives 2,932 cells and
-1511.9 ps, from ``s_apb_paddr[7]`` to ``irq_status_reg[0]``.
-
 The tau builder adds three units and changes three. ``syn/synth.sh`` on
 this tree gives:
 
@@ -527,10 +523,10 @@ default), and each part has a time-out of ``SYNTH_FULL_TIMEOUT`` (3 hours).
 ``syn/synth_full_report.sh`` then counts the cells, lists the largest
 fanouts, checks the regionizer boundary and runs the timing.
 
-On this tree the three parts took 1,611 s (instance), 1,310 s (regionizer)
-and 3,818 s (top, with the six object lanes), side by side, with a peak of
-6.7 GB over all processes, and the whole target with its report took 4,786 s
-and passed. The object lane is one module per lane in this run, so its units
+On this tree the three parts took 784 s (instance), 603 s (regionizer) and
+2,036 s (top, with the six object lanes), side by side, with a peak of
+6.6 GB over all processes, and the whole target with its report took about
+2,540 s and passed. The object lane is one module per lane in this run, so its units
 are synthesized once and shared by the six lanes. On release 1.0, without
 the lanes, the top took 84 s.
 
@@ -676,7 +672,8 @@ every store. The copies remove these nets:
    * - ``close`` into the regionizer
      - regionizer slack 74.4 ps, every path under 200 ps starting at
        ``close``
-     - regionizer slack 902.7 ps, no endpoint under 200 ps
+     - regionizer slack 902.7 ps on release 1.0 (858.5 ps on this tree), no
+       endpoint under 200 ps
 
 ``syn/fanout.py`` lists the 20 largest fanouts of flop-driven nets in one
 ``brm_instance`` (``fanout_instance.txt``), and the pins reached from its
@@ -905,11 +902,21 @@ registers that synthesis renames. The runner defines ``BRM_GATE``, and the regis
 skips its preload of two chip counters to near their maximum, which writes
 ``count_reg`` of the RTL, together with the saturation check that follows.
 It prints a ``SKIP`` line for that step, so chip counter saturation is tested
-in RTL only. The jet lane testbench reads only the ports of the lane, and its
-jet model comes from ``dv/tb/brm_jet_pkg.sv``, which the runner reads with
-the other testbench files of the unit's file list. The runner cuts the unit and the modules below it out of the netlist and reads
-nothing else, because the merged netlist has connection lines of more than
-40,000 tokens, which Verilator refuses. The netlist of the ``top`` part
+in RTL only. The object lane testbench reads only the ports of the lane, and
+its jet and tau models come from ``dv/tb/brm_jet_pkg.sv`` and
+``dv/tb/brm_tau_pkg.sv``, which the runner reads with the other testbench
+files of the unit's file list. The runner cuts the unit and the modules below
+it out of the netlist and reads nothing else, because the merged netlist has
+connection lines of more than 40,000 tokens, which Verilator refuses.
+
+A unit netlist is cut into libraries in the same way as the regionizer's.
+Every module below the unit that flattens to more than 20,000 lines is
+verilated alone into a library, and the unit build reads the rest of the
+netlist and the library wrappers. Verilator does not get through the flat
+object lane (676,434 cells) in two hours, while its seven libraries
+(``brm_object_capture``, ``brm_jet_cone``, ``brm_jet_sum``, ``brm_jet_out``
+and the three tau units, 41,000 to 1,339,000 lines each) build two at a
+time. The netlist of the ``top`` part
 holds every chip-level unit, so it can be named as ``CHIP_NETLIST`` when the
 other parts have not been run. The modules below the unit take a ``gate_``
 prefix, and their RTL is read as well, because the distributor testbench
@@ -973,7 +980,7 @@ the run), so ``make xstart`` takes it in pieces:
        and ``ev_tau_overflow``
 
 The ``inst_units`` and ``region_pipe`` netlists are cut out of the instance
-netlist by ``syn/extract_netlist.py``, and the jet lane out of
+netlist by ``syn/extract_netlist.py``, and the object lane out of
 ``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_object_lane.v``).
 ``make xstart-pipe`` runs the region pipeline alone, and ``make
 xstart-jet-lane`` the object lane. The object lane bench holds both jet and
@@ -993,100 +1000,78 @@ hierarchy and one module per parameter set (622 s on release 1.0), because a
 flat synthesis does not get through ABC within an hour.
 
 Each bench was checked against a copy that never asserts its resets. On the
-netlists of an earlier tree, the copies of ``chip_units``, ``inst_units`` and
+netlists of release 1.0, the copies of ``chip_units``, ``inst_units`` and
 ``region_pipe`` fail at all of their 181 samples, and the copy of
 ``regionizer`` at all 181 samples, with the late drop counts at X, and at
-each of its three reports.
+each of its three reports. On this tree's object lane netlist the copy of
+``object_lane`` fails at all 181 samples, with all 28 control bits at X.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The rows below name the tree whose netlists they ran on. On this tree
-``make gate-units`` ran the collector, distributor and register block tests
-on the netlists of this tree's ``make synth-full`` and all three passed. The
-object lane test did not run on a netlist: Verilator had not finished
-verilating the flat 676,434-cell lane after about two hours on a loaded
-machine, and the run was stopped. A lane netlist cut into libraries, as the
-regionizer's is, would be the next step. On release 1.1 ``make
-gate-regionizer`` built the instance testbench with the regionizer netlist
-(2,078,042 cells, as before, because the regionizer RTL is that of release
-1.0) in 1,823 s with a peak of 2,212 MB over all processes, and
-``inst_random`` passed with it, 300 events with every word matched and
-latency 295 for every event. Build and run
-figures are wall time and, where the row gives it, the peak resident set of
-the largest process, with ``GATE_JOBS`` at 2 and ``GATE_MEMORY_GB`` at 9.
+Every row ran on the netlists of this tree's ``make synth-full``, except the
+last, which names its tree. Build and run figures are wall time and, where
+the row gives it, the peak resident set of the largest process or of all
+processes of the build, with ``GATE_JOBS`` at 2.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Tree
      - Netlist
      - Result
      - Build, run
+   * - ``object_lane`` unit test (``make gate-units``)
+     - ``brm_object_lane``, 676,434 cells, in Verilator as seven libraries
+       and the top of the netlist
+     - pass, 3,317 events in four parts, every one of 52,839 jet beats and
+       26,485 tau beats matched against the bit-exact models
+     - 5,475 s (6,943 MB in one process, 7,434 MB in all), 612 s
    * - ``tm_collector``, ``tm_distributor`` and ``csr`` unit tests (``make
        gate-units``)
-     - this tree
      - 33,526, 101,997 and 4,248 cells
-     - pass (7 cases and 385 events, 9 cases and 436 event starts, 9,126
-       transfers with chip counter saturation skipped)
-     - 112 s, 467 s and 367 s, each run under 2 s
-   * - ``tm_collector`` unit test (``make gate-units``)
-     - release 1.0
-     - ``brm_tm_collector`` with its six lanes, 33,588 cells
-     - pass, 7 cases, 385 events, 21 substituted
-     - 51 s and 494 MB, under 1 s
-   * - ``tm_distributor`` unit test (``make gate-units``)
-     - release 1.0
-     - ``brm_tm_distributor``, 101,622 cells
-     - pass, 9 cases, 436 event starts, 99,554 steered words
-     - 141 s and 2,111 MB, under 1 s
-   * - ``csr`` unit test (``make gate-units``)
-     - release 1.0
-     - ``brm_csr``, 1,638 cells
-     - pass, 8,455 transfers (1,808 with PSLVERR), 70 commits, chip counter
-       saturation skipped
-     - 30 s and 247 MB, 1 s
+     - pass (7 cases and 385 events with 21 substituted, 9 cases and 436
+       event starts with 99,554 steered words, 9,236 transfers with
+       chip counter saturation skipped)
+     - 25 s, 186 s and 116 s, each run under 2 s
+   * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
+     - ``brm_region_pipe`` (sector 0), 449,877 cells
+     - pass, 300 events, every word matched, every event 60 cycles after the
+       one before it, latency 295 cycles for every event
+     - 1,126 s (7,283 MB in all), 143 s
+   * - ``inst_random`` and ``inst_muon`` with the regionizer netlist (``make
+       gate-regionizer``, one build)
+     - ``brm_regionizer``, 2,078,042 cells, in Verilator as libraries and the
+       top of the netlist
+     - pass, 300 events each, every word matched, every event 60 cycles after
+       the one before it, latency 295 cycles for every event
+     - 689 s (2,318 MB in all), 84 s and 81 s
    * - ``chip_units`` reset from X (``make xstart``)
-     - release 1.0
      - distributor, collector and CSR from the ``top`` part
      - pass, 865 control bits known
-     - 27 s and 3,043 MB, 17 s and 534 MB
+     - 30 s and 4,284 MB, 19 s and 548 MB
    * - ``inst_units`` reset from X (``make xstart``)
-     - release 1.0
-     - both receivers, event sequencer, spy and instance registers, 134,811
+     - both receivers, event sequencer, spy and instance registers, 135,820
        cells
-     - pass, 3,984 control bits known
-     - 11 s and 1,309 MB, 12 s and 465 MB
+     - pass, 4,056 control bits known
+     - 10 s and 1,324 MB, 11 s and 467 MB
    * - ``regionizer`` reset from X (``make xstart``)
-     - release 1.0
      - ``brm_regionizer`` at three regions, 565,911 cells
      - pass, 28 control bits known in every cycle and 123 report bits at each
        of 3 reports
-     - 40 s and 5,139 MB, 71 s and 1,951 MB
+     - 32 s and 5,151 MB, 56 s and 1,951 MB
    * - ``region_pipe`` reset from X (``make xstart``)
-     - release 1.0
-     - ``brm_region_pipe`` (sector 0), 450,308 cells
+     - ``brm_region_pipe`` (sector 0), 449,877 cells
      - pass, 18 control bits known
-     - 33 s and 4,321 MB, 41 s and 1,660 MB
-   * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
-     - before the collector lanes
-     - ``brm_region_pipe`` (sector 0), 450,308 cells, in Verilator
-     - pass, 300 events checked, every word matched, latency 295 cycles for
-       every event
-     - 830 s (7.3 GB over all processes of the build), 87 s
-   * - ``inst_random`` with the regionizer netlist (``make gate-regionizer``)
-     - before the collector lanes
-     - ``brm_regionizer``, 2,078,042 cells, in Verilator as libraries and the
-       top of the netlist
-     - pass, 300 events checked, every word matched, latency 295 cycles for
-       every event
-     - 533 s, 51 s
-   * - ``inst_muon`` with the regionizer netlist of commit 83265a1 (``make
-       gate-regionizer GATE_TEST=inst_muon GATE_EVENTS=400``)
-     - commit 83265a1
-     - ``brm_regionizer``, 2,021,682 cells, in Verilator as libraries and the
-       top of the netlist
+     - 30 s and 4,329 MB, 35 s and 1,659 MB
+   * - ``object_lane`` reset from X (``make xstart``)
+     - ``brm_object_lane``, 676,434 cells
+     - pass, 28 control bits known
+     - 51 s and 6,922 MB, 54 s and 2,477 MB
+   * - ``inst_muon`` with the regionizer netlist of the tree before the
+       store's bundle register (``make gate-regionizer GATE_TEST=inst_muon
+       GATE_EVENTS=400``)
+     - ``brm_regionizer``, 2,021,682 cells
      - pass, 400 events checked, latency 295 cycles for every event, 122
        register checks
      - 1,320 s and 1,940 MB (1,999 MB for the whole build), 83 s and 41 MB
@@ -1105,7 +1090,7 @@ pT count. ``inst_muon`` crowds five to eight muons that share every pT bit
 above the lowest two into one region, so those bits decide the cap.
 ``dv/gate/plant_store_fault.py`` writes either faulty copy of a regionizer
 netlist (``valid_tie`` or ``pt_swap``). With the ``pt_swap`` copy of the
-regionizer netlist of commit 83265a1, ``make gate-regionizer
+regionizer netlist of the tree before the store's bundle register, ``make gate-regionizer
 GATE_TEST=inst_muon GATE_EVENTS=400`` stopped at its first mismatch (stream
 1, beat 6, region 3), and the unchanged netlist passed (row above).
 
@@ -1449,10 +1434,10 @@ minutes for its last M1 spacing violations. ``brm_region_out.mu`` finishes
 about a minute inside its 4800 s. ``brm_ingress`` takes about 96 minutes
 (7200 s), ``brm_ingress.mu`` 6,685 s (10,800 s) and ``brm_packer`` 186 minutes
 (14,400 s). ``brm_region_out.clu`` has 10,800 s, because at 40% its flow up to
-global routing took about 55 minutes beside other work. On an otherwise idle
-machine its whole flow took 53 minutes in one run with four threads, with
-global routing done after 13 minutes and detailed routing in 37 minutes, in
-eight passes (15,828, 3,776, 3,507, 195, 13, 1, 1 and 0 violations) and up to
+global routing can take about an hour when other jobs share the machine.
+Alone, its whole flow takes 53 minutes with four threads, with global
+routing done after 13 minutes and detailed routing in 37 minutes, in eight
+passes (15,828, 3,776, 3,507, 195, 13, 1, 1 and 0 violations) and up to
 12.1 GB.
 
 Sign-off
@@ -1858,9 +1843,10 @@ since its run.
 ``brm_trunc_store`` passes on release 1.0 at its listed settings, in one run of
 141 minutes within its 10,800 s (see Worst path of the truncating store).
 
-``brm_pipe_load`` passes on release 1.0 at its listed settings. We stopped it
-after global routing, which took 114 minutes beside other work, and resumed
-it when no other large job was running. Its detailed router took 84 minutes
+``brm_pipe_load`` passes on release 1.0 at its listed settings. Its global
+routing takes about 114 minutes when other jobs share the machine, and its
+detailed routing was resumed from the global routing result with no other
+large job beside it. Its detailed router took 84 minutes
 with four threads, in eight passes (18,050, 3,964, 3,096, 441, 55, 1, 1 and 0
 violations), and peaked at 19.2 GB. Global routing left +641.2 ps of setup
 slack at the slow corner. Only one detailed router of this size fits the

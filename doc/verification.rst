@@ -17,7 +17,7 @@ slots from the same jobserver. Outside CI the default is two jobs. With
 ``-k`` a failing job does not stop the others, and make still exits non-zero.
 The script prints the core count and the wall and CPU time of the make.
 ``make mutants`` is not part of CI. Each of its rows rebuilds a unit
-testbench, and on two cores the rows alone take over an hour, so they run
+testbench, and on two cores the rows alone take about an hour, so they run
 with the other release checks outside CI (see Mutants). A
 target of a single test, such as ``make test-inst_corner`` or
 ``make test-regionizer``, builds only what it needs.
@@ -63,10 +63,10 @@ reaches ``dv/tb/brm_main.cpp`` through the build's own makefile rather than
 The blocks of the two builds then differ only in a few setup files, which hold
 a hash of each nested block's library and coverage points that name the build
 folder. With a file list of its own, the chip build would compile its
-``brm_instance`` block again (524 CPU-seconds in a two-core ``.ci/run``) and
-its other two blocks (61 CPU-seconds). Note that the chip testbench binds the
-same checkers as the instance testbench, the region output checker and the
-accuracy monitor included.
+``brm_instance`` block again (524 CPU-seconds in a two-core ``.ci/run`` on an
+earlier tree) and its other two blocks (61 CPU-seconds). Note that the chip
+testbench binds the same checkers as the instance testbench, the region output
+checker and the accuracy monitor included.
 
 .. list-table::
    :header-rows: 1
@@ -89,15 +89,16 @@ accuracy monitor included.
      - ``-O0``
 
 The instance and chip builds keep a loop of more than four passes as a loop
-(``--unroll-count 4``). Verilator unrolls loops of up to 64 passes by
-default, and in the regionizer, with its many crosspoints and region outputs,
-the unrolled loops make most of the generated code. With the option the instance block is
-145 MB of C++ instead of 258 MB and verilates in 73 CPU-seconds instead of
-184. The unit testbenches take the option too. The regionizer testbench with
-coverage is then 117 MB of C++ instead of 200 MB and verilates in about a
-minute instead of eight. Loops are slow without optimization, which is why
-the regionizer testbench with coverage, whose test runs for minutes, is
-compiled at ``-O1``. The other unit tests run for seconds.
+(``--unroll-count 4``). Verilator unrolls loops of up to 64 passes by default,
+and in the regionizer, with its many crosspoints and region outputs, the
+unrolled loops make most of the generated code. On an earlier tree, the option
+made the instance block 145 MB of C++ instead of 258 MB, and it verilated in
+73 CPU-seconds instead of 184. The unit testbenches take the option too, and
+on that tree the regionizer testbench with coverage was 117 MB of C++ instead
+of 200 MB and verilated in about a minute instead of eight. Loops are slow
+without optimization, which is why the regionizer testbench with coverage,
+whose test runs for minutes, is compiled at ``-O1``. The other unit tests run
+for seconds.
 
 The testbench module of the instance and chip builds is one coroutine, because
 Verilator inlines every task into its initial block, and no split can cut it.
@@ -129,13 +130,13 @@ Register header
 ---------------
 
 ``make lint`` also checks the register header ``sw/brm_regs.h`` against the
-design (``syn/check_header.py``). Every macro is evaluated with the C
-compiler over its whole index range and compared with the register tables of
-``doc/interface.rst`` and the sizes and defaults in ``rtl/brm_defs.vh``. A
-small Verilator bench (``dv/header/tb_header.sv``, ``brm_csr`` with six
-copies of ``brm_inst_regs`` and ``brm_spy``) then reads every word address
-after reset, tries the writable bits of each read-write register, and drives
-each counter, interrupt and spy command over APB. An address, field, mask or
+design (``syn/check_header.py``). Every macro is evaluated with the C compiler
+over its whole index range and compared with the register tables of Broome-PFC
+interface, Registers, and the sizes and defaults in ``rtl/brm_defs.vh``. A
+small Verilator bench (``dv/header/tb_header.sv``, ``brm_csr`` with six copies
+of ``brm_inst_regs`` and ``brm_spy``) then reads every word address after
+reset, tries the writable bits of each read-write register, and drives each
+counter, interrupt and spy command over APB. An address, field, mask or
 default that differs from the document or the RTL fails the lint, and so does
 a header line or document table that the check cannot parse. The check reads
 the wording of those tables, so a reworded row must still name its fields the
@@ -167,12 +168,12 @@ two checks fail on errors only, because the checkers are not held to
 ``-Weverything``. The proof harnesses instantiate their units directly and
 have no binds.
 
-To check this we renamed the output ``m_overrun`` of ``brm_trunc_store`` to
-``m_overflow`` in a copy of the tree, in the module and in its instance in
-``brm_region_out``, and left ``brm_trunc_store_chk`` as it was. On a copy
-without the directives and the lint checks, ``make lint`` passed and the
-regionizer unit testbench built. With them, both fail as below. No make target
-repeats this check.
+This was checked on a copy of the tree in which the output ``m_overrun`` of
+``brm_trunc_store`` was renamed to ``m_overflow`` (in the module and in its
+instance in ``brm_region_out``) and ``brm_trunc_store_chk`` was left as it
+was. Without the directives and the lint checks, ``make lint`` passed and the
+regionizer unit testbench built. With them, both failed as below. No make
+target repeats this check.
 
 .. list-table::
    :header-rows: 1
@@ -196,9 +197,7 @@ Run time
 
 The CI times in the measured results of the README were taken on clean
 clones with an empty ``HOME``. The row marked "this tree" ran the steps of
-``.ci/run`` without the mutants, on two cores of a machine whose other six
-cores were busy with layout and synthesis. The earlier rows ran the mutants
-as well.
+``.ci/run`` without the mutants. The earlier rows ran the mutants as well.
 
 .. list-table::
    :header-rows: 1
@@ -214,41 +213,34 @@ as well.
    * - eight
      - 1,271 s
      - 7,546 s and 732 s
-     - the jet finder's tree
+     - the jet finder's first tree, before its proof
    * - two (``taskset -c 0-1``)
      - 3,831 s
      - 6,967 s and 598 s
-     - the jet finder's tree
+     - the jet finder's first tree, before its proof
    * - six (``taskset -c 0-5``)
      - 1,388 s
      - 5,841 s and 651 s
      - release 1.0
-   * - two (``taskset -c 0-1``)
-     - 2,947 s
-     - 5,310 s and 376 s
-     - release 1.0 before the testbench style edits and the eqy proofs
 
 The run on this tree passed 52 of 52 tests, 7 lint and 2 elaboration checks,
-the coverage check and 36 proof tasks. ``make mutants`` on this tree, run
-apart with two jobs, killed 78 of the 84 unit-level rows, proved rows 13, 32,
-40, 54 and 81 equivalent with eqy and left row 95, which is waived, in 3,519
-s. Both runs on the jet finder's tree passed 45 of 45 tests, 7 lint and 2 elaboration checks,
-the coverage check, 71 killed and 5 proved equivalent mutants and 23 proof
-tasks. The two runs on release 1.0 passed 42 of 42 tests, 63 killed and 5
-proved equivalent mutants and the same checks and proofs. The runs on the jet
-finder's tree used 8,278 CPU-seconds on eight cores and 7,565 on two, against 6,492
-for release 1.0 on six cores. The jet finder adds the jet lane test, the jet
-accuracy run, eight mutants that each rebuild the lane testbench, and six jet
-lanes to the chip testbench. The two-core run of release 1.0 proved the five
-equivalent mutants with the Yosys
-equivalence passes that ``dv/mutants/equiv.sh`` used before eqy, in about
-90 s. Run by hand, at most two at a time on a shared machine, their eqy
-proofs took 330 s for row 13, 365 s for row 40 and 65 to 91 s for each of the
-other three. On an earlier tree the largest costs of a run were the
-top-level test runs (about 45 CPU-minutes, with the 3,200-event throughput
-run and the two accuracy runs), the instance and chip testbench builds
-(about 30 CPU-minutes together) and the mutants (about 33 CPU-minutes with
-their builds).
+the coverage check and 36 proof tasks. On this tree, ``make mutants`` with two
+jobs took 3,519 s. It killed 78 of the 84 unit-level rows, proved rows 13, 32,
+40, 54 and 81 equivalent with eqy and left row 95, which is waived. Both runs
+on the jet finder's first tree, before its proof, passed 45 of 45 tests, 7
+lint and 2 elaboration checks, the coverage check, 71 killed and 5 proved
+equivalent mutants and 23 proof tasks. The run on release 1.0 passed 42 of 42
+tests, 63 killed and 5 proved equivalent mutants and the same checks and
+proofs. The runs on the jet finder's first tree, before its proof, used 8,278
+CPU-seconds on eight cores and 7,565 on two, against 6,492 for release 1.0 on six cores. The
+jet finder adds the object lane test, the jet accuracy run, eight mutants that
+each rebuild the object lane testbench, and six object lanes to the chip
+testbench. On an earlier tree, the eqy proofs of the five equivalent rows took
+330 s for row 13, 365 s for row 40 and 65 to 91 s for each of the other three.
+On an earlier tree the largest costs of a run were the top-level test runs
+(about 45 CPU-minutes, with the 3,200-event throughput run and the two
+accuracy runs), the instance and chip testbench builds (about 30 CPU-minutes
+together) and the mutants (about 33 CPU-minutes with their builds).
 
 Random draws
 ------------
@@ -299,7 +291,7 @@ in one event of sixteen, drawn from the seeded stream, and every track of such
 an event must be tagged primary. The summary of the instance testbench and the
 model's listing count these events.
 
-The jet accuracy test (``jet_accuracy``) runs the jet lane testbench on
+The jet accuracy test (``jet_accuracy``) runs the object lane testbench on
 2,000 random events at 60-cycle spacing (``+test=accuracy``). Every jet word is
 checked against the bit-exact model as in the other parts, and the testbench
 writes each event's configuration, candidates and the 16 words the lane sent
@@ -451,10 +443,10 @@ mutants are therefore built with the modules that the table mutates kept out
 of line (``dv/mutants/regionizer.vlt`` and ``MUTANT_VFLAGS_regionizer`` in the
 Makefile). Each such module is then a class of its own, and a row changes only
 the files of its module, unless Verilator can fold the fault through the
-module boundary, as in the region filter rows. Between an ingress row and a
-concentrator row, for example, 26 of 175 files (17 of 100 MB) differ. These
-builds also skip Verilator's DFG optimization, which takes the regionizer from
-60 to 44 CPU-seconds of Verilator time.
+module boundary, as in the region filter rows. On an earlier tree, for
+example, 26 of 175 files (17 of 100 MB) differed between an ingress row and a
+concentrator row. These builds also skip Verilator's DFG optimization, which
+took the regionizer on that tree from 60 to 44 CPU-seconds of Verilator time.
 
 A mutant that its test does not fail survives. A survivor needs a new test,
 or a proof by eqy that it is equivalent to the original, listed with its
@@ -511,8 +503,8 @@ environment, so a run with another ``BUILD`` must also set
 ``TB_BUILD=build/tb`` and ``CHIP_BUILD=build/tb/chip``. Without them the
 runner finds no testbench and the row is wrongly counted as killed.
 
-The four rows are 83 to 86, and each old text is still at the line of its
-row on the tree with the jet lanes:
+The four rows are 83 to 86 (the default ``MUTANT_TOP_IDS``). ``make
+mutants-top`` ran all four on this tree and passed with 3 of 4 killed:
 
 .. list-table::
    :header-rows: 1
@@ -520,30 +512,29 @@ row on the tree with the jet lanes:
    * - Row
      - Unit and line
      - Test
-     - Outcome on the tree with the jet lanes
+     - Outcome on this tree
    * - 83
-     - ``brm_instance``, line 329
+     - ``brm_instance``, line 331
      - ``inst_errors``
      - killed
    * - 84
-     - ``brm_instance``, line 301
+     - ``brm_instance``, line 303
      - ``chip_spy``
-     - not built
+     - survived, waived
    * - 85
-     - ``brm_top``, line 104
+     - ``brm_top``, line 114
      - ``chip_reset``
-     - not built
+     - killed
    * - 86
-     - ``brm_top``, line 100
+     - ``brm_top``, line 110
      - ``chip_reset``
-     - not run
+     - killed
 
-Rows 84 and 85 did not build, because the compiler ran out of memory on the
-root file of the chip testbench while other large jobs shared the machine.
-Row 86 was stopped during the same build. These three rows have no outcome
-on this tree, so ``make mutants-top`` has not passed on it. On the tree
-before the collector lanes, rows 83, 85 and 86 were killed and row 84
-survived, and ``dv/mutants/waivers.txt`` waives it with its reason.
+Row 84 widens the zero fill of the playback flag before the shift, and the
+assignment cuts the result back to ``BRM_FLAGS_W`` bits, which leaves the
+event flags unchanged. ``brm_instance`` is too large for
+``dv/mutants/equiv.sh``, and ``dv/mutants/waivers.txt`` waives the row with
+this reason.
 
 Row 83 gives the first muon link (link 18) the object limit of the track and
 calorimeter links. The random ``too_many`` events of ``inst_errors`` pick

@@ -146,18 +146,17 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 | `make synth-full` | Full-size synthesis of `brm_top` with its hierarchy kept, and its timing | no |
 | `make gate` (`gate-pipe`, `gate-regionizer`) | The instance test with a netlist in place of part of the RTL | no |
 | `make gate-units` | The distributor, collector, register block and object lane unit tests on their netlists | no |
-| `make xstart`, `make xstart-pipe` | Start from X of netlists in Icarus | no |
+| `make xstart`, `make xstart-pipe`, `make xstart-jet-lane` | Start from X of netlists in Icarus | no |
 | `make pnr` | ASAP7 place and route of the units of `syn/pnr_units.txt` at both corners | no |
 
 ## Measured results
 
-This tree is release 1.1 (tag `release-1.1`) with the hadronic tau builder
-added: the jet lane became the object lane, and its capture banks gained the
-candidates' type and charge. Release 1.1 is release 1.0
-with the seeded-cone jet finder, its formal proof, the APB transfer rules of
-the interface and the hold of a transfer behind a spy answer that
-`s_apb_presetn` abandoned. Every row was measured on this tree by the make
-target it names, unless it names release 1.0 or release 1.1.
+This tree is release 1.1. It is release 1.0 with the seeded-cone jet finder
+and its formal proof, the hadronic tau builder beside it in every object
+lane, the APB transfer rules of the interface, and the hold of a transfer
+behind a spy answer that `s_apb_presetn` abandoned. Every row was measured
+on this tree by the make target it names, unless it names release 1.0 or an
+earlier tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -170,7 +169,7 @@ target it names, unless it names release 1.0 or release 1.1.
 | Jets agreeing with a double-precision NumPy seeded-cone model | every jet's constituents and pT equal, and the axis within one unit of eta and phi for 99 % of jets above 20 GeV | count and pT equal on all 21,295 jets of 2,000 events and axis within one unit for 100.00 % of 14,286 jets above 20 GeV, and count and pT equal and axis within one unit for every one of the 2,224 jets above 20 GeV of 400 events at JET_SEED 2560 and JET_CONE 4728 | `make test` (`jet_accuracy`, `jet_accuracy_alt`) |
 | Jet step | at most three cycles at 2.5 ns | three cycles, slack 429.4 ps on `brm_jet_cone` alone (timed when the jet finder was added, same RTL) and 495.9 ps in the full-size object lane | `make synth`, `make synth-full` |
 | Cells per jet lane | under 250,000 (Broome-PFC specification, Object lane) | 453,757 for the jet units with the object capture in the full-size netlist: `brm_object_capture` 136,741, `brm_jet_cone` 206,798, `brm_jet_sum` 84,981 and `brm_jet_out` 25,237. Missed, see Known issues | `make synth-full` |
-| Tau latency, grid point to the 8th tau beat | the same for every event, before the next event's record copy and before the last jet beat (Broome-PFC specification, Object lane) | 370 for every event of `chip_random` (360 events), `chip_jet` (586) and `chip_tau` (589, six tau settings written with COMMIT during traffic, `rst_n` during tau beats, a soft reset and the cut-short event of review finding J4), with tau beat `t` at grid point + 363 + `t`, and in the lane test tau beat `t` exactly 110 + `t` cycles after candidate beat 0 for every event. Every `chip_*` test checks it | `make test` (`chip_*`, `object_lane`) |
+| Tau latency, grid point to the 8th tau beat | the same for every event, before the next event's record copy and before the last jet beat (Broome-PFC specification, Object lane) | 370 for every event of `chip_random` (360 events), `chip_jet` (586) and `chip_tau` (589, six tau settings written with COMMIT during traffic, `rst_n` during tau beats, a soft reset and the cut-short event of Design review, J4), with tau beat `t` at grid point + 363 + `t`, and in the lane test tau beat `t` exactly 110 + `t` cycles after candidate beat 0 for every event. Every `chip_*` test checks it | `make test` (`chip_*`, `object_lane`) |
 | Tau lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,000 consecutive random events at 60-cycle spacing (368 of them with 8 seeds each placed differently from the event before) and 184 at spacings of 60 to 200 cycles, in 3,317 events of four parts with 26,485 tau beats and 52,839 jet beats checked against the bit-exact model | `make test` (`object_lane`) |
 | Taus agreeing with a double-precision NumPy model with cones in radians | decay mode and prong count equal for 99 % of taus above 20 GeV, pT within 1 % and the isolation decision equal for 99 % (Broome-PFC specification, Tau builder) | 100 % in all three figures on 1,003 taus above 20 GeV of 400 events at the default configuration and on 1,043 at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728, TAU_STRIP 8 by 30 and TAU_ISO_REL 96, with the word's pT read at the middle of its 0.25 GeV step. Read at the foot of the step, 95.91 % and 96.74 % are within 1 % (Verification flow, Accuracy runs) | `make test` (`tau_accuracy`, `tau_accuracy_alt`) |
 | Tau step | at most six cycles at 2.5 ns, every bank read inside the frozen window | six cycles, slack 468.2 ps on `brm_tau_cone` (the 18-way maximum), the last bank reads in `J + 94` and `J + 97` against the window's end at `J + 98` | `make synth` |
@@ -181,13 +180,13 @@ target it names, unless it names release 1.0 or release 1.1.
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (871 of 873 points), branches 99.6 % (1,553 of 1,560), 92 points excluded, all 143 cover points hit | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). Of the 84 unit-level rows, 78 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). Of the 4 rows on `brm_instance` and `brm_top`, row 83 was killed by `inst_errors` on the RTL of this tree (unchanged since that run), and rows 84 to 86 were not run on this tree (84 is waived with its reason, and 85 and 86 were killed by `chip_reset` on the tree before the collector lanes) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On release 1.1 `brm_csr` has 2,932 cells and 1511.9 ps. On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps (Timing and layout, Results) | `make synth` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). Of the 84 unit-level rows, 78 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). All 4 rows on `brm_instance` and `brm_top` were run on this tree. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree the `tm_collector`, `tm_distributor` and `csr` unit tests pass on their netlists (33,526, 101,997 and 4,248 cells), the last without its chip counter preload. The object lane test did not run on its netlist, because Verilator had not finished the flat 676,434-cell lane after about two hours (Known issues). On release 1.1, `inst_random` (300 events at full link occupancy, seed 1) passes with the regionizer netlist (2,078,042 cells) in place of its RTL, every word matched and latency 295 for every event. `inst_random` with the netlist of region pipeline 0 (450,308 cells) last passed on the tree before the collector lanes (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all four benches on the release 1.0 tree, with 3,984 control bits of the instance units, 18 of one region pipeline, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, and 865 of the distributor, collector and CSR known (Timing and layout, Start from X). The jet lane bench of `make xstart` was run on the lane's RTL only, where it passes and a copy without reset fails at all 181 samples. No netlist was run from X on this tree | `make xstart` |
-| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 35 of 35 units pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). On this tree `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out, each with 0 unrouted nets and 0 DRC violations. The other 30 units keep their layouts of release 1.0 | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 79.0 minutes (4,742.8 s) and 157.4 CPU-minutes on two cores (`taskset -c 0-1`), passing, with the other six cores of the machine busy with layout and synthesis. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour. Not measured on eight cores with this set of steps | `.ci/run` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree's netlists, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `tm_collector`, `tm_distributor` and `csr` unit tests on theirs (33,526, 101,997 and 4,248 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches of this tree's netlists, with 865 control bits of the distributor, collector and CSR, 4,056 of the instance units, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 35 of 35 units pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). On this tree `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` keep their layouts of release 1.0 and the other 25 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 47.9 minutes (2,871.9 s) and 93.5 CPU-minutes on two cores (`taskset -c 0-1`), passing, with the other six cores of the machine busy with full-size synthesis, gate-level builds and `make mutants-top`. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour. Not measured on eight cores with this set of steps | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -222,29 +221,28 @@ hangs the block.
 
 | Item | Reason |
 |---|---|
-| The jet units of an object lane have 453,757 cells, over their budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (136,741 cells for `brm_object_capture`, which now also holds the type, charge and tau configuration). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,815 cells for `brm_jet_cone`). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
+| The jet units of an object lane have 453,757 cells, over their budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (136,741 cells for `brm_object_capture`, which now also holds the type, charge and tau configuration). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,798 cells for `brm_jet_cone` in the full-size netlist). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
 | The tau builder has not been laid out or proved formally | The tau units are synthesized and timed (`make synth`, and inside the object lane in `make synth-full`) and checked in simulation by their bound checkers (`brm_tau_cone_chk`, `brm_tau_sum_chk`, `brm_tau_out_chk`, `brm_object_lane_chk`). They are not in `syn/pnr_units.txt`, and `make formal` has no tau harness. The tau cone checker checks the masks for type and free bits but not for distance, which only the bit-exact model in the `object_lane` test checks. `brm_tau_sum` sets its stage count and done delay by hand, with no elaboration check that they follow the tree depth. |
-| The object lane test runs about twice as long as before | The lane now simulates the 144 tau cone lanes beside the 288 jet cone lanes, and its random part was cut from 3,200 to 3,000 events, the figure the object lane needs. Each object-lane mutant stops at its first mismatch (`+stop_on_error`), so only the unit test itself pays the full run. |
-| The object lane has not run at gate level | `make gate-units` ran the distributor, collector and register block tests on this tree's netlists and passed, but Verilator had not finished verilating the flat 676,434-cell object lane netlist after about two hours, and the run was stopped, so the `object_lane` test has not run on a netlist. The layout and full-size synthesis of the jet units are complete. |
 | The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `object_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
-| The mutants run outside CI, and three top-level rows were not run on this tree | Each row rebuilds a testbench, and on two cores the 84 unit-level rows alone take about an hour, so `make mutants` is a release check outside CI. Rows 84 to 86 of `make mutants-top` each need an instance or chip build and were not run on this tree (their last results are from the tree before the collector lanes). |
+| The mutants run outside CI | Each row rebuilds a testbench, and on two cores the 84 unit-level rows alone take about an hour, so `make mutants` and `make mutants-top` are release checks outside CI. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 79.0 minutes on two cores of a machine whose other six cores were busy, inside the 120-minute limit of a CI run. Most of the time goes into the top-level test runs and the instance and chip testbench builds (Verification flow, Run time). |
-| Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run, and the other units keep the figures of the trees named in their rows. `make gate-regionizer` (with `inst_random` and `inst_muon`), `make mutants-top` rows 84 to 86 and the timing of the whole instance as one netlist were not run on this tree. |
+| `.ci/run` takes more than half an hour on two cores | It took 47.9 minutes on two cores of a machine whose other six cores were busy, inside the 120-minute limit of a CI run. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
+| Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run, and `make pnr` laid out only the units named in the layout row, so the other units keep the figures of the trees named in their rows. The timing of the whole instance as one netlist was not run on this tree. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | The mutant runner can count a row as killed when its build folder is not the default | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
+| Some register and receiver checks are narrower than the interface | The `csr` test checks PRDATA zero in the wait cycles and at PREADY, but not in idle or setup cycles, and it counts the hold of a configuration write behind COMMIT from the CSR's own commit request rather than from COMMIT reads. A configuration read while instance 0 is in soft reset has no directed case. No chip test reads CNT_CLEAR or SPY_CTRL, and the chip tests check APB wait states only loosely and do not check the APB outputs while `s_apb_presetn` is low, which the `csr` and `csr_spy` unit tests do. The `vtx_rx` bench compares the flags and the vertex in every cycle from T0 + 36 until the cycle after the next start, but not before T0 + 36, not for an event with a reset inside its window, and not the vertex of the repeated-beat and missing-TLAST cases. |
 | The jet cone proof does not show that every candidate in the cone joins | The proof shows that a candidate joins at most one jet and that every constituent lies inside its jet's cone. A free candidate inside the cone that fails to join is caught only by the model in the `object_lane` test and the chip tests. |
 | Some jet and tau checks are weaker than their rows suggest | The moved-seed count of the jet part of the `object_lane` test is printed but only the tau count is judged. The chip scoreboards check the jet and tau latency of every event that has a grid point but do not judge a count of latency checks. The chip generator has no generated hadronic tau decays, so the chip tests check taus on events without the one- and three-prong decays that the object lane test generates. `tau_sumout` accepts every beat of an event cut by a reset without checking the beats that left before the reset. `brm_object_lane_chk` is bound in the object lane test only, because the lane's hierarchical block in the chip build hides the state it reads. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
-| The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 87, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
+| The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 88, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
 | A playback into an event that starts after its grid point is tested only at unit level | An event starts late only when the earliest header of its lane is missing, and the chip spy tests play back only into events that start on their grid point. The spy unit test plays one window into starts at every offset from 0 to 7. |
 | `brm_spy` keeps rows 1 to 7 in 9,702 flops per instance | A playback into a late start must send row `n` in the start cycle, before the macro could be read. Predicting the start from the previous grid point would cost almost nothing but loses the row of the first event after a reset. |
 | A vertex word that arrives before a late event start is dropped | This happens only when the earliest header is missing, and that event is flagged and leaves as null words anyway. |
 | Area | `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers. The ingress queues hold about 64,000 flops per instance, because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` after synthesis (Timing and layout, Worst paths), but `brm_region_out` has not been laid out at full size. |
-| A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count. A swap of the two lowest pT bits of the first muon at the muon store therefore passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and in `make gate-regionizer GATE_TEST=inst_muon` on the regionizer netlist of the tree before the store's bundle register (Timing and layout, Gate-level results). Other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
+| A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count. A swap of the two lowest pT bits of the first muon at the muon store therefore passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and, in `make gate-regionizer`, on a copy of the regionizer netlist of the tree before the store's bundle register with the swap planted (Timing and layout, Gate-level results). `make gate-regionizer` runs `inst_muon` beside `inst_random` on every build. Other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
 | The chip model does not follow a `rst_n` release inside a header window, nor DISCARDED after `rst_n` | `chip_irq_rst` places `rst_n` edges next to FLAGGED and TM_ERRORS landings, but a release next to a FLAGGED landing only one cycle before it, because a release inside a header window leaves headers that the chip model does not follow. DISCARDED after `rst_n` is not modelled. ORDER_ERRORS can only be raised by forcing instance outputs inside `brm_top` (`chip_order_errors`), since no stimulus at the chip ports makes an instance send out of order. |
