@@ -196,8 +196,10 @@ Run time
 --------
 
 The CI times in the measured results of the README were taken on clean
-clones with an empty ``HOME``. The row marked "this tree" ran the steps of
-``.ci/run`` without the mutants. The earlier rows ran the mutants as well.
+clones with an empty ``HOME``. The first row ran the steps of
+``.ci/run`` without the mutants, on the tree before the 60-cycle spacing
+check of the instance test and the register test additions. The earlier rows
+ran the mutants as well.
 
 .. list-table::
    :header-rows: 1
@@ -207,9 +209,9 @@ clones with an empty ``HOME``. The row marked "this tree" ran the steps of
      - User and system
      - Tree
    * - two (``taskset -c 0-1``)
-     - 4,743 s
-     - 9,206 s and 240 s
-     - this tree
+     - 2,872 s
+     - 5,449 s and 158 s
+     - this tree before its last testbench changes
    * - eight
      - 1,271 s
      - 7,546 s and 732 s
