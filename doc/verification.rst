@@ -197,9 +197,8 @@ Run time
 
 The CI times in the measured results of the README were taken on clean
 clones with an empty ``HOME``. The first row ran the steps of
-``.ci/run`` without the mutants, on the tree before the 60-cycle spacing
-check of the instance test and the register test additions. The earlier rows
-ran the mutants as well.
+``.ci/run`` without the mutants, on this tree. The earlier rows ran the
+mutants as well.
 
 .. list-table::
    :header-rows: 1
@@ -209,9 +208,9 @@ ran the mutants as well.
      - User and system
      - Tree
    * - two (``taskset -c 0-1``)
-     - 2,872 s
-     - 5,449 s and 158 s
-     - this tree before its last testbench changes
+     - 3,250 s
+     - 6,312 s and 171 s
+     - this tree
    * - eight
      - 1,271 s
      - 7,546 s and 732 s

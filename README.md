@@ -186,7 +186,7 @@ earlier tree.
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree's netlists, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `tm_collector`, `tm_distributor` and `csr` unit tests on theirs (33,526, 101,997 and 4,248 cells), the last without its chip counter preload (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches of this tree's netlists, with 865 control bits of the distributor, collector and CSR, 4,056 of the instance units, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 35 of 35 units pass (Timing and layout, Place and route, Results), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 10.8 ps (`brm_tm_lane`, fast corner). On this tree `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` keep their layouts of release 1.0 and the other 25 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 47.9 minutes (2,871.9 s) and 93.5 CPU-minutes on two cores (`taskset -c 0-1`), passing, with the other six cores of the machine busy with full-size synthesis, gate-level builds and `make mutants-top`. That run was of the tree before the last testbench changes (the 60-cycle spacing check of the instance test, and PRDATA on writes and the SPY_CTRL read of the register tests). The changed tests passed on this tree in their own runs, and a two-core run of this tree had passed its lint and every instance and chip test when it was last read, with the unit tests, accuracy runs, elaboration, proofs and coverage still to run. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour. Not measured on eight cores with this set of steps | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 54.2 minutes (3,249.8 s) and 108.0 CPU-minutes on two cores (`taskset -c 0-1`), with gate-level builds on other cores for its first 20 minutes, passing with 52 of 52 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour. Not measured on eight cores with this set of steps | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -229,7 +229,7 @@ hangs the block.
 | The mutants run outside CI | Each row rebuilds a testbench, and on two cores the 84 unit-level rows alone take about an hour, so `make mutants` and `make mutants-top` are release checks outside CI. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 47.9 minutes on two cores of a machine whose other six cores were busy, inside the 120-minute limit of a CI run. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
+| `.ci/run` takes more than half an hour on two cores | It took 54.2 minutes on two cores, inside the 120-minute limit of a CI run. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run, and `make pnr` laid out only the units named in the layout row, so the other units keep the figures of the trees named in their rows. The timing of the whole instance as one netlist was not run on this tree. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | The mutant runner can count a row as killed when its build folder is not the default | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
