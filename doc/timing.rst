@@ -57,10 +57,10 @@ Settings
 
 We keep ``SYNTH_ARGS = -noabc``. In this flow the option drops only the
 quick generic ABC pass of Yosys's ``synth`` script, and the flow's own ABC
-mapping against the liberty files still runs. Synthesized both ways, every
-arithmetic endpoint is 16 ps to 53 ps better with the option, while the
-cells of ``brm_linker`` (78,751 against 75,263) and ``brm_pf_builder``
-(63,697 against 64,967) move by under 5%:
+mapping against the liberty files still runs. Synthesized both ways on the
+tree before the weight engine, every arithmetic endpoint was 16 ps to 53 ps
+better with the option, while the cells of ``brm_linker`` (78,751 against
+75,263) and ``brm_pf_builder`` (63,697 against 64,967) moved by under 5%:
 
 .. list-table::
    :header-rows: 1
@@ -88,9 +88,9 @@ carry map.
 The timing step, unlike the sign-off SDC, sets a false path from ``rst_n``,
 ``cfg_rst_n`` and ``presetn``. Resets are synchronous, so a reset port
 reaches thousands of ``D`` pins through logic, and it has no buffer tree
-until placement. Timed without the false path, the reset paths of
-``brm_tm_collector``, ``brm_inst_regs`` and ``brm_linker`` have more than
-1.6 ns of slack.
+until placement. Timed without the false path on the tree before the weight
+engine, the reset paths of ``brm_tm_collector``, ``brm_inst_regs`` and
+``brm_linker`` had more than 1.6 ns of slack.
 
 Each unit has a time-out, which applies to synthesis and again to timing, and
 a memory figure in ``syn/units.txt``. The time-out is three times the run time
@@ -98,7 +98,8 @@ measured on a loaded machine, rounded up to ten minutes and never under 1800
 s, because ABC runs single-threaded and slows down with the load. ABC spends
 longer on the merge of the truncating store than its cell count suggests (963
 s for the whole synthesis and timing of ``brm_trunc_store`` and 955 s for
-``brm_region_out`` on a loaded machine), so the store gets 3000 s,
+``brm_region_out`` on a loaded machine, when the store gained its bundle
+register), so the store gets 3000 s,
 ``brm_region_out`` 3600 s and ``brm_pu_weight`` 4200 s. The memory figure is
 twice the measured peak, rounded up to a whole GB. At most ``SYNTH_JOBS``
 units run at a time (two by default), within ``SYNTH_MEMORY_GB`` (8 by
@@ -310,8 +311,8 @@ slow corner.
 
 The worst slack is 314.6 ps on ``brm_concentrator``, from port to port, and
 no unit has a path under 200 ps. The script does not print peak memory.
-The largest peak we measured, in an earlier run on an older tree, was
-0.83 GB (``brm_pu_weight``).
+The largest peak we measured, in a full run on the tree before the register
+copies, was 0.83 GB (``brm_pu_weight``).
 
 The roll-up comes to 4,792,408 cells per instance, and the distributor,
 collector and CSR block add 121,943 at chip level, so the chip is
@@ -320,12 +321,14 @@ variants are the largest share, at 1,688,922 cells (35% of an instance),
 followed by the weight engines at 1,167,936 cells (24%). The 18
 ``brm_ingress`` copies are counted with the defaults of link 0.
 
-The jet finder added four units and changed two. These six were timed again
-with ``make synth`` (``syn/synth.sh`` with the unit names) when the jet
-finder was added. The RTL of ``brm_jet_cone``, ``brm_jet_sum`` and
-``brm_jet_out`` is the same on this tree. The other 43 units are unchanged, except that the configuration bank ports of
-the region pipeline units are 36 bits wider, and none of them reads the new
-jet fields.
+The jet finder added four units and changed two. These six were timed with
+``make synth`` (``syn/synth.sh`` with the unit names) on the tree before the
+tau builder. The table keeps ``brm_jet_cone``, ``brm_jet_sum`` and
+``brm_jet_out``, whose RTL is the same on this tree. The tau builder changed
+the object capture and the two register units again, and their figures are
+in the next table. The other 43 units are unchanged, except that the
+configuration bank ports of the region pipeline units are 36 bits wider, and
+none of them reads the new jet fields.
 
 .. list-table::
    :header-rows: 1
@@ -334,10 +337,6 @@ jet fields.
      - Cells
      - Slack (ps)
      - Worst path
-   * - ``brm_object_capture``
-     - 125,676
-     - 1417.7
-     - ``s_feed_start`` to ``m_feed_valid``
    * - ``brm_jet_cone``
      - 206,815
      - 429.4
@@ -350,14 +349,6 @@ jet fields.
      - 25,219
      - 1120.9
      - ``recip_reg[16]`` to ``phi_high_reg[45]``
-   * - ``brm_inst_regs``
-     - 61,649
-     - 1259.7
-     - ``ev_drops_valid`` to ``g_drop[43].u_count.count[10]``
-   * - ``brm_csr``
-     - 2,824
-     - 1426.4
-     - ``ev_subst`` to ``u_substituted.count[10]``
 
 The tau builder adds three units and changes three. ``syn/synth.sh`` on
 this tree gives:
@@ -406,12 +397,14 @@ by 11,065 cells for the type, charge and tau configuration of its banks.
 The jet units of a lane with the object capture come to 453,757 cells in the
 full-size netlist (see Full-size synthesis), over their budget of 250,000.
 Most of it is in two places. The two
-candidate banks hold 27,253 flops, and ASAP7 has no flop with an enable, so
-each of them carries its own hold multiplexer. Each of the 288 cone lanes has
+candidate banks held 27,253 flops before the tau builder added the type and
+charge of each candidate, and ASAP7 has no flop with an enable, so each of
+them carries its own hold multiplexer. Each of the 288 cone lanes has
 two differences, the phi wrap, two 8-bit squares and the cone compare, about
 700 cells a lane. The squares are summed from their symmetric partial
 products in one carry-save tree with the cone bound, because two plain
-multipliers and an adder make the cone unit 275,923 cells.
+multipliers and an adder made the cone unit 275,923 cells on the tree before
+the tau builder.
 
 These are pre-placement figures. Nets have pin load only and clocks are
 ideal, so the slacks are optimistic, and hold is not checked here. The units
@@ -422,8 +415,9 @@ Worst paths
 ~~~~~~~~~~~
 
 The slack of each unit below is from the run above. The slacks of other
-paths and endpoints inside a unit were read from the reports of an earlier
-run and have not been read again.
+paths and endpoints inside a unit were read from the reports of the earlier
+runs named with them, on RTL of that unit that differs from release 1.0 only
+in comments, and have not been read again.
 
 ``brm_concentrator`` (314.6 ps) has a path from input to output with no flop
 on it. The crosspoint head flags ``s_head_valid`` go through ``eligible``,
@@ -432,7 +426,8 @@ pick and the rotation back to ``pick``, and leave as ``m_pop``. On its own
 the unit is timed against both 500 ps port budgets. Inside
 ``brm_region_out`` the loop runs from a crosspoint count register through
 the pick to the crosspoint entries (worst endpoint
-``g_xp[5].u_xp.entry_reg[166]``) and has 869.2 ps of slack. The worst path of
+``g_xp[5].u_xp.entry_reg[166]``) and had 869.2 ps of slack in the run made
+when the store gained its bundle register. The worst path of
 ``brm_region_out`` (479.4 ps) is the same pick leaving as ``m_xp_pop``, which
 carries the output budget because it returns to the ingress as a credit.
 
@@ -440,13 +435,15 @@ carries the output budget because it returns to the ingress as a credit.
 compare against the list, the rank count and the place multiplexers of the
 merge into ``list_reg``. The bundle input only reaches the bundle register
 and the compares among the new objects, so no path from a port carries the
-merge. Inside ``brm_region_out`` every path into the list has at least
-864.4 ps, from ``u_store.list_reg[1]`` to ``u_store.list_reg[631]``.
+merge. In the same run, every path into the list inside ``brm_region_out``
+had at least 864.4 ps, from ``u_store.list_reg[1]`` to
+``u_store.list_reg[631]``.
 
 ``brm_pu_weight`` (510.4 ps) starts at its input port, which carries the
 500 ps budget, and goes through the 14 x 14 square of a lane's charged pT
 into ``sq_pt_reg``. Its worst register-to-register path, the lane's 16 x 17
-product, has more than 800 ps of slack.
+product, had more than 800 ps of slack when the weight engine was first
+synthesized, on the tree before the register copies.
 
 ``brm_sorter`` (743.2 ps) shares one sort of 16 between the three candidate
 groups and both merge passes, and fetches the records by two multiplexers
@@ -798,9 +795,10 @@ Chip reset
 Only the instances register copies of the reset. The ``rst_n`` port of the
 chip drives the distributor, the collector and the CSR block with no register
 in between, and it reaches the six instances through the soft-reset AND
-(``inst_rst_n``) and the OR with ``s_apb_presetn`` (``cfg_rst_n``). We
-counted its flops at RTL in Yosys by reading ``brm_top`` with
-``read_slang --keep-hierarchy`` and ``brm_instance`` as a black box, running
+(``inst_rst_n``) and the OR with ``s_apb_presetn`` (``cfg_rst_n``). On the
+tree before the collector lanes, we counted its flops at RTL in Yosys by
+reading ``brm_top`` with ``read_slang --keep-hierarchy`` and ``brm_instance``
+as a black box, running
 ``proc``, ``opt`` and ``flatten``, and following every bit of ``rst_n``
 through the combinational cells to the flop inputs it reaches. Yosys's own
 synchronous-reset flops (``$sdff``) are not a good count, because ``opt``
@@ -828,9 +826,10 @@ would count as reset flops.
      - 147
      - 211
 
-The chip ``rst_n`` is not copied and reaches about 1,800 flops plus the six
-instances. This count was made by hand and is not part of a make target. How
-the net fans out after synthesis depends on the reset logic that synthesis
+On that tree the chip ``rst_n``, which is not copied, reached about 1,800
+flops plus the six instances. The collector and the register block have
+changed since. The count was made by hand and is not part of a make target.
+How the net fans out after synthesis depends on the reset logic that synthesis
 builds, and its timing on the buffer tree that layout builds from the port.
 
 Whole instance
@@ -883,16 +882,19 @@ variants (51,000 to 118,000 lines each) and the three region output variants
 a library, ``GATE_JOBS`` at a time (2 by default), and the 18 copies of a
 region output share one library. The top-level build reads the RTL, the
 9,923 lines left at the top of the netlist and the library wrappers. The
-libraries draw their random initial state from the seed of the run.
+libraries draw their random initial state from the seed of the run. The
+sizes in this paragraph are those of the regionizer netlist of the tree
+before the store's bundle register.
 
 Verilator does not take the UDP tables of the platform's flop models, so
 ``run_gate.sh`` builds with cell models that Yosys writes from the liberty
 functions, and with the project's macro model. A build whose resident memory
 passes ``GATE_MEMORY_GB`` (10 by default) is stopped and fails.
 
-With the RTL of the pipeline or of the regionizer passed in place of a
-netlist, both runs passed, so the swap alone changes nothing that the test
-sees. The cut of the regionizer netlist into libraries has not been run on
+On the tree before the store's bundle register, with the RTL of the
+pipeline or of the regionizer passed in place of a netlist, both runs
+passed, so the swap alone changes nothing that the test sees. The cut of the
+regionizer netlist into libraries has not been run on
 RTL.
 
 ``make gate-units`` runs the unit tests of ``brm_tm_collector``,
@@ -935,7 +937,8 @@ control output that is X or Z at the end of reset or at any edge after it
 fails the run, and so does a missing result line or a port whose width
 differs from the netlist's. Ids, slots, contexts, per-link error bits and
 other fields that travel with a strobe count as data, and so do the banks
-of the regionizer. The whole instance would need about 45 GB in Icarus, over
+of the regionizer. The whole instance would need about 45 GB in Icarus, by
+an estimate from the netlist of the tree before the register copies, over
 the 10 GB we allow a run (``XSTART_MEMORY_GB``, for the build and again for
 the run), so ``make xstart`` takes it in pieces:
 
@@ -987,7 +990,7 @@ xstart-jet-lane`` the object lane. The object lane bench holds both jet and
 both tau configurations at their reset defaults.
 
 The whole regionizer (about two million cells) would need about 18 GB in
-Icarus, so
+Icarus by the same estimate, so
 the ``regionizer`` bench runs the same RTL with ``N_REGIONS`` set to 3, sector
 0 in its three eta bands. All 20 links, their ingress queues with a
 crosspoint for each region, and the three region outputs of each region are
@@ -1077,13 +1080,15 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - 1,320 s and 1,940 MB (1,999 MB for the whole build), 83 s and 41 MB
 
 To check that the libraries are what runs, we rebuilt the library of the muon
-region output from a copy of its netlist with one line changed, so that the
-second valid bit into its store copied the first, and relinked the regionizer
+region output of the tree before the store's bundle register from a copy of
+its netlist with one line changed, so that the second valid bit into its store
+copied the first, and relinked the regionizer
 run with it. The scoreboard stopped the run at its first mismatch (stream 2,
 beat 18). A swap of the two lowest pT bits of the first muon at the same
-point was not seen by ``inst_random``, and the RTL with the same swap also
-passes ``inst_random`` over 3,200 events. A muon's pT reaches the outputs
-only by deciding which four muons a region keeps, because a muon candidate
+point was not seen by ``inst_random``, and the RTL of that tree with the same
+swap also passed ``inst_random`` over 3,200 events. A muon's pT reaches the
+outputs only by deciding which four muons a region keeps, because a muon
+candidate
 carries its track's pT (Broome-PFC specification, Linker and Particle-flow
 builder), and in random events the muons at the cap seldom differ by a single
 pT count. ``inst_muon`` crowds five to eight muons that share every pT bit
@@ -1116,9 +1121,10 @@ of the list, which covers the whole flow through detailed routing and which
 ``PNR_TIMEOUT`` overrides. Units run one after the other, and two lists can
 run side by side with separate calls. The flow is run with the job server of
 a calling make removed, because its rules for the floorplan files break
-under parallel make. A unit of 8,000 to 20,000 cells takes one to three
-hours, and the detailed routers of the passing units peaked at 3.5 GB to
-7.7 GB.
+under parallel make. In the layout runs before release 1.0, a unit of 8,000
+to 20,000 cells took one to three hours, and the detailed routers of these
+units peaked at 3.5 GB to 7.7 GB. The larger units need more (see Unit
+settings).
 
 ``syn/pnr.sh --report`` followed by unit names only reads the reports of
 units that were built earlier and prints their result lines, so a long run
@@ -1201,14 +1207,15 @@ delay from the clock pin of the first flop of the unit (``-reference_pin``),
 so the neighbour's flop is clocked when that leaf is, at each corner. A
 delay from the ideal clock edge would give an input the whole insertion
 delay of the unit's tree for free at setup and take it away again at hold,
-by a different amount at each corner. With a minimum input delay of 0 from
-the ideal edge, the hold repair of the flow runs out of buffers (RSZ-0060)
-in clock tree synthesis on ``brm_vtx_rx``, ``brm_link_rx``,
-``brm_link_rx.mu`` and ``brm_crosspoint``, and no fixed figure fits both
-corners. The tree of ``brm_vtx_rx`` alone is 93 ps to 101 ps deep at the slow
-corner, while the earliest leaf of ``brm_tm_pulses`` is at 23.6 ps at the
-fast corner. Before clock tree synthesis the leaf is at the ideal edge, and
-a unit with no flop (``brm_region_filter``, ``brm_pu_normalize``,
+by a different amount at each corner. In the first layout runs, on the tree
+before the register copies, a minimum input delay of 0 from the ideal edge
+made the hold repair of the flow run out of buffers (RSZ-0060) in clock tree
+synthesis on ``brm_vtx_rx``, ``brm_link_rx``, ``brm_link_rx.mu`` and
+``brm_crosspoint``, and no fixed figure fit both corners. The clock tree of
+``brm_vtx_rx`` alone was 93 ps to 101 ps deep at the slow corner, while the
+earliest leaf of ``brm_tm_pulses`` was at 23.6 ps at the fast corner.
+Before clock tree synthesis the leaf is at the ideal edge, and a unit with no
+flop (``brm_region_filter``, ``brm_pu_normalize``,
 ``brm_sort_layer``) counts its port delays from the ideal edge.
 
 What is left for hold are the figures of the flop itself, from the ASAP7
@@ -1237,8 +1244,9 @@ liberty of the sequential cells (RVT). Every flop of the mapped netlists is
      - −28
      - −27.6, rounded away from zero
 
-For example, ``s_axis_tdata[1]`` of ``brm_vtx_rx`` goes through one input
-buffer into ``beat_data_reg[1]``. After clock tree synthesis at the slow
+For example, in the layout of ``brm_vtx_rx`` on the tree before the register
+copies, ``s_axis_tdata[1]`` goes through one input buffer into
+``beat_data_reg[1]``. After clock tree synthesis at the slow
 corner the input counts from the reference leaf at 93.4 ps, so the data
 arrives at 152.0 ps. The capturing flop is clocked at 101.0 ps and needs the
 data until 128.6 ps, so hold has 23.4 ps of slack.
@@ -1253,10 +1261,11 @@ Units not laid out whole
 The units above 40,000 cells after synthesis are not placed whole. They are
 covered unit by unit through the modules they are built from, or at a
 reduced size through a parameter set of their own. ``brm_tm_collector`` is
-smaller (33,588 cells), but its 8,430 port bits set a die whose detailed
-router does not fit in the memory of our build machine, at 9% (over 24 GB in
-its first pass) and at 30% (growing by about 2.2 GB a minute), so it is
-covered by its lane (1,411 port bits) like the larger units:
+smaller, but its 8,430 port bits set a die whose detailed router did not fit
+in the memory of our build machine on the tree before the collector lanes,
+at 9% (over 24 GB in its first pass) and at 30% (growing by about 2.2 GB a
+minute), so it is covered by its lane (1,411 port bits) like the larger
+units:
 
 .. list-table::
    :header-rows: 1
@@ -1296,8 +1305,9 @@ covered by its lane (1,411 port bits) like the larger units:
 Every track has its own E/p test and every cluster its own sum, residual and
 threshold, so a smaller count keeps every path of the builder and only
 narrows the selects and fans out the configuration less. At 4 tracks and 4
-clusters it has 11,880 cells after synthesis (8 and 8 give 22,477, 12 and 8
-give 29,792). ``brm_spy`` (63,857 cells) has no sub-units that would cover
+clusters it has 11,880 cells after synthesis on release 1.0, and on the tree
+before the register copies 8 and 8 gave 22,477 and 12 and 8 gave 29,792.
+``brm_spy`` (63,857 cells on release 1.0) has no sub-units that would cover
 its own logic, so it is laid out at a reduced size too.
 ``brm_strobe_copy.pipe``, the widest strobe copy, stands for the others.
 
@@ -1324,6 +1334,8 @@ Unit settings
 ~~~~~~~~~~~~~
 
 Three columns of ``syn/pnr_units.txt`` override the defaults for a unit.
+The run times, memory peaks and routing figures of this section come from
+the layout run of the unit's row in Results, unless they name another tree.
 
 Utilization (third column) sets the die size. The flow's pin placer needs two
 routing tracks of M4 or M5 per pin, so a unit with many port bits gets a lower
@@ -1345,7 +1357,7 @@ This matters for the detailed router, whose memory grows with the core area
 as much as with the cell count (7.0 GB for ``brm_spy.small`` on
 13,007 µm², 12.1 GB for ``brm_region_out.clu`` on 11,857 µm², 18.3 GB for
 ``brm_trunc_store`` on 24,481 µm², and over 24 GB within its first pass for
-``brm_tm_collector`` on 68,620 µm²).
+``brm_tm_collector`` on 68,620 µm² on the tree before the collector lanes).
 
 Placement density (fifth column) spreads the cells of a unit whose wiring is
 too dense for the detailed router. The placer packs the cells to this
@@ -1398,21 +1410,24 @@ core around them. The utilization must be lower than the density.
      - spread
      - 0.60
      - 7200
-     - 4,932 port bits, 3,912 of them from the configuration banks. Placed
-       by wire length, they crowd the edge and the unit does not route.
+     - 4,932 port bits on release 1.0, 3,912 of them from the configuration
+       banks, which the jet finder has since widened by 72 bits. Placed by
+       wire length, they crowd the edge and the unit does not route.
    * - ``brm_pu_back``
      - 22%
      - spread
      - 0.60
      - 3600
-     - 4,019 port bits, where the die at 22% has room for about 3,770 at
-       every other track of M4 and M5.
+     - 4,019 port bits on release 1.0 (72 more since the jet finder), where
+       the die at 22% has room for about 3,770 at every other track of M4
+       and M5.
    * - ``brm_pipe_load``
      - 25%
      - tight
      - 0.60
      - 21600
-     - 14,254 port bits, 9,102 of them connected. Placed by wire length they
+     - 14,254 port bits on release 1.0, 9,102 of them connected (the jet
+       finder has since added 72 unread ones). Placed by wire length they
        need 1,368 µm of die perimeter, which allows at most 3%. Spread two
        tracks apart, half of each edge goes on M6 or M7, whose 64 nm pitch
        sets 228.1 µm of core edge for 1,782 pins, and the core at 7% is
@@ -1423,16 +1438,19 @@ core around them. The utilization must be lower than the density.
      - spread
      - 0.30
      - 10800
-     - The densest wiring of the list. At 40%, global routing uses 23.0% of
-       the routing resources and 48.8% of M2, the most of any unit, so it
-       gets the settings that ``brm_concentrator`` needed.
+     - The densest wiring of the list. On the tree before its bundle
+       register, global routing at 40% used 23.0% of the routing resources
+       and 48.8% of M2, the most of any unit, so it gets the settings that
+       ``brm_concentrator`` needed.
 
 Every other unit runs at the defaults with pins from the flow's placer. Its
 limit is at least 1800 s and was raised where the flow needed more time.
-``brm_event_seq`` has 3600 s because its detailed router needs about 37
-minutes for its last M1 spacing violations. ``brm_region_out.mu`` finishes
-about a minute inside its 4800 s. ``brm_ingress`` takes about 96 minutes
-(7200 s), ``brm_ingress.mu`` 6,685 s (10,800 s) and ``brm_packer`` 186 minutes
+``brm_event_seq`` has 3600 s because its detailed router needed about 37
+minutes for its last M1 spacing violations on the tree before the flops on
+the regionizer boundary. ``brm_region_out.mu`` finished about a minute inside
+its 4800 s on the tree before the store's bundle register. ``brm_ingress``
+takes about 96 minutes (7200 s), ``brm_ingress.mu`` 6,685 s (10,800 s) and
+``brm_packer`` 186 minutes
 (14,400 s). ``brm_region_out.clu`` has 10,800 s, because at 40% its flow up to
 global routing can take about an hour when other jobs share the machine.
 Alone, its whole flow takes 53 minutes with four threads, with global
@@ -1506,11 +1524,14 @@ the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_trunc_store``,
 ``brm_region_out.mu``, ``brm_region_out.clu``, ``brm_tm_collect_lane`` and
 ``brm_pipe_load`` were laid out on release 1.0. ``brm_csr`` and the four jet
-units were laid out on this tree, with two units side by side and three
+units were laid out on release 1.1, with two units side by side and three
 router threads each, in at most 77 minutes per unit and at most 8.5 GB for the
-detailed router of ``brm_jet_out``. The RTL of every other unit has changed
-only in comments, local names and the declaration of a function as automatic
-since its run.
+detailed router of ``brm_jet_out``. The other units were laid out on earlier
+trees, all before the store's bundle register. Their RTL has changed since
+only in comments, local names and the declaration of a function as
+automatic, except that the jet finder widened each configuration bank port
+of ``brm_pf_builder.small`` and ``brm_pu_back`` by 36 bits, and neither unit
+reads the new bits.
 
 .. list-table::
    :header-rows: 1
