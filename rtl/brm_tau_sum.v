@@ -1,10 +1,10 @@
 `include "brm_defs.vh"
 
 // Tau records of one event. Every mask beat of the cone picks the pT and
-// charge of its half from the frozen bank, and pipelined trees of four-input
-// adders reduce the masked pT sums and the three counts over the half's lanes.
-// The two halves of a step are added into the step's record, which is written
-// in place. The records are handed on at a fixed cycle after the cone is done.
+// charge of its half from the frozen bank, and six adder trees reduce the
+// masked pT sums and the three counts over the half's lanes. The two halves of
+// a step are added into the step's record, which is written in place, and the
+// records are handed on at the fixed cycle of the schedule.
 module brm_tau_sum #(
     parameter N_CAND = 288,
     parameter N_TAUS = 8
@@ -54,26 +54,37 @@ module brm_tau_sum #(
   localparam CHARGE_W = `BRM_TAU_CHARGE_W;
   localparam HALF = N_CAND / 2;
 
-  // Four levels of four-input adders cover a half of up to 256 lanes
-  localparam GROUP = 4;
-  localparam N1 = (HALF + GROUP - 1) / GROUP;
-  localparam N2 = (N1 + GROUP - 1) / GROUP;
-  localparam N3 = (N2 + GROUP - 1) / GROUP;
-  localparam PW1 = PT_W + 2;
-  localparam PW2 = PW1 + 2;
-  localparam PW3 = PW2 + 2;
-  localparam PW4 = PW3 + 2;
-  localparam CW1 = 3;
-  localparam CW2 = CW1 + 2;
-  localparam CW3 = CW2 + 2;
-  localparam CW4 = CW3 + 2;
+  `include "brm_add_tree.vh"
+
+  // Lane stage, tree levels and step stage
+  localparam TREE_LATENCY = brm_add_tree_levels(HALF);
+  localparam STAGES = TREE_LATENCY + 2;
+  localparam HALF_STAGE = STAGES - 2;
+  localparam STEP_STAGE = STAGES - 1;
+  localparam HALF_PT_W = SUM_W - 1;
 
   // Mask beat tag, carried beside the trees
   localparam TAG_W = 1 + STEP_W + 1 + ETA_W + PHI_W;
-  localparam STAGES = 6;
-  localparam DONE_DELAY = 9;
 
-  genvar g, t, k;
+  // Hand-off schedule in cycles from J. The second mask beat of step k comes
+  // in S + 3 and its record is written STAGES + 1 cycles later, and s_done
+  // comes with the seed after the last step.
+  localparam STEP0 = `BRM_TAU_T_STEP0;
+  localparam STEP_CYCLES = `BRM_TAU_STEP_CYCLES;
+  localparam HAND_OFF = `BRM_TAU_T_RECORD;
+  localparam LAST_RECORD = STEP0 + STEP_CYCLES * (N_TAUS - 1) + 3 + STAGES + 1;
+  localparam NEXT_RECORD = `BRM_EVENT_PERIOD + STEP0 + 3 + STAGES + 1;
+  localparam DONE_CYCLE = STEP0 + STEP_CYCLES * N_TAUS;
+  localparam DONE_DELAY = HAND_OFF - DONE_CYCLE;
+
+  // Verilog-2005 has no $error, so a bad parameter set instantiates a module that does not exist
+  generate
+    if (LAST_RECORD > HAND_OFF || NEXT_RECORD <= HAND_OFF || DONE_DELAY < 2) begin : g_bad_parameters
+      brm_tau_sum_bad_parameters u_bad_parameters ();
+    end
+  endgenerate
+
+  genvar lane, k;
 
   // Lane stage: the half select and the beat's masks
   reg [HALF*PT_W-1:0] lane_pt_reg;
@@ -90,219 +101,89 @@ module brm_tau_sum #(
     lane_iso_reg    <= s_mask_iso;
   end
 
-  // Level 1, masked lanes
-  reg [N1*PW1-1:0] level1_prong_reg;
-  reg [N1*PW1-1:0] level1_strip_reg;
-  reg [N1*PW1-1:0] level1_iso_reg;
-  reg [N1*CW1-1:0] level1_prongs_reg;
-  reg [N1*CW1-1:0] level1_strips_reg;
-  reg [N1*CW1-1:0] level1_negative_reg;
+  // Masked lanes
+  wire [HALF*PT_W-1:0] prong_pt;
+  wire [HALF*PT_W-1:0] strip_pt;
+  wire [HALF*PT_W-1:0] iso_pt;
+  wire [HALF-1:0] negative = lane_prong_reg & lane_charge_reg;
 
   generate
-    for (g = 0; g < N1; g = g + 1) begin : g_level1
-      wire [GROUP*PW1-1:0] prong;
-      wire [GROUP*PW1-1:0] strip;
-      wire [GROUP*PW1-1:0] iso;
-      wire [GROUP*CW1-1:0] prongs;
-      wire [GROUP*CW1-1:0] strips;
-      wire [GROUP*CW1-1:0] negative;
+    for (lane = 0; lane < HALF; lane = lane + 1) begin : g_lane
+      wire [PT_W-1:0] pt = lane_pt_reg[lane*PT_W+:PT_W];
 
-      for (t = 0; t < GROUP; t = t + 1) begin : g_term
-        if (GROUP * g + t < HALF) begin : g_lane
-          localparam LANE = GROUP * g + t;
-          wire [PT_W-1:0] pt = lane_pt_reg[LANE*PT_W+:PT_W];
-          wire is_prong = lane_prong_reg[LANE];
-          wire is_strip = lane_strip_reg[LANE];
-          wire is_iso = lane_iso_reg[LANE];
-
-          assign prong[t*PW1+:PW1] = {2'b00, pt & {PT_W{is_prong}}};
-          assign strip[t*PW1+:PW1] = {2'b00, pt & {PT_W{is_strip}}};
-          assign iso[t*PW1+:PW1] = {2'b00, pt & {PT_W{is_iso}}};
-          assign prongs[t*CW1+:CW1] = {2'b00, is_prong};
-          assign strips[t*CW1+:CW1] = {2'b00, is_strip};
-          assign negative[t*CW1+:CW1] = {2'b00, is_prong & lane_charge_reg[LANE]};
-        end else begin : g_pad
-          assign prong[t*PW1+:PW1] = {PW1{1'b0}};
-          assign strip[t*PW1+:PW1] = {PW1{1'b0}};
-          assign iso[t*PW1+:PW1] = {PW1{1'b0}};
-          assign prongs[t*CW1+:CW1] = {CW1{1'b0}};
-          assign strips[t*CW1+:CW1] = {CW1{1'b0}};
-          assign negative[t*CW1+:CW1] = {CW1{1'b0}};
-        end
-      end
-
-      always @(posedge clk) begin
-        level1_prong_reg[g*PW1+:PW1] <= (prong[0+:PW1] + prong[PW1+:PW1]) +
-                                        (prong[2*PW1+:PW1] + prong[3*PW1+:PW1]);
-        level1_strip_reg[g*PW1+:PW1] <= (strip[0+:PW1] + strip[PW1+:PW1]) +
-                                        (strip[2*PW1+:PW1] + strip[3*PW1+:PW1]);
-        level1_iso_reg[g*PW1+:PW1] <= (iso[0+:PW1] + iso[PW1+:PW1]) +
-                                      (iso[2*PW1+:PW1] + iso[3*PW1+:PW1]);
-        level1_prongs_reg[g*CW1+:CW1] <= (prongs[0+:CW1] + prongs[CW1+:CW1]) +
-                                         (prongs[2*CW1+:CW1] + prongs[3*CW1+:CW1]);
-        level1_strips_reg[g*CW1+:CW1] <= (strips[0+:CW1] + strips[CW1+:CW1]) +
-                                         (strips[2*CW1+:CW1] + strips[3*CW1+:CW1]);
-        level1_negative_reg[g*CW1+:CW1] <= (negative[0+:CW1] + negative[CW1+:CW1]) +
-                                           (negative[2*CW1+:CW1] + negative[3*CW1+:CW1]);
-      end
+      assign prong_pt[lane*PT_W+:PT_W] = pt & {PT_W{lane_prong_reg[lane]}};
+      assign strip_pt[lane*PT_W+:PT_W] = pt & {PT_W{lane_strip_reg[lane]}};
+      assign iso_pt[lane*PT_W+:PT_W]   = pt & {PT_W{lane_iso_reg[lane]}};
     end
   endgenerate
 
-  // Level 2
-  reg [N2*PW2-1:0] level2_prong_reg;
-  reg [N2*PW2-1:0] level2_strip_reg;
-  reg [N2*PW2-1:0] level2_iso_reg;
-  reg [N2*CW2-1:0] level2_prongs_reg;
-  reg [N2*CW2-1:0] level2_strips_reg;
-  reg [N2*CW2-1:0] level2_negative_reg;
+  // Sums of one half
+  wire [HALF_PT_W-1:0] half_prong_pt;
+  wire [HALF_PT_W-1:0] half_strip_pt;
+  wire [HALF_PT_W-1:0] half_iso_pt;
+  wire [  COUNT_W-1:0] half_prongs;
+  wire [  COUNT_W-1:0] half_strips;
+  wire [  COUNT_W-1:0] half_negative;
 
-  generate
-    for (g = 0; g < N2; g = g + 1) begin : g_level2
-      wire [GROUP*PW2-1:0] prong;
-      wire [GROUP*PW2-1:0] strip;
-      wire [GROUP*PW2-1:0] iso;
-      wire [GROUP*CW2-1:0] prongs;
-      wire [GROUP*CW2-1:0] strips;
-      wire [GROUP*CW2-1:0] negative;
+  brm_add_tree #(
+      .N    (HALF),
+      .IN_W (PT_W),
+      .OUT_W(HALF_PT_W)
+  ) u_prong_pt (
+      .clk   (clk),
+      .s_data(prong_pt),
+      .m_sum (half_prong_pt)
+  );
 
-      for (t = 0; t < GROUP; t = t + 1) begin : g_term
-        if (GROUP * g + t < N1) begin : g_used
-          localparam INDEX = GROUP * g + t;
-          assign prong[t*PW2+:PW2] = {2'b00, level1_prong_reg[INDEX*PW1+:PW1]};
-          assign strip[t*PW2+:PW2] = {2'b00, level1_strip_reg[INDEX*PW1+:PW1]};
-          assign iso[t*PW2+:PW2] = {2'b00, level1_iso_reg[INDEX*PW1+:PW1]};
-          assign prongs[t*CW2+:CW2] = {2'b00, level1_prongs_reg[INDEX*CW1+:CW1]};
-          assign strips[t*CW2+:CW2] = {2'b00, level1_strips_reg[INDEX*CW1+:CW1]};
-          assign negative[t*CW2+:CW2] = {2'b00, level1_negative_reg[INDEX*CW1+:CW1]};
-        end else begin : g_pad
-          assign prong[t*PW2+:PW2] = {PW2{1'b0}};
-          assign strip[t*PW2+:PW2] = {PW2{1'b0}};
-          assign iso[t*PW2+:PW2] = {PW2{1'b0}};
-          assign prongs[t*CW2+:CW2] = {CW2{1'b0}};
-          assign strips[t*CW2+:CW2] = {CW2{1'b0}};
-          assign negative[t*CW2+:CW2] = {CW2{1'b0}};
-        end
-      end
+  brm_add_tree #(
+      .N    (HALF),
+      .IN_W (PT_W),
+      .OUT_W(HALF_PT_W)
+  ) u_strip_pt (
+      .clk   (clk),
+      .s_data(strip_pt),
+      .m_sum (half_strip_pt)
+  );
 
-      always @(posedge clk) begin
-        level2_prong_reg[g*PW2+:PW2] <= (prong[0+:PW2] + prong[PW2+:PW2]) +
-                                        (prong[2*PW2+:PW2] + prong[3*PW2+:PW2]);
-        level2_strip_reg[g*PW2+:PW2] <= (strip[0+:PW2] + strip[PW2+:PW2]) +
-                                        (strip[2*PW2+:PW2] + strip[3*PW2+:PW2]);
-        level2_iso_reg[g*PW2+:PW2] <= (iso[0+:PW2] + iso[PW2+:PW2]) +
-                                      (iso[2*PW2+:PW2] + iso[3*PW2+:PW2]);
-        level2_prongs_reg[g*CW2+:CW2] <= (prongs[0+:CW2] + prongs[CW2+:CW2]) +
-                                         (prongs[2*CW2+:CW2] + prongs[3*CW2+:CW2]);
-        level2_strips_reg[g*CW2+:CW2] <= (strips[0+:CW2] + strips[CW2+:CW2]) +
-                                         (strips[2*CW2+:CW2] + strips[3*CW2+:CW2]);
-        level2_negative_reg[g*CW2+:CW2] <= (negative[0+:CW2] + negative[CW2+:CW2]) +
-                                           (negative[2*CW2+:CW2] + negative[3*CW2+:CW2]);
-      end
-    end
-  endgenerate
+  brm_add_tree #(
+      .N    (HALF),
+      .IN_W (PT_W),
+      .OUT_W(HALF_PT_W)
+  ) u_iso_pt (
+      .clk   (clk),
+      .s_data(iso_pt),
+      .m_sum (half_iso_pt)
+  );
 
-  // Level 3
-  reg [N3*PW3-1:0] level3_prong_reg;
-  reg [N3*PW3-1:0] level3_strip_reg;
-  reg [N3*PW3-1:0] level3_iso_reg;
-  reg [N3*CW3-1:0] level3_prongs_reg;
-  reg [N3*CW3-1:0] level3_strips_reg;
-  reg [N3*CW3-1:0] level3_negative_reg;
+  brm_add_tree #(
+      .N    (HALF),
+      .IN_W (1),
+      .OUT_W(COUNT_W)
+  ) u_prongs (
+      .clk   (clk),
+      .s_data(lane_prong_reg),
+      .m_sum (half_prongs)
+  );
 
-  generate
-    for (g = 0; g < N3; g = g + 1) begin : g_level3
-      wire [GROUP*PW3-1:0] prong;
-      wire [GROUP*PW3-1:0] strip;
-      wire [GROUP*PW3-1:0] iso;
-      wire [GROUP*CW3-1:0] prongs;
-      wire [GROUP*CW3-1:0] strips;
-      wire [GROUP*CW3-1:0] negative;
+  brm_add_tree #(
+      .N    (HALF),
+      .IN_W (1),
+      .OUT_W(COUNT_W)
+  ) u_strips (
+      .clk   (clk),
+      .s_data(lane_strip_reg),
+      .m_sum (half_strips)
+  );
 
-      for (t = 0; t < GROUP; t = t + 1) begin : g_term
-        if (GROUP * g + t < N2) begin : g_used
-          localparam INDEX = GROUP * g + t;
-          assign prong[t*PW3+:PW3] = {2'b00, level2_prong_reg[INDEX*PW2+:PW2]};
-          assign strip[t*PW3+:PW3] = {2'b00, level2_strip_reg[INDEX*PW2+:PW2]};
-          assign iso[t*PW3+:PW3] = {2'b00, level2_iso_reg[INDEX*PW2+:PW2]};
-          assign prongs[t*CW3+:CW3] = {2'b00, level2_prongs_reg[INDEX*CW2+:CW2]};
-          assign strips[t*CW3+:CW3] = {2'b00, level2_strips_reg[INDEX*CW2+:CW2]};
-          assign negative[t*CW3+:CW3] = {2'b00, level2_negative_reg[INDEX*CW2+:CW2]};
-        end else begin : g_pad
-          assign prong[t*PW3+:PW3] = {PW3{1'b0}};
-          assign strip[t*PW3+:PW3] = {PW3{1'b0}};
-          assign iso[t*PW3+:PW3] = {PW3{1'b0}};
-          assign prongs[t*CW3+:CW3] = {CW3{1'b0}};
-          assign strips[t*CW3+:CW3] = {CW3{1'b0}};
-          assign negative[t*CW3+:CW3] = {CW3{1'b0}};
-        end
-      end
-
-      always @(posedge clk) begin
-        level3_prong_reg[g*PW3+:PW3] <= (prong[0+:PW3] + prong[PW3+:PW3]) +
-                                        (prong[2*PW3+:PW3] + prong[3*PW3+:PW3]);
-        level3_strip_reg[g*PW3+:PW3] <= (strip[0+:PW3] + strip[PW3+:PW3]) +
-                                        (strip[2*PW3+:PW3] + strip[3*PW3+:PW3]);
-        level3_iso_reg[g*PW3+:PW3] <= (iso[0+:PW3] + iso[PW3+:PW3]) +
-                                      (iso[2*PW3+:PW3] + iso[3*PW3+:PW3]);
-        level3_prongs_reg[g*CW3+:CW3] <= (prongs[0+:CW3] + prongs[CW3+:CW3]) +
-                                         (prongs[2*CW3+:CW3] + prongs[3*CW3+:CW3]);
-        level3_strips_reg[g*CW3+:CW3] <= (strips[0+:CW3] + strips[CW3+:CW3]) +
-                                         (strips[2*CW3+:CW3] + strips[3*CW3+:CW3]);
-        level3_negative_reg[g*CW3+:CW3] <= (negative[0+:CW3] + negative[CW3+:CW3]) +
-                                           (negative[2*CW3+:CW3] + negative[3*CW3+:CW3]);
-      end
-    end
-  endgenerate
-
-  // Level 4, the sums of one half
-  reg [PW4-1:0] level4_prong_reg;
-  reg [PW4-1:0] level4_strip_reg;
-  reg [PW4-1:0] level4_iso_reg;
-  reg [CW4-1:0] level4_prongs_reg;
-  reg [CW4-1:0] level4_strips_reg;
-  reg [CW4-1:0] level4_negative_reg;
-
-  wire [GROUP*PW4-1:0] top_prong;
-  wire [GROUP*PW4-1:0] top_strip;
-  wire [GROUP*PW4-1:0] top_iso;
-  wire [GROUP*CW4-1:0] top_prongs;
-  wire [GROUP*CW4-1:0] top_strips;
-  wire [GROUP*CW4-1:0] top_negative;
-
-  generate
-    for (t = 0; t < GROUP; t = t + 1) begin : g_level4
-      if (t < N3) begin : g_used
-        assign top_prong[t*PW4+:PW4] = {2'b00, level3_prong_reg[t*PW3+:PW3]};
-        assign top_strip[t*PW4+:PW4] = {2'b00, level3_strip_reg[t*PW3+:PW3]};
-        assign top_iso[t*PW4+:PW4] = {2'b00, level3_iso_reg[t*PW3+:PW3]};
-        assign top_prongs[t*CW4+:CW4] = {2'b00, level3_prongs_reg[t*CW3+:CW3]};
-        assign top_strips[t*CW4+:CW4] = {2'b00, level3_strips_reg[t*CW3+:CW3]};
-        assign top_negative[t*CW4+:CW4] = {2'b00, level3_negative_reg[t*CW3+:CW3]};
-      end else begin : g_pad
-        assign top_prong[t*PW4+:PW4] = {PW4{1'b0}};
-        assign top_strip[t*PW4+:PW4] = {PW4{1'b0}};
-        assign top_iso[t*PW4+:PW4] = {PW4{1'b0}};
-        assign top_prongs[t*CW4+:CW4] = {CW4{1'b0}};
-        assign top_strips[t*CW4+:CW4] = {CW4{1'b0}};
-        assign top_negative[t*CW4+:CW4] = {CW4{1'b0}};
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    level4_prong_reg <= (top_prong[0+:PW4] + top_prong[PW4+:PW4]) +
-                        (top_prong[2*PW4+:PW4] + top_prong[3*PW4+:PW4]);
-    level4_strip_reg <= (top_strip[0+:PW4] + top_strip[PW4+:PW4]) +
-                        (top_strip[2*PW4+:PW4] + top_strip[3*PW4+:PW4]);
-    level4_iso_reg <= (top_iso[0+:PW4] + top_iso[PW4+:PW4]) +
-                      (top_iso[2*PW4+:PW4] + top_iso[3*PW4+:PW4]);
-    level4_prongs_reg <= (top_prongs[0+:CW4] + top_prongs[CW4+:CW4]) +
-                         (top_prongs[2*CW4+:CW4] + top_prongs[3*CW4+:CW4]);
-    level4_strips_reg <= (top_strips[0+:CW4] + top_strips[CW4+:CW4]) +
-                         (top_strips[2*CW4+:CW4] + top_strips[3*CW4+:CW4]);
-    level4_negative_reg <= (top_negative[0+:CW4] + top_negative[CW4+:CW4]) +
-                           (top_negative[2*CW4+:CW4] + top_negative[3*CW4+:CW4]);
-  end
+  brm_add_tree #(
+      .N    (HALF),
+      .IN_W (1),
+      .OUT_W(COUNT_W)
+  ) u_negative (
+      .clk   (clk),
+      .s_data(negative),
+      .m_sum (half_negative)
+  );
 
   // Beat valid and tag through the stages
   reg [STAGES-1:0] valid_reg;
@@ -322,36 +203,36 @@ module brm_tau_sum #(
     };
   end
 
-  wire half_valid = valid_reg[4];
-  wire [TAG_W-1:0] half_tag = tag_reg[4*TAG_W+:TAG_W];
+  wire half_valid = valid_reg[HALF_STAGE];
+  wire [TAG_W-1:0] half_tag = tag_reg[HALF_STAGE*TAG_W+:TAG_W];
   wire second_half = half_tag[TAG_W-1];
 
   // First half held until the second arrives
-  reg [PW4-1:0] hold_prong_reg;
-  reg [PW4-1:0] hold_strip_reg;
-  reg [PW4-1:0] hold_iso_reg;
-  reg [CW4-1:0] hold_prongs_reg;
-  reg [CW4-1:0] hold_strips_reg;
-  reg [CW4-1:0] hold_negative_reg;
+  reg [HALF_PT_W-1:0] hold_prong_reg;
+  reg [HALF_PT_W-1:0] hold_strip_reg;
+  reg [HALF_PT_W-1:0] hold_iso_reg;
+  reg [COUNT_W-1:0] hold_prongs_reg;
+  reg [COUNT_W-1:0] hold_strips_reg;
+  reg [COUNT_W-1:0] hold_negative_reg;
 
   always @(posedge clk) begin
     if (half_valid & ~second_half) begin
-      hold_prong_reg    <= level4_prong_reg;
-      hold_strip_reg    <= level4_strip_reg;
-      hold_iso_reg      <= level4_iso_reg;
-      hold_prongs_reg   <= level4_prongs_reg;
-      hold_strips_reg   <= level4_strips_reg;
-      hold_negative_reg <= level4_negative_reg;
+      hold_prong_reg    <= half_prong_pt;
+      hold_strip_reg    <= half_strip_pt;
+      hold_iso_reg      <= half_iso_pt;
+      hold_prongs_reg   <= half_prongs;
+      hold_strips_reg   <= half_strips;
+      hold_negative_reg <= half_negative;
     end
   end
 
   // Step sums of both halves
   wire [SUM_W-1:0] pt_sum = ({1'b0, hold_prong_reg} + {1'b0, hold_strip_reg}) +
-                            ({1'b0, level4_prong_reg} + {1'b0, level4_strip_reg});
-  wire [SUM_W-1:0] iso_sum = {1'b0, hold_iso_reg} + {1'b0, level4_iso_reg};
-  wire [COUNT_W-1:0] prongs_sum = hold_prongs_reg + level4_prongs_reg;
-  wire [COUNT_W-1:0] strips_sum = hold_strips_reg + level4_strips_reg;
-  wire [COUNT_W-1:0] negative_sum = hold_negative_reg + level4_negative_reg;
+                            ({1'b0, half_prong_pt} + {1'b0, half_strip_pt});
+  wire [SUM_W-1:0] iso_sum = {1'b0, hold_iso_reg} + {1'b0, half_iso_pt};
+  wire [COUNT_W-1:0] prongs_sum = hold_prongs_reg + half_prongs;
+  wire [COUNT_W-1:0] strips_sum = hold_strips_reg + half_strips;
+  wire [COUNT_W-1:0] negative_sum = hold_negative_reg + half_negative;
   wire [CHARGE_W-1:0] charge_sum = {1'b0, prongs_sum} - {negative_sum, 1'b0};
 
   reg [SUM_W-1:0] step_pt_reg;
@@ -371,8 +252,8 @@ module brm_tau_sum #(
   // Record write, in place by step. The next event's first write comes at least
   // 13 cycles after m_rec_valid, and the output unit copies the records at
   // m_rec_valid, so one set of records is enough.
-  wire [TAG_W-1:0] step_tag = tag_reg[5*TAG_W+:TAG_W];
-  wire record_write = valid_reg[5] & step_tag[TAG_W-1];
+  wire [TAG_W-1:0] step_tag = tag_reg[STEP_STAGE*TAG_W+:TAG_W];
+  wire record_write = valid_reg[STEP_STAGE] & step_tag[TAG_W-1];
   wire [STEP_W-1:0] record_step = step_tag[TAG_W-2-:STEP_W];
   wire record_found = step_tag[ETA_W+PHI_W];
   wire [ETA_W-1:0] record_eta = step_tag[PHI_W+:ETA_W];

@@ -1,5 +1,6 @@
 -Irtl
 -Idv/checkers
+rtl/brm_add_tree.v
 rtl/brm_tau_sum.v
 rtl/brm_tau_out.v
 dv/checkers/brm_tau_sum_chk.sv
