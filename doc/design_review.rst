@@ -199,8 +199,9 @@ the plan as it then stood, and the RTL carries the fix.
        and every stage keeps its own copy of the event id, flags, JET_SEED
        and JET_CONE.
      - ``object_lane`` part ``random`` (3,000 consecutive events at 60-cycle
-       spacing, most with 14 or more seeds placed differently from the event
-       before, every jet word checked against the model).
+       spacing, every jet word checked against the model, and at least 300
+       events with 16 seeds, each at another candidate than the same step of
+       an event with 16 seeds 60 cycles before).
    * - J2
      - The fallback of two cone units at six cycles per step needs 96 cone
        cycles, 48 sum cycles and 16 output cycles after the last candidate

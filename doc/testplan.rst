@@ -695,8 +695,11 @@ follow in Tau builder.
      - ``c_jet_sum_pt_clamp``, ``c_jet_out_saturated``,
        ``c_jet_out_axis_phi_wrap``
    * - Fixed jet latency at every event spacing, back-to-back events with 16
-       seeds, one event alone after a pause and a 61-cycle gap
-     - ``object_lane`` parts ``random`` and ``spacing``
+       seeds each, every seed at another candidate than the same step of the
+       event before (review finding J1), one event alone after a pause and a
+       61-cycle gap
+     - ``object_lane`` parts ``random`` (300 or more such pairs) and
+       ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
        beat 15
      - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
@@ -721,6 +724,13 @@ The ``object_lane`` testbench also counts these corners over its events
 empty and a flagged event, an event of parity 1, and 300 or more events with 14
 or more seeds), and a run of all its parts fails when one of them was never
 met. The tau corners of the next section are counted in the same way.
+
+The J1 case is counted on its own. An event counts when it passed, found 16
+seeds and started exactly 60 cycles after an event that also found 16, with
+no reset between them, and when each of its 16 seeds is another candidate
+than the seed of the same step in that event. A run of all parts fails with
+fewer than 300 such events and prints the count in its closing line. The
+``random`` part gives 353 of them on the fixed seed.
 
 Tau builder
 -----------
@@ -994,7 +1004,8 @@ after their unit cases, which is named in the table.
        61-cycle gap), ``corner``
        (the directed cases of the Object lane and Tau builder tables) and
        ``reset``. ``+stop_on_error`` ends a run at its first mismatch, and
-       the mutant runs use it.
+       the mutant runs use it. A run of all parts also requires 300 or more
+       events of review finding J1 and 300 of finding T1.
 
 The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every

@@ -30,6 +30,8 @@ module tb_object_lane;
   localparam int ErrorBit = `BRM_FLAG_ERROR;
   localparam int EpochBit = `BRM_FLAG_EPOCH;
   localparam int MaxListed = 30;
+  localparam int MovedJetFloor = 300;
+  localparam int MovedTauFloor = 300;
 
   // Candidate types
   localparam int Charged = `BRM_TYPE_CHARGED;
@@ -347,6 +349,7 @@ module tb_object_lane;
     bit wrap;
     bit saturated;
     int max_count;
+    bit moved;
 
     // Taus
     bit [TauCfgW-1:0] tau_cfg;
@@ -530,13 +533,14 @@ module tb_object_lane;
     rec.wrap = brm_jet_model::last_wrap;
     rec.saturated = brm_jet_model::last_saturated;
     rec.max_count = brm_jet_model::last_max_count;
-    if (rec.seeds >= 14) begin
-      bit moved;
-      moved = 1'b0;
-      for (int k = 0; k < NJets; k++) moved |= previous_seeds[k] != brm_jet_model::last_seed_cand[k];
-      seen_moved_seeds += int'(moved);
+
+    // Sixteen seeds, 60 cycles after an event with sixteen seeds, and every
+    // seed at another candidate than the same step of that event
+    rec.moved = rec.seeds == NJets && now - last_start == Spacing;
+    for (int k = 0; k < NJets; k++) begin
+      rec.moved &= previous_seeds[k] >= 0 && previous_seeds[k] != brm_jet_model::last_seed_cand[k];
+      previous_seeds[k] = brm_jet_model::last_seed_cand[k];
     end
-    for (int k = 0; k < NJets; k++) previous_seeds[k] = brm_jet_model::last_seed_cand[k];
 
     // Taus of the same event
     rec.tau_cfg = ev.parity() ? tau_cfg1 : tau_cfg0;
@@ -656,6 +660,7 @@ module tb_object_lane;
     seen_empty += int'(empty);
     seen_flagged += int'(flagged);
     seen_many_seeds += int'(rec.seeds >= 14);
+    seen_moved_seeds += int'(rec.moved);
     seen_parity1 += int'(rec.ev.parity());
     cg.sample(rec.tuser[42], saturated, rec.wrap, full_cone, rec.tie, empty, flagged, rec.seeds);
 
@@ -1811,7 +1816,7 @@ module tb_object_lane;
         total_errors++;
       end
     end
-    $display("corners: overflow %0d, saturated %0d, wrap %0d, 288 in one cone %0d, tie %0d, empty %0d, flagged %0d, 14+ seeds %0d (%0d with moved seeds), parity 1 %0d",
+    $display("corners: overflow %0d, saturated %0d, wrap %0d, 288 in one cone %0d, tie %0d, empty %0d, flagged %0d, 14+ seeds %0d, 16 seeds all moved %0d, parity 1 %0d",
              seen_overflow, seen_saturated, seen_wrap, seen_full_cone, seen_tie, seen_empty,
              seen_flagged, seen_many_seeds, seen_moved_seeds, seen_parity1);
     $display("tau corners: overflow %0d, saturated %0d, isolation saturated %0d, wrap %0d, tie %0d (%0d across halves), isolation boundary %0d, isolated %0d, not isolated %0d, 8 seeds %0d (%0d all moved)",
@@ -1830,17 +1835,29 @@ module tb_object_lane;
           seen_parity1 > 0;
       corners_ok &= seen_tau_overflow > 0 && seen_tau_saturated > 0 && seen_tau_iso_saturated > 0 &&
           seen_tau_wrap > 0 && seen_tau_tie > 0 && seen_tau_tie_halves > 0 && seen_tau_iso_boundary > 0 &&
-          seen_tau_isolated > 0 && seen_tau_not_isolated > 0 && seen_tau_moved >= 300;
+          seen_tau_isolated > 0 && seen_tau_not_isolated > 0;
       for (int m = 0; m < 6; m++) corners_ok &= seen_tau_mode[m] > 0;
       if (!corners_ok) $display("ERROR corners missing");
+
+      // Back-to-back events whose seeds all moved
+      if (seen_moved_seeds < MovedJetFloor) begin
+        $display("ERROR jet seeds: %0d passed events with 16 seeds all moved from the event 60 cycles before, below %0d",
+                 seen_moved_seeds, MovedJetFloor);
+        corners_ok = 1'b0;
+      end
+      if (seen_tau_moved < MovedTauFloor) begin
+        $display("ERROR tau seeds: %0d passed events with 8 seeds all moved from the event before, below %0d",
+                 seen_tau_moved, MovedTauFloor);
+        corners_ok = 1'b0;
+      end
     end
 
     if (event_count == 0) $display("ERROR no event checked");
     if (total_errors == 0 && corners_ok && idle_errors == 0 && event_count > 0) begin
-      $display("TEST PASSED object_lane: %0d events, %0d jet beats and %0d tau beats checked, %0d with 14 or more seeds, %0d overflow, %0d with 8 moved tau seeds",
+      $display("TEST PASSED object_lane: %0d events, %0d jet beats and %0d tau beats checked, %0d with 14 or more seeds, %0d with 16 moved jet seeds, %0d overflow, %0d with 8 moved tau seeds",
                event_count, beat_checks[0] + beat_checks[1] + beat_checks[2] + beat_checks[3] + beat_checks[4],
                tau_beat_checks[0] + tau_beat_checks[1] + tau_beat_checks[2] + tau_beat_checks[3] +
-               tau_beat_checks[4], seen_many_seeds, seen_overflow, seen_tau_moved);
+               tau_beat_checks[4], seen_many_seeds, seen_moved_seeds, seen_overflow, seen_tau_moved);
       $finish;
     end else begin
       $display("TEST FAILED object_lane: %0d errors, %0d unexpected beats", total_errors, idle_errors);
