@@ -825,7 +825,8 @@ settings as it does for the jets.
    * - ``rst_n`` during the tau beats of an event and during the capture of
        the next
      - ``object_lane`` part ``reset`` (one-cycle resets in tau beats 0, 3
-       and 7)
+       and 7), ``tau_sumout`` (one-cycle resets in tau beats 0, 5 and 7 and
+       a long one from beat 3)
      - ``chip_tau`` (during tau beats 1 to 6), ``chip_reset``
      - ``c_tau_out_reset_in_beats``
    * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
@@ -887,6 +888,17 @@ a test as passed only when it exits cleanly and has printed a line that begins
 with ``TEST PASSED``. A bound assertion
 that fails stops the run in the same way. Some testbenches run a second part
 after their unit cases, which is named in the table.
+
+The ``tau_sumout`` testbench holds the tau units to the reset rule of the
+tau stream. The taus of an event whose candidate beat 0 left before
+``rst_n`` are lost, and the first taus after the reset are those of the first
+event whose beat 0 leaves after the release. The units are in reset from the
+first cycle ``X`` in which ``rst_n`` is low, and their output registers still
+hold their beat in ``X``. So every record and beat of a cut event up to ``X``
+must be exactly the model's, TUSER included, and no beat of that event may
+leave after ``X``, during the reset or after the release. The run checks 19
+beats of cut events before their reset and 45 empty beat slots after it, and
+fails when either count is zero.
 
 .. list-table::
    :header-rows: 1
@@ -1006,6 +1018,20 @@ after their unit cases, which is named in the table.
        ``reset``. ``+stop_on_error`` ends a run at its first mismatch, and
        the mutant runs use it. A run of all parts also requires 300 or more
        events of review finding J1 and 300 of finding T1.
+   * - ``tau_cone``
+     - ``brm_tau_cone``
+     - Seeds, prong, strip and isolation masks of both halves, found bits,
+       the done strobe and the overflow bit of every step against a
+       reference model, over directed corners worked out by hand and random
+       events at 60 to 120 cycles, with resets inside an event. The bank
+       carries noise outside its frozen window.
+   * - ``tau_sumout``
+     - ``brm_tau_sum`` and ``brm_tau_out``
+     - Every tau record and every tau beat with its TUSER, TLAST and
+       overflow strobe against a record and word model, over the isolation,
+       clamp, decay mode and count corners, flagged events and random
+       events, with resets that cut events in their mask beats and in their
+       tau beats.
 
 The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every

@@ -456,11 +456,12 @@ module tb_tau_sumout;
     ev.overflow = 1'b1;
   endfunction
 
-  // Expected activity by cycle: 1 must happen, 2 may happen (an event cut
-  // by a reset), and beats carry their word and TUSER
-  int expect_rec[int];
+  // Expected activity by cycle. Records and beats carry their event, and
+  // beats their word and TUSER. The beat slots of an event after its reset
+  // must stay empty.
   tau_event expect_rec_event[int];
-  int expect_beat[int];
+  tau_event expect_beat_event[int];
+  tau_event cut_slot[int];
   bit [63:0] expect_word[int];
   bit [47:0] expect_user[int];
   bit expect_last[int];
@@ -473,6 +474,10 @@ module tb_tau_sumout;
     return 1'b0;
   endfunction
 
+  // A reset first asserted in cycle X cuts an event that still has mask
+  // beats or tau beats to come. Its record and beats up to cycle X, which
+  // the output registers still hold, must be exact, and none of its later
+  // beats may leave.
   function automatic void plan_expectations();
     foreach (events[e]) begin
       tau_event ev;
@@ -480,19 +485,20 @@ module tb_tau_sumout;
       ev  = events[e];
       cut = -1;
       for (int r = 0; r < reset_first.size(); r++) begin
-        if (reset_first[r] + reset_length[r] > ev.j + TMask && reset_first[r] <= ev.j + TOutLast)
+        if (reset_first[r] + reset_length[r] > ev.j + TMask && reset_first[r] <= ev.j + TOutLast &&
+            (cut < 0 || reset_first[r] < cut))
           cut = reset_first[r];
       end
       ev.reset_at = cut;
-      if (cut < 0 || cut >= ev.j + TRecord) begin
-        expect_rec[ev.j+TRecord] = (cut < 0) ? 1 : 2;
-        expect_rec_event[ev.j+TRecord] = ev;
-      end
+      if (cut < 0 || cut >= ev.j + TRecord) expect_rec_event[ev.j+TRecord] = ev;
       for (int t = 0; t < NTaus; t++) begin
         int c;
         c = ev.j + TOutFirst + t;
-        if (cut >= 0 && c > cut) continue;
-        expect_beat[c] = (cut < 0) ? 1 : 2;
+        if (cut >= 0 && c > cut) begin
+          cut_slot[c] = ev;
+          continue;
+        end
+        expect_beat_event[c] = ev;
         expect_word[c] = model_word(ev, t);
         expect_user[c] = model_user(ev);
         expect_last[c] = t == NTaus - 1;
@@ -577,11 +583,14 @@ module tb_tau_sumout;
   int isolated_words = 0;
   int clamped_words = 0;
   int null_words = 0;
-  int cut_beats = 0;
+  int beats_before_reset = 0;
+  int slots_after_reset = 0;
+  bit stop_on_error = 1'b0;
 
-  task automatic fail(string what);
+  task automatic fail(int c, string what);
     errors++;
-    $display("ERROR %s", what);
+    $display("ERROR cycle %0d: %s", c, what);
+    if (stop_on_error) $fatal(1, "stopped at the first error");
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
@@ -597,12 +606,11 @@ module tb_tau_sumout;
           int'($signed(
               rec_charge[k*ChargeW+:ChargeW]
           )) != r.charge)
-        fail($sformatf(
-             "%s id %0d record %0d at cycle %0d: found %b P %0d I %0d n %0d m %0d Q %0d, expected %b %0d %0d %0d %0d %0d",
+        fail(c, $sformatf(
+             "%s id %0d record %0d: found %b P %0d I %0d n %0d m %0d Q %0d, expected %b %0d %0d %0d %0d %0d",
              ev.label,
              ev.id,
              k,
-             c,
              rec_found[k],
              rec_pt[k*SumW+:SumW],
              rec_iso[k*SumW+:SumW],
@@ -621,28 +629,35 @@ module tb_tau_sumout;
     end
     if (rec_id !== ev.id || rec_flags !== ev.flags || rec_iso_rel !== ev.iso_rel ||
         rec_overflow !== ev.overflow)
-      fail($sformatf("%s id %0d context at cycle %0d", ev.label, ev.id, c));
+      fail(c, $sformatf("%s id %0d context", ev.label, ev.id));
     records_checked++;
   endtask
 
   task automatic check(int c);
     if (rec_valid === 1'b1) begin
-      if (!expect_rec.exists(c)) fail($sformatf("m_rec_valid at cycle %0d with no event due", c));
-      else if (expect_rec[c] == 1) check_records(c, expect_rec_event[c]);
-    end else if (rec_valid !== 1'b0 || (expect_rec.exists(c) && expect_rec[c] == 1)) begin
-      fail($sformatf("m_rec_valid %b at cycle %0d", rec_valid, c));
+      if (!expect_rec_event.exists(c)) fail(c, "m_rec_valid with no event due");
+      else check_records(c, expect_rec_event[c]);
+    end else if (rec_valid !== 1'b0 || expect_rec_event.exists(c)) begin
+      fail(c, $sformatf("m_rec_valid %b", rec_valid));
+    end
+
+    if (cut_slot.exists(c)) begin
+      if (tvalid !== 1'b0)
+        fail(c, $sformatf("%s id %0d cut by the reset at cycle %0d: TVALID %b after the reset", cut_slot[c].label,
+                          cut_slot[c].id, cut_slot[c].reset_at, tvalid));
+      slots_after_reset++;
     end
 
     if (tvalid === 1'b1) begin
-      if (!expect_beat.exists(c)) begin
-        fail($sformatf("tau beat at cycle %0d with no event due", c));
-      end else if (expect_beat[c] == 2) begin
-        cut_beats++;
+      if (!expect_beat_event.exists(c)) begin
+        if (!cut_slot.exists(c)) fail(c, "tau beat with no event due");
       end else if (tdata !== expect_word[c] || tuser !== expect_user[c] || tlast !== expect_last[c] ||
                    ev_overflow !== expect_overflow[c]) begin
-        fail($sformatf(
-             "beat at cycle %0d: data %h user %h last %b overflow %b, expected %h %h %b %b",
-             c,
+        fail(c, $sformatf(
+             "%s id %0d beat %0d: data %h user %h last %b overflow %b, expected %h %h %b %b",
+             expect_beat_event[c].label,
+             expect_beat_event[c].id,
+             c - expect_beat_event[c].j - TOutFirst,
              tdata,
              tuser,
              tlast,
@@ -654,15 +669,14 @@ module tb_tau_sumout;
              ));
       end else begin
         words_checked++;
+        if (expect_beat_event[c].reset_at >= 0) beats_before_reset++;
         if (tdata == '0) null_words++;
         if (tdata[62]) isolated_words++;
         if (tdata[63] || (&tdata[61:49])) clamped_words++;
       end
     end else begin
-      if (tvalid !== 1'b0 || (expect_beat.exists(c) && expect_beat[c] == 1))
-        fail($sformatf("TVALID %b at cycle %0d", tvalid, c));
-      if (tdata !== '0 || tuser !== '0 || tlast !== 1'b0 || ev_overflow !== 1'b0)
-        fail($sformatf("idle outputs not zero at cycle %0d", c));
+      if (tvalid !== 1'b0 || expect_beat_event.exists(c)) fail(c, $sformatf("TVALID %b", tvalid));
+      if (tdata !== '0 || tuser !== '0 || tlast !== 1'b0 || ev_overflow !== 1'b0) fail(c, "idle outputs not zero");
     end
   endtask
 
@@ -673,6 +687,7 @@ module tb_tau_sumout;
     int end_cycle;
     int cut_event;
     void'($urandom(Seed));
+    stop_on_error = $test$plusargs("stop_on_error");
 
     // Directed events first, then random traffic with two resets
     last_j = 20 - Spacing;
@@ -708,6 +723,16 @@ module tb_tau_sumout;
         reset_first.push_back(ev.j + TMask + 3 * StepCycles + 1);
         reset_length.push_back(2);
       end
+
+      // One-cycle resets on tau beats 0, 5 and 7, so the beats after the
+      // release must stay empty. The next event follows at once, and the
+      // reset comes just before its first mask beat or cuts its steps.
+      if (e == 200 || e == 220 || e == 240) begin
+        reset_first.push_back(ev.j + TOutFirst + ((e == 200) ? 0 : (e == 220) ? 5 : 7));
+        reset_length.push_back(1);
+        ev = new_event("next to a reset", 0);
+        fill_random(ev);
+      end
     end
     reset_first.push_back(0);
     reset_length.push_back(6);
@@ -725,11 +750,13 @@ module tb_tau_sumout;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (isolated_words == 0 || isolated_words == words_checked)
       $fatal(1, "isolation never varied (%0d isolated words)", isolated_words);
-    if (cut_beats == 0) $fatal(1, "the reset cut no beats");
+    if (beats_before_reset == 0 || slots_after_reset == 0)
+      $fatal(1, "resets cut no beats (%0d beats before a reset, %0d slots after it)", beats_before_reset,
+             slots_after_reset);
     $display(
-        "TEST PASSED %0d events, %0d records, %0d words (%0d null, %0d isolated, %0d clamped), %0d beats cut by reset",
+        "TEST PASSED %0d events, %0d records, %0d words (%0d null, %0d isolated, %0d clamped), %0d beats of cut events before their reset, %0d empty slots after it",
         events.size(), records_checked, words_checked, null_words, isolated_words, clamped_words,
-        cut_beats);
+        beats_before_reset, slots_after_reset);
     $finish;
   end
 
