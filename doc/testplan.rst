@@ -889,6 +889,14 @@ with ``TEST PASSED``. A bound assertion
 that fails stops the run in the same way. Some testbenches run a second part
 after their unit cases, which is named in the table.
 
+Most testbenches stop at their first failed check. ``object_lane``,
+``tau_sumout`` and ``tm_collector`` list their mismatches and fail at the end
+of the run or of the case, and ``linker``, ``pf_front``, ``pu_weight`` and
+``sorter`` go on past the first one when ``+max_errors`` asks for more. With
+``+stop_on_error`` these seven stop at their first failed check, after a line
+that begins with ``ERROR`` or ``MISMATCH`` and gives the cycle. The mutant
+runs pass it to every unit test.
+
 The ``tau_sumout`` testbench holds the tau units to the reset rule of the
 tau stream. The taus of an event whose candidate beat 0 left before
 ``rst_n`` are lost, and the first taus after the reset are those of the first
@@ -1015,9 +1023,8 @@ fails when either count is zero.
        spacing of 60 to 200 cycles, one event alone after a pause and a
        61-cycle gap), ``corner``
        (the directed cases of the Object lane and Tau builder tables) and
-       ``reset``. ``+stop_on_error`` ends a run at its first mismatch, and
-       the mutant runs use it. A run of all parts also requires 300 or more
-       events of review finding J1 and 300 of finding T1.
+       ``reset``. A run of all parts also requires 300 or more events of
+       review finding J1 and 300 of finding T1.
    * - ``tau_cone``
      - ``brm_tau_cone``
      - Seeds, prong, strip and isolation masks of both halves, found bits,

@@ -431,9 +431,10 @@ The rows of ``brm_instance`` and ``brm_top`` are reached only by the instance
 and chip testbenches and run apart from the others (see below).
 
 Each mutant is a make job that copies the tree, applies its row, rebuilds only
-its unit testbench and runs it. A mutant starts after its unit's own build, so
-the unit tests get the cores first. Mutants are built without coverage and at
-``-O0``, because a killed mutant stops at its first failed check. The mutants
+its unit testbench and runs it with ``+stop_on_error``. A mutant starts after
+its unit's own build, so the unit tests get the cores first. Mutants are built
+without coverage and at ``-O0``, because a killed mutant stops at its first
+failed check. The mutants
 of one unit run one after another, so that each rebuild finds in the cache
 the compiled files that its change leaves alone.
 

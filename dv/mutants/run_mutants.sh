@@ -39,14 +39,14 @@ PY
   make -C "$dir" BUILD=build COVERAGE=0 MUTANT=1 "$bin" > "$dir/build.log" 2>&1
   if [[ ! -x $dir/$bin ]]; then echo "nobuild $id"; return; fi
 
-  # A top-level test runs through its own runner and arguments. The object
-  # lane test stops at its first mismatch, because a killed mutant needs no more.
-  local status extra=()
-  [[ $test_name == object_lane ]] && extra=(+stop_on_error)
+  # A top-level test runs through its own runner and arguments. A unit test
+  # runs with +stop_on_error and ends at its first failed check, because a
+  # killed mutant needs no more.
+  local status
   if [[ -n $runner ]]; then
     (cd "$dir" && TB_NOBUILD=1 bash "$runner" $args) > "$dir/run.log" 2>&1 && grep -q '^TEST PASSED' "$dir/run.log"
   else
-    (cd "$dir" && bash dv/run_test.sh "$test_name" "$bin" "build/$test_name/run.log" "${extra[@]}") > "$dir/run.log" 2>&1
+    (cd "$dir" && bash dv/run_test.sh "$test_name" "$bin" "build/$test_name/run.log" +stop_on_error) > "$dir/run.log" 2>&1
   fi
   status=$?
   if [[ $status -eq 0 ]]; then echo "survived $id"; else echo "killed $id"; fi

@@ -58,13 +58,22 @@ module tb_pu_weight;
 
   always #5 clk = ~clk;
 
-  // A run stops at the first mismatch unless +max_errors=N asks for more
+  // A run stops at the first mismatch unless +max_errors=N asks for more.
+  // +stop_on_error always stops it there.
   int max_errors = 1;
   int errors = 0;
-  initial void'($value$plusargs("max_errors=%d", max_errors));
+  bit stop_on_error = 1'b0;
+  initial begin
+    void'($value$plusargs("max_errors=%d", max_errors));
+    stop_on_error = $test$plusargs("stop_on_error");
+  end
 
   function automatic void report_mismatch(string text);
     errors++;
+    if (stop_on_error) begin
+      $display("MISMATCH %s", text);
+      $fatal(1, "stopped at the first mismatch");
+    end
     if (errors >= max_errors) $fatal(1, "%s", text);
     $display("%%Error: %s", text);
   endfunction

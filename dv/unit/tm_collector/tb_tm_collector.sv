@@ -70,6 +70,7 @@ module tb_tm_collector;
   int beats = BEATS;
 
   string case_name;
+  bit stop_on_error = 1'b0;
   int n_cases = 0;
   int n_events = 0;
   int n_subst = 0;
@@ -218,7 +219,7 @@ module tb_tm_collector;
           mismatches++;
           if (mismatches <= 12)
             $display(
-                "%s: cycle %0d lane %0d stream %0d: expected valid %0b data %h user %h last %0b, got valid %0b data %h user %h last %0b",
+                "MISMATCH %s: cycle %0d lane %0d stream %0d: expected valid %0b data %h user %h last %0b, got valid %0b data %h user %h last %0b",
                 case_name,
                 c,
                 o / N_STREAMS,
@@ -232,6 +233,7 @@ module tb_tm_collector;
                 m_tuser[o*48+:48],
                 m_tlast[o]
             );
+          if (stop_on_error) $fatal(1, "%s: stopped at the first mismatch", case_name);
         end
         if (o % N_STREAMS == 0 && m_tvalid[o] && m_tlast[o]) events++;
       end
@@ -479,6 +481,7 @@ module tb_tm_collector;
 
   initial begin
     void'($urandom(32'h7C01_0002));
+    stop_on_error = $test$plusargs("stop_on_error");
     s_sched_valid = '0;
     s_sched_id = '0;
     s_sched_offset = '0;
