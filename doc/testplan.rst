@@ -695,8 +695,11 @@ follow in Tau builder.
      - ``c_jet_sum_pt_clamp``, ``c_jet_out_saturated``,
        ``c_jet_out_axis_phi_wrap``
    * - Fixed jet latency at every event spacing, back-to-back events with 16
-       seeds, one event alone after a pause and a 61-cycle gap
-     - ``object_lane`` parts ``random`` and ``spacing``
+       seeds each, every seed at another candidate than the same step of the
+       event before (review finding J1), one event alone after a pause and a
+       61-cycle gap
+     - ``object_lane`` parts ``random`` (300 or more such pairs) and
+       ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
        beat 15
      - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
@@ -721,6 +724,13 @@ The ``object_lane`` testbench also counts these corners over its events
 empty and a flagged event, an event of parity 1, and 300 or more events with 14
 or more seeds), and a run of all its parts fails when one of them was never
 met. The tau corners of the next section are counted in the same way.
+
+The J1 case is counted on its own. An event counts when it passed, found 16
+seeds and started exactly 60 cycles after an event that also found 16, with
+no reset between them, and when each of its 16 seeds is another candidate
+than the seed of the same step in that event. A run of all parts fails with
+fewer than 300 such events and prints the count in its closing line. The
+``random`` part gives 353 of them on the fixed seed.
 
 Tau builder
 -----------
@@ -815,7 +825,8 @@ settings as it does for the jets.
    * - ``rst_n`` during the tau beats of an event and during the capture of
        the next
      - ``object_lane`` part ``reset`` (one-cycle resets in tau beats 0, 3
-       and 7)
+       and 7), ``tau_sumout`` (one-cycle resets in tau beats 0, 5 and 7 and
+       a long one from beat 3)
      - ``chip_tau`` (during tau beats 1 to 6), ``chip_reset``
      - ``c_tau_out_reset_in_beats``
    * - TAU_SEED, TAU_CONE, TAU_STRIP and TAU_ISO_REL: defaults, field widths,
@@ -877,6 +888,25 @@ a test as passed only when it exits cleanly and has printed a line that begins
 with ``TEST PASSED``. A bound assertion
 that fails stops the run in the same way. Some testbenches run a second part
 after their unit cases, which is named in the table.
+
+Most testbenches stop at their first failed check. ``object_lane``,
+``tau_sumout`` and ``tm_collector`` list their mismatches and fail at the end
+of the run or of the case, and ``linker``, ``pf_front``, ``pu_weight`` and
+``sorter`` go on past the first one when ``+max_errors`` asks for more. With
+``+stop_on_error`` these seven stop at their first failed check, after a line
+that begins with ``ERROR`` or ``MISMATCH`` and gives the cycle. The mutant
+runs pass it to every unit test.
+
+The ``tau_sumout`` testbench holds the tau units to the reset rule of the
+tau stream. The taus of an event whose candidate beat 0 left before
+``rst_n`` are lost, and the first taus after the reset are those of the first
+event whose beat 0 leaves after the release. The units are in reset from the
+first cycle ``X`` in which ``rst_n`` is low, and their output registers still
+hold their beat in ``X``. So every record and beat of a cut event up to ``X``
+must be exactly the model's, TUSER included, and no beat of that event may
+leave after ``X``, during the reset or after the release. The run checks 19
+beats of cut events before their reset and 45 empty beat slots after it, and
+fails when either count is zero.
 
 .. list-table::
    :header-rows: 1
@@ -993,8 +1023,22 @@ after their unit cases, which is named in the table.
        spacing of 60 to 200 cycles, one event alone after a pause and a
        61-cycle gap), ``corner``
        (the directed cases of the Object lane and Tau builder tables) and
-       ``reset``. ``+stop_on_error`` ends a run at its first mismatch, and
-       the mutant runs use it.
+       ``reset``. A run of all parts also requires 300 or more events of
+       review finding J1 and 300 of finding T1.
+   * - ``tau_cone``
+     - ``brm_tau_cone``
+     - Seeds, prong, strip and isolation masks of both halves, found bits,
+       the done strobe and the overflow bit of every step against a
+       reference model, over directed corners worked out by hand and random
+       events at 60 to 120 cycles, with resets inside an event. The bank
+       carries noise outside its frozen window.
+   * - ``tau_sumout``
+     - ``brm_tau_sum`` and ``brm_tau_out``
+     - Every tau record and every tau beat with its TUSER, TLAST and
+       overflow strobe against a record and word model, over the isolation,
+       clamp, decay mode and count corners, flagged events and random
+       events, with resets that cut events in their mask beats and in their
+       tau beats.
 
 The top-level tests run the instance testbench (``inst_*`` and
 ``accuracy_*``) or the chip testbench (``chip_*``), and both compare every
