@@ -1,7 +1,7 @@
 // Pipelined sum of N unsigned inputs. Each level adds groups of four values
 // and registers them, and a short group at the end of a level is filled with
 // zeros, so the sum of the inputs of one cycle leaves LATENCY cycles later.
-// A level is two bits wider than the one below it, up to OUT_W.
+// A level is two bits wider than the one below it.
 module brm_add_tree #(
     parameter N     = 144,
     parameter IN_W  = 20,
@@ -18,6 +18,7 @@ module brm_add_tree #(
   localparam GROWTH = 2;
   localparam LEVELS = brm_add_tree_levels(N);
   localparam LATENCY = LEVELS;
+  localparam TOP_W = IN_W + GROWTH * LEVELS;
 
   // Values at a level, the inputs being level 0
   function integer level_count;
@@ -27,17 +28,6 @@ module brm_add_tree #(
       level_count = N;
       for (i = 0; i < depth; i = i + 1) begin
         level_count = (level_count + GROUP - 1) / GROUP;
-      end
-    end
-  endfunction
-
-  function integer level_width;
-    input integer depth;
-    begin
-      if (depth == LEVELS || IN_W + GROWTH * depth > OUT_W) begin
-        level_width = OUT_W;
-      end else begin
-        level_width = IN_W + GROWTH * depth;
       end
     end
   endfunction
@@ -64,16 +54,16 @@ module brm_add_tree #(
     end
   endgenerate
 
-  genvar level, term, node;
+  genvar level, node;
   generate
     for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
       localparam TERMS = level_count(level - 1);
       localparam NODES = level_count(level);
-      localparam TERM_W = level_width(level - 1);
-      localparam SUM_W = level_width(level);
+      localparam TERM_W = IN_W + GROWTH * (level - 1);
+      localparam SUM_W = TERM_W + GROWTH;
 
       wire [TERMS*TERM_W-1:0] terms;
-      wire [NODES*GROUP*SUM_W-1:0] group_terms;
+      wire [NODES*GROUP*TERM_W-1:0] group_terms;
       reg [NODES*SUM_W-1:0] sum_reg;
 
       if (level == 1) begin : g_inputs
@@ -82,30 +72,38 @@ module brm_add_tree #(
         assign terms = g_level[level-1].sum_reg;
       end
 
-      // Terms at the level's width
-      for (term = 0; term < NODES * GROUP; term = term + 1) begin : g_term
-        if (term >= TERMS) begin : g_pad
-          assign group_terms[term*SUM_W+:SUM_W] = {SUM_W{1'b0}};
-        end else if (SUM_W > TERM_W) begin : g_widen
-          assign group_terms[term*SUM_W+:SUM_W] = {
-            {(SUM_W - TERM_W) {1'b0}}, terms[term*TERM_W+:TERM_W]
-          };
-        end else begin : g_same
-          assign group_terms[term*SUM_W+:SUM_W] = terms[term*TERM_W+:TERM_W];
-        end
+      // Zeros after the last term
+      if (NODES * GROUP > TERMS) begin : g_pad
+        assign group_terms = {{((NODES * GROUP - TERMS) * TERM_W) {1'b0}}, terms};
+      end else begin : g_full
+        assign group_terms = terms;
       end
 
+      // Each pair sum is exactly one bit wider than its terms. Yosys merges
+      // the three adds of a group into one carry-save adder only when the
+      // widths already match, because after flattening its width pass does
+      // not trim a wider pair sum before the merge.
       for (node = 0; node < NODES; node = node + 1) begin : g_node
-        wire [GROUP*SUM_W-1:0] group = group_terms[node*GROUP*SUM_W+:GROUP*SUM_W];
+        wire [GROUP*TERM_W-1:0] group = group_terms[node*GROUP*TERM_W+:GROUP*TERM_W];
+        wire [TERM_W:0] low = {1'b0, group[0+:TERM_W]} + {1'b0, group[TERM_W+:TERM_W]};
+        wire [TERM_W:0] high = {1'b0, group[2*TERM_W+:TERM_W]} + {1'b0, group[3*TERM_W+:TERM_W]};
 
         always @(posedge clk) begin
-          sum_reg[node*SUM_W+:SUM_W] <= (group[0+:SUM_W] + group[SUM_W+:SUM_W]) +
-                                        (group[2*SUM_W+:SUM_W] + group[3*SUM_W+:SUM_W]);
+          sum_reg[node*SUM_W+:SUM_W] <= {1'b0, low} + {1'b0, high};
         end
       end
     end
   endgenerate
 
-  assign m_sum = g_level[LATENCY].sum_reg;
+  // Output at OUT_W, which the check above keeps wide enough for the sum
+  wire [TOP_W-1:0] top = g_level[LATENCY].sum_reg;
+
+  generate
+    if (OUT_W > TOP_W) begin : g_widen
+      assign m_sum = {{(OUT_W - TOP_W) {1'b0}}, top};
+    end else begin : g_fit
+      assign m_sum = top[OUT_W-1:0];
+    end
+  endgenerate
 
 endmodule
