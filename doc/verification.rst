@@ -408,7 +408,7 @@ same fault, so in ``brm_counter`` and ``brm_min_tree`` no line is left to
 draw. Rows are only added, a row's line number follows its line when an edit
 above it moves it, and a row leaves the table only if its line is gone or it
 does not build. ``make mutants`` fails on such a row until it has
-left. Seven rows have left the table, and ids 71 to 78 are not used:
+left. Eight rows have left the table, and ids 71 to 78 are not used:
 
 .. list-table::
    :header-rows: 1
@@ -421,9 +421,10 @@ left. Seven rows have left the table, and ids 71 to 78 are not used:
    * - 6, 15, 17 and 24
      - Their lines were removed from the sequencer, the sorter, the packer
        and the instance registers.
-   * - 100
+   * - 100 and 103
      - The hand-written adder levels of the tau sum gave way to
-       ``brm_add_tree``.
+       ``brm_add_tree``, and the width rule of its levels was removed when
+       the pair sums took exact widths.
 
 Four modules have no rows, because ``draw.sh`` finds no line in them that an
 operator applies to. ``brm_pf_front``, ``brm_region_out`` and
