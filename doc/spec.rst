@@ -1073,11 +1073,14 @@ while the bank is still frozen. Pipelined reduction trees over the 144
 lanes give the half's prong pT, strip pT and isolation pT (masked sums) and
 its prong count, strip count and count of negative prongs, and the two
 halves are added into the step's record (found bit, seed eta and phi,
-``P``, ``I``, ``n``, ``m`` and ``Q``). The trees are four levels of
-four-input adders, outside the step loop, so their depth sets only when the
-record is complete. The record of step 7 is complete in ``J + 103``, and the
-next event's record 0 is written in ``J + 121`` at the earliest, so the
-records stand still around the copy at ``J + 108``.
+``P``, ``I``, ``n``, ``m`` and ``Q``). Each tree is a ``brm_add_tree`` of
+four-input adders with one registered level per cycle, so the 144 lanes take
+four levels. The trees are outside the step loop, so their depth sets only
+when the record is complete. The record of step 7 is complete in ``J + 103``,
+and the next event's record 0 is written in ``J + 121`` at the earliest, so
+the records stand still around the copy at ``J + 108``. The unit takes its
+stage count from the tree depth and its hand-off from the schedule, and its
+elaboration fails for a lane count whose trees would break either bound.
 
 Tau output. ``brm_tau_out`` copies the 8 records and the context in parallel
 at ``J + 108`` and sends one tau per cycle from ``J + 110`` through the

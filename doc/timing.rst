@@ -374,9 +374,9 @@ this tree gives:
      - 468.2
      - ``head_reg`` to ``m_step_phi`` (the 18-way maximum)
    * - ``brm_tau_sum``
-     - 69,921
-     - 979.0
-     - the third level of the isolation pT tree
+     - 70,751
+     - 1025.1
+     - the third level of the prong pT tree
    * - ``brm_tau_out``
      - 6,089
      - 1038.0
@@ -394,7 +394,7 @@ this tree gives:
      - 1484.0
      - ``ev_tau_overflow[0]`` to ``g_tau_overflow[0].u_count.count[16]``
 
-The tau units of a lane come to 208,638 cells, under their budget of
+The tau units of a lane come to 209,468 cells, under their budget of
 250,000. Most of it is in the 144 cone lanes, each with two differences, the
 phi wrap, two 8-bit squares summed twice (against the signal and the
 isolation bound), the strip compare and the type rules,

@@ -173,7 +173,7 @@ earlier tree.
 | Tau lane throughput | one event every 60 cycles and at every longer spacing, no stall and no event lost | 3,000 consecutive random events at 60-cycle spacing (368 of them with 8 seeds each placed differently from the event before) and 184 at spacings of 60 to 200 cycles, in 3,317 events of four parts with 26,485 tau beats and 52,839 jet beats checked against the bit-exact model | `make test` (`object_lane`) |
 | Taus agreeing with a double-precision NumPy model with cones in radians | decay mode and prong count equal for 99 % of taus above 20 GeV, pT within 1 % and the isolation decision equal for 99 % (Broome-PFC specification, Tau builder) | 100 % in all three figures on 1,003 taus above 20 GeV of 400 events at the default configuration and on 1,043 at TAU_SEED 2560, TAU_SIGNAL 1200, TAU_ISO 4728, TAU_STRIP 8 by 30 and TAU_ISO_REL 96, with the word's pT read at the middle of its 0.25 GeV step. Read at the foot of the step, 95.91 % and 96.74 % are within 1 % (Verification flow, Accuracy runs) | `make test` (`tau_accuracy`, `tau_accuracy_alt`) |
 | Tau step | at most six cycles at 2.5 ns, every bank read inside the frozen window | six cycles, slack 468.2 ps on `brm_tau_cone` (the 18-way maximum), the last bank reads in `J + 94` and `J + 97` against the window's end at `J + 98` | `make synth` |
-| Cells of the tau units per lane | under 250,000 (Broome-PFC specification, Object lane) | 222,677 in the full-size netlist (`brm_tau_cone` 133,741, `brm_tau_sum` 82,816, `brm_tau_out` 6,120), and 208,638 unit by unit (132,628, 69,921 with 979 ps of slack, and 6,089 with 1,038 ps) | `make synth-full`, `make synth` |
+| Cells of the tau units per lane | under 250,000 (Broome-PFC specification, Object lane) | 222,677 in the full-size netlist (`brm_tau_cone` 133,741, `brm_tau_sum` 82,816, `brm_tau_out` 6,120), and 209,468 unit by unit (132,628, 70,751 with 1,025 ps of slack, and 6,089 with 1,038 ps) | `make synth-full`, `make synth` |
 | Neutrals above 2 GeV with weighted pT within 3 % of a double-precision NumPy model | 99 % | 99.89 % of 41,991 at 20 pile-up vertices, 99.82 % of 102,095 at 120 (every link at its limit) | `make test` (`accuracy_low`, `accuracy_high`) |
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
@@ -222,7 +222,7 @@ hangs the block.
 | Item | Reason |
 |---|---|
 | The jet units of an object lane have 453,757 cells, over their budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (136,741 cells for `brm_object_capture`, which now also holds the type, charge and tau configuration). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,798 cells for `brm_jet_cone` in the full-size netlist). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
-| The tau builder has not been laid out or proved formally | The tau units are synthesized and timed (`make synth`, and inside the object lane in `make synth-full`) and checked in simulation by their bound checkers (`brm_tau_cone_chk`, `brm_tau_sum_chk`, `brm_tau_out_chk`, `brm_object_lane_chk`). They are not in `syn/pnr_units.txt`, and `make formal` has no tau harness. The tau cone checker checks the masks for type and free bits but not for distance, which only the bit-exact model in the `object_lane` test checks. `brm_tau_sum` sets its stage count and done delay by hand, with no elaboration check that they follow the tree depth. |
+| The tau builder has not been laid out or proved formally | The tau units are synthesized and timed (`make synth`, and inside the object lane in `make synth-full`) and checked in simulation by their bound checkers (`brm_tau_cone_chk`, `brm_tau_sum_chk`, `brm_tau_out_chk`, `brm_object_lane_chk`). They are not in `syn/pnr_units.txt`, and `make formal` has no tau harness. The tau cone checker checks the masks for type and free bits but not for distance, which only the bit-exact model in the `object_lane` test checks. |
 | The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `object_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
