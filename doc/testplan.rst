@@ -734,6 +734,29 @@ most busy events have more than 8 tau seeds. The parts ``random``,
 another one on parity 1, and ``random`` rewrites both banks with random tau
 settings as it does for the jets.
 
+The physics events of the chip testbench carry hadronic taus too. In 40 % of
+them one of the 1 to 4 jets is replaced by a tau decay, and two of them in a
+quarter of those events with two or more jets. A tau has a visible pT of
+20 GeV or more and decays into one prong (30 %), one prong with one or two
+photons (45 %) or three prongs with a charge sum of +1 or -1 (25 %). Every
+prong is a primary track with a hadronic cluster of 30 to 90 % of its pT
+within one unit, so the track links to that cluster. The photons are EM
+clusters up to 3 units off in eta and 6 to 20 units off in phi, inside the
+default strip, and no track links to them, so they leave as photon
+candidates with a weight from the prong beside them. The two other prongs of
+a three-prong decay lie within 8 units of the leading one, which takes 40 %
+or more of the pT. Each tau is placed 90 units or more in eta or in phi from
+every jet axis, so that no jet particle reaches its signal cone or strip.
+The instance tests draw no taus and keep their stimulus.
+
+The chip tau scoreboard finds a generated tau by the eta and phi of its
+leading prong among the tau words of its event, which that prong seeds. Every
+chip test prints the tau words by decay mode and by prong count, and the
+generated taus of each mode with the decay modes of the words they gave. A
+chip test that sends physics events fails when no generated tau gives a
+one-prong word, a one-prong word with neutral pions or a three-prong word, so
+that a generator that stops making taus cannot go unnoticed.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 22 22 26
@@ -769,7 +792,9 @@ settings as it does for the jets.
        saturation of the pT and the isolation sum
      - ``object_lane`` parts ``random`` and ``corner`` (five prongs and a muon
        at the largest pT, 17 negative and 9 positive prongs)
-     - ``tau_accuracy`` for the decay modes
+     - ``tau_accuracy`` for the decay modes, and every ``chip_*`` test
+       for the one-prong, one-prong with neutral pions and three-prong taus
+       of its generator
      - ``c_tau_out_mode_other``, ``c_tau_out_mode_one``,
        ``c_tau_out_mode_one_pi0``, ``c_tau_out_mode_two``,
        ``c_tau_out_mode_three``, ``c_tau_out_mode_three_pi0``,

@@ -163,6 +163,7 @@ package brm_chip_pkg;
     brm_event ev;
     ev = new(live.seq, recorded_id, live.slot, live.t0, live.start_off);
     ev.kind = $sformatf("played (recorded id %08h) in place of %s", recorded_id, live.kind);
+    ev.taus = stored.taus;
     for (int k = 0; k < NLinks; k++)
     foreach (stored.beats[k][i]) if (stored.beats[k][i].t < SpyWindow) ev.beats[k].push_back(stored.beats[k][i]);
     return ev;
@@ -332,6 +333,9 @@ package brm_chip_pkg;
     endfunction
   endclass
 
+  // Share of chip events with one or two hadronic taus among their jets
+  localparam int TauEventPercent = 40;
+
   // Six input lanes, slot s on lane s, each slot on its own 60-cycle grid
   class brm_lane_driver;
     brm_generator gen[NLanes];
@@ -352,6 +356,7 @@ package brm_chip_pkg;
       for (int s = 0; s < NLanes; s++) begin
         gen[s] = new(pileup, full, 0);
         gen[s].set_slot(3'(s), 32'h0010_0000 + 32'(s));
+        gen[s].tau_percent = TauEventPercent;
         link[s] = new();
       end
     endfunction
@@ -1719,6 +1724,7 @@ package brm_chip_pkg;
     bit [63:0] taus[TauBeats];
     bit [47:0] tuser;
     bit failed;
+    tau_decay_t decays[$];
   endclass
 
   // Tau stream of every output lane against the tau model, in the same way
@@ -1738,6 +1744,7 @@ package brm_chip_pkg;
     bit parity[NLanes];
     bit [9:0] flags[NLanes];
     bit [63:0] cand[NLanes][JetCands];
+    tau_decay_t decays[NLanes][$];
 
     brm_tau_expect pending[NLanes][$];
     bit watch[NLanes][bit [31:0]];
@@ -1756,6 +1763,7 @@ package brm_chip_pkg;
     int events_sensitive;
     int isolated;
     int modes[8];
+    int prongs[16];
     int cfg_events[bit [`BRM_TAU_CFG_W-1:0]];
     int cfg_with_taus[bit [`BRM_TAU_CFG_W-1:0]];
     int events_lost;
@@ -1764,6 +1772,14 @@ package brm_chip_pkg;
     int errors;
     int failed_events;
     int printed;
+
+    // Generated taus by their decay mode: in unflagged and in flagged events,
+    // and those found as a tau word seeded by their leading prong, with the
+    // decay mode of that word
+    int decays_sent[8];
+    int decays_flagged[8];
+    int decays_found[8];
+    int decay_words[8][8];
 
     function new(brm_chip_scoreboard scoreboard);
       chip = scoreboard;
@@ -1803,6 +1819,34 @@ package brm_chip_pkg;
                  cfg_events[c], cfg_with_taus.exists(c) ? cfg_with_taus[c] : 0);
       $display("tau decay modes 0 to 5: %0d %0d %0d %0d %0d %0d, %0d isolated, %0d events with 8 taus",
                modes[0], modes[1], modes[2], modes[3], modes[4], modes[5], isolated, events_full);
+    endfunction
+
+    // Words of generated taus by decay mode, and for one prong, one prong
+    // with neutral pions and three prongs in total
+    function int found_words(int mode);
+      int n;
+      n = 0;
+      for (int g = 0; g < 8; g++) n += decay_words[g][mode];
+      return n;
+    endfunction
+
+    function int found_three_prongs();
+      return found_words(`BRM_TAU_MODE_THREE) + found_words(`BRM_TAU_MODE_THREE_PI0);
+    endfunction
+
+    function void print_decays();
+      string line;
+      line = "tau words by prong count 1 to 15:";
+      for (int n = 1; n < 16; n++) line = {line, $sformatf(" %0d", prongs[n])};
+      $display("%s", line);
+      foreach (decays_sent[g]) begin
+        if (decays_sent[g] == 0 && decays_flagged[g] == 0) continue;
+        $display("generated taus of decay mode %0d: %0d in unflagged events, %0d found, their words of modes 0 to 5: %0d %0d %0d %0d %0d %0d, %0d more in flagged events",
+                 g, decays_sent[g], decays_found[g], decay_words[g][0], decay_words[g][1], decay_words[g][2],
+                 decay_words[g][3], decay_words[g][4], decay_words[g][5], decays_flagged[g]);
+      end
+      $display("words of generated taus: %0d one prong, %0d one prong with neutral pions, %0d three prongs",
+               found_words(`BRM_TAU_MODE_ONE), found_words(`BRM_TAU_MODE_ONE_PI0), found_three_prongs());
     endfunction
 
     function void watch_event(int lane, bit [31:0] event_id);
@@ -1875,6 +1919,8 @@ package brm_chip_pkg;
         id[lane] = tuser[`BRM_TUSER_ID];
         parity[lane] = tuser[TuserEpoch];
         flags[lane] = '0;
+        decays[lane].delete();
+        if (x != null) decays[lane] = (x.played != null) ? x.played.taus : x.ev.taus;
       end else if (!tvalid[0]) begin
         mismatch(lane, cycle, null, $sformatf("candidate stream 0 stopped after beat %0d", cand_beat[lane] - 1));
         collecting[lane] = 0;
@@ -1906,6 +1952,7 @@ package brm_chip_pkg;
       e.first = cand_first[lane] + TauFirstBeat;
       e.cfg_index = chip.cfg_bank(lane, parity[lane], cand_first[lane]);
       e.cfg = chip.tau_cfg_of(e.cfg_index);
+      e.decays = decays[lane];
       words = cand[lane];
       model(words, id[lane], flags[lane], e.cfg, e.taus, e.tuser);
       pending[lane].push_back(e);
@@ -1960,6 +2007,26 @@ package brm_chip_pkg;
       if (k == TauBeats - 1) finish(lane, cycle, e);
     endfunction
 
+    // A generated tau is found when a word of its event has the eta and phi
+    // of its leading prong, which seeds that tau
+    local function void count_decays(brm_tau_expect e);
+      foreach (e.decays[i]) begin
+        if (e.tuser[TuserError]) begin
+          decays_flagged[e.decays[i].mode]++;
+          continue;
+        end
+        decays_sent[e.decays[i].mode]++;
+        for (int k = 0; k < TauBeats; k++) begin
+          if (e.taus[k] == 0 || int'($signed(e.taus[k][`BRM_TAU_WETA])) != e.decays[i].eta ||
+              int'($signed(e.taus[k][`BRM_TAU_WPHI])) != e.decays[i].phi)
+            continue;
+          decays_found[e.decays[i].mode]++;
+          decay_words[e.decays[i].mode][e.taus[k][`BRM_TAU_WMODE]]++;
+          break;
+        end
+      end
+    endfunction
+
     local function void finish(int lane, longint cycle, brm_tau_expect e);
       int found;
       void'(pending[lane].pop_front());
@@ -1970,8 +2037,10 @@ package brm_chip_pkg;
         if (e.taus[k] == 0) continue;
         found++;
         modes[e.taus[k][`BRM_TAU_WMODE]]++;
+        prongs[e.taus[k][`BRM_TAU_WPRONGS]]++;
         if (e.taus[k][`BRM_TAU_WISOLATED]) isolated++;
       end
+      count_decays(e);
       taus_found += found;
       if (found != 0) events_with_taus++;
       if (found == TauBeats) events_full++;

@@ -85,6 +85,16 @@ package brm_tb_pkg;
     bit core;
   } cand_t;
 
+  // Hadronic tau decay made by the generator. Mode and prongs are those the
+  // tau word gives for the decay, and eta and phi are those of its leading prong.
+  typedef struct {
+    int mode;
+    int prongs;
+    int pt;
+    int eta;
+    int phi;
+  } tau_decay_t;
+
   // Field helpers
   function automatic int sext(longint unsigned value, int width);
     longint x;
@@ -461,6 +471,7 @@ package brm_tb_pkg;
     longint start_cycle;
     // TUSER bits 32 to 38 that a directed event must show, or -1
     int expected_errors;
+    tau_decay_t taus[$];
 
     function new(int seq, bit [31:0] id, bit [2:0] slot, longint t0, int start_off);
       this.seq = seq;
@@ -1088,6 +1099,11 @@ package brm_tb_pkg;
     gobj_t objs[3][$];
     int late_last;
 
+    // Share of physics events in percent that carry hadronic taus among their
+    // jets, and the taus of the last event
+    int tau_percent;
+    tau_decay_t taus[$];
+
     function new(int pileup, bit full, int skew);
       this.pileup = pileup;
       this.full = full;
@@ -1159,16 +1175,27 @@ package brm_tb_pkg;
       end
     endfunction
 
-    // Jets from the primary vertex
+    // Jets from the primary vertex, one or two of them hadronic tau decays in
+    // tau_percent of the events. With tau_percent at 0 the draws are those of
+    // the instance tests.
     function void add_jets();
       int n_jets;
+      int n_taus;
+      int axis_eta[$];
+      int axis_phi[$];
       n_jets = $urandom_range(4, 1);
-      for (int j = 0; j < n_jets; j++) begin
+      n_taus = 0;
+      taus.delete();
+      if (tau_percent > 0 && $urandom_range(99, 0) < tau_percent)
+        n_taus = (n_jets > 1 && $urandom_range(3, 0) == 0) ? 2 : 1;
+      for (int j = 0; j < n_jets - n_taus; j++) begin
         int eta0;
         int phi0;
         int n_particles;
         eta0 = $urandom_range(1800, 0) - 900;
         phi0 = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
+        axis_eta.push_back(eta0);
+        axis_phi.push_back(phi0);
         n_particles = $urandom_range(16, 4);
         for (int i = 0; i < n_particles; i++) begin
           int eta;
@@ -1201,6 +1228,83 @@ package brm_tb_pkg;
           end
         end
       end
+      for (int j = 0; j < n_taus; j++) add_tau(axis_eta, axis_phi);
+    endfunction
+
+    // Primary charged hadron with a hadronic cluster right beside it, so that
+    // the track links to that cluster rather than to a photon of the strip
+    function void add_prong(int pt, int eta, int phi, bit negative);
+      add(KindTrk, pt, eta, phi, zpv + tri_offset(4), negative, 0);
+      add(KindClu, pt * $urandom_range(90, 30) / 100, eta + tri_offset(1), phi + tri_offset(1), 0, 0, 0);
+    endfunction
+
+    // Visible products of a hadronic tau decay, 90 units or more in eta or phi
+    // from every other axis, so that no jet particle reaches its signal cone
+    // or strip. The photons of neutral pions sit 6 to 20 units off in phi,
+    // inside the default strip and further from the prong than its own
+    // cluster, so the track never links to them.
+    function void add_tau(ref int axis_eta[$], ref int axis_phi[$]);
+      tau_decay_t tau;
+      int eta0;
+      int phi0;
+      int kind;
+      bit negative;
+      bit apart;
+      for (int tries = 0; tries < 32; tries++) begin
+        eta0 = $urandom_range(1800, 0) - 900;
+        phi0 = $urandom_range(PhiPeriod - 1, 0) - PhiHalf;
+        apart = 1;
+        foreach (axis_eta[i])
+        if (eta0 - axis_eta[i] < 90 && axis_eta[i] - eta0 < 90 && wrap_phi(phi0 - axis_phi[i]) < 90 &&
+            wrap_phi(axis_phi[i] - phi0) < 90)
+          apart = 0;
+        if (apart) break;
+      end
+      axis_eta.push_back(eta0);
+      axis_phi.push_back(phi0);
+
+      tau.pt = 80 + (($urandom_range(1023, 0) * $urandom_range(1023, 0)) >> 10);
+      tau.eta = clamp(eta0, -1023, 1023);
+      tau.phi = wrap_phi(phi0);
+      negative = 1'($urandom);
+      kind = $urandom_range(99, 0);
+      if (kind < 30) begin
+        tau.mode = `BRM_TAU_MODE_ONE;
+        tau.prongs = 1;
+        add_prong(tau.pt, eta0, phi0, negative);
+      end else if (kind < 75) begin
+        int prong;
+        int rest;
+        int photons;
+        tau.mode = `BRM_TAU_MODE_ONE_PI0;
+        tau.prongs = 1;
+        prong = tau.pt * $urandom_range(75, 35) / 100;
+        add_prong(prong, eta0, phi0, negative);
+        rest = tau.pt - prong;
+        photons = $urandom_range(2, 1);
+        for (int i = 0; i < photons; i++) begin
+          int share;
+          share = (i == photons - 1) ? rest : rest * $urandom_range(70, 40) / 100;
+          add(KindClu, share, eta0 + tri_offset(3), phi0 + ($urandom_range(1, 0) ? 1 : -1) * $urandom_range(20, 6),
+              0, 0, 1);
+          rest -= share;
+        end
+      end else begin
+        // The leading prong takes 40 % or more, and the other two lie within
+        // 8 units of it, inside the default signal cone
+        int share[3];
+        int odd;
+        tau.mode = `BRM_TAU_MODE_THREE;
+        tau.prongs = 3;
+        share[0] = tau.pt * $urandom_range(55, 40) / 100;
+        share[1] = (tau.pt - share[0]) * $urandom_range(65, 50) / 100;
+        share[2] = tau.pt - share[0] - share[1];
+        odd = $urandom_range(2, 0);
+        add_prong(share[0], eta0, phi0, negative);
+        for (int i = 1; i < 3; i++)
+          add_prong(share[i], eta0 + tri_offset(8), phi0 + tri_offset(8), (i == odd) ? !negative : negative);
+      end
+      taus.push_back(tau);
     endfunction
 
     // Jets, and pile-up vertices that each give a few soft tracks at their own z
@@ -1388,6 +1492,7 @@ package brm_tb_pkg;
       brm_event ev;
       ev = new_event(t0);
       physics_event();
+      ev.taus = taus;
       draw_vertex_valid();
       pack_event(ev);
       return ev;

@@ -57,5 +57,5 @@ log=$build/$mode.log
 "$build/obj/Vtb_chip" +test="$mode" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +verilator+coverage+file+"${TB_COVERAGE:-$build/$mode.dat}" "$@" \
   > "$log" 2>&1 || { tail -60 "$log"; exit 1; }
-grep -E '^(latency|events per lane|headers skipped|soft resets|DISCARDED|interrupt|TEST PASSED)' "$log"
+grep -E '^(latency|events per lane|headers skipped|soft resets|DISCARDED|interrupt|tau words|generated taus|words of generated|TEST PASSED)' "$log"
 grep -q '^TEST PASSED' "$log"

@@ -2585,6 +2585,19 @@ module tb_chip;
              taus.lane_overflow[2], taus.lane_overflow[3], taus.lane_overflow[4], taus.lane_overflow[5]);
   endtask
 
+  // Generated taus of each decay mode must reach the tau streams
+  task automatic check_tau_decays();
+    int generated;
+    generated = 0;
+    for (int s = 0; s < NLanes; s++) generated += lanes.generated[s];
+    taus.print_decays();
+    if (generated == 0) return;
+    if (taus.found_words(`BRM_TAU_MODE_ONE) == 0) finding("no generated tau was found as a one-prong tau");
+    if (taus.found_words(`BRM_TAU_MODE_ONE_PI0) == 0)
+      finding("no generated tau was found as a one-prong tau with neutral pions");
+    if (taus.found_three_prongs() == 0) finding("no generated tau was found as a three-prong tau");
+  endtask
+
   // IRQ_STATUS reads and the irq pin against the model, once the drain has
   // shown every count, then the interrupt edges that the test met
   task automatic check_irq();
@@ -2691,6 +2704,7 @@ module tb_chip;
     check_jet_overflow();
     check_tau_overflow();
     check_irq();
+    check_tau_decays();
     if (jets.errors != 0)
       finding($sformatf("%0d jet stream mismatches in %0d events, the first ones listed above", jets.errors,
                         jets.failed_events));
