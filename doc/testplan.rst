@@ -698,7 +698,7 @@ follow in Tau builder.
        seeds, one event alone after a pause and a 61-cycle gap
      - ``object_lane`` parts ``random`` and ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
-       beat 15
+       beat 15 and counts its latency checks
      - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
        ``c_object_capture_relock_gap``
    * - Flagged, substituted and cut-short events give 16 null jets with their
@@ -824,7 +824,7 @@ that a generator that stops making taus cannot go unnoticed.
      - ``object_lane`` parts ``random`` (3,000 events at 60-cycle spacing),
        ``spacing`` and ``corner`` (25 events of moved seeds)
      - Every ``chip_*`` test checks tau beat ``t`` at ``G + 363 + t`` and
-       the zero words, on the jet streams too
+       the zero words, on the jet streams too, and counts its latency checks
      - ``c_object_lane_capture_in_tau_window``
    * - Flagged events give 8 null taus with their flags and bit 42 clear,
        also when the flag is on one later beat of one stream and the event
@@ -1032,7 +1032,12 @@ grid point at the chip ports. The chip testbench also predicts the 16 jets of ev
 every lane with the jet model and checks each jet beat, its TUSER and the
 jet beat 15 exactly 440 cycles after the grid point. In the same way it
 predicts the 8 taus with the tau model and checks tau beat 7 exactly 370
-cycles after the grid point.
+cycles after the grid point. Every test counts these jet and tau latency
+checks and fails unless each count equals the number of events that left the
+candidate streams with a grid point and kept their jets or taus. An event
+loses them when ``rst_n`` falls in the cycle of its candidate beat 47 or
+later, before the cycle of its jet beat 15 or tau beat 7. Cut-short, substituted
+and flagged events count like any other.
 
 .. list-table::
    :header-rows: 1

@@ -741,6 +741,10 @@ package brm_chip_pkg;
     int lane_flagged[NLanes];
     longint now;
 
+    // Grid points of the events that left, and the first low cycle of every rst_n
+    longint out_grid[$];
+    longint rst_falls[$];
+
     // Counter increments per instance and of the chip
     brm_count_log counts[NLanes];
     brm_count_log chip_counts;
@@ -1007,6 +1011,7 @@ package brm_chip_pkg;
     // counted until the reset, so their counts go to the log, where the
     // reset clears them.
     function void on_rst();
+      rst_falls.push_back(now);
       for (int s = 0; s < NLanes; s++) begin
         foreach (queue[s][i]) count_event(s, queue[s][i], predict_counts(s, queue[s][i]));
         queue[s].delete();
@@ -1216,6 +1221,7 @@ package brm_chip_pkg;
       if (cycle - x.grid > latency_max) latency_max = cycle - x.grid;
       events_out++;
       lane_out[lane]++;
+      out_grid.push_back(x.grid);
       if (x.must_clean && res != null && x.cut_beat < 0) clean_seen[lane]++;
       if (x.cut_beat >= 0 || x.stream_cut_beat >= 0) begin
         events_cut++;
@@ -1382,6 +1388,21 @@ package brm_chip_pkg;
       return 32'(chip_counts.value(addr, (access < 0) ? now : access));
     endfunction
 
+    // Events that left whole and whose jet or tau beats were due to leave
+    // at the given latency from the grid point. An rst_n that falls in the
+    // cycle of candidate beat 47 or later, before that latency, loses them.
+    function int events_kept(int latency);
+      int kept;
+      bit lost;
+      kept = 0;
+      foreach (out_grid[i]) begin
+        lost = 0;
+        foreach (rst_falls[j]) if (rst_falls[j] >= out_grid[i] + Latency && rst_falls[j] < out_grid[i] + latency) lost = 1;
+        if (!lost) kept++;
+      end
+      return kept;
+    endfunction
+
     // Landing cycles of the increments that strobe their counter
     local function cycle_queue_t strobe_cycles(brm_count_log log, int counter);
       cycle_queue_t cycles;
@@ -1472,6 +1493,7 @@ package brm_chip_pkg;
     int cfg_events[bit [35:0]];
     int cfg_with_jets[bit [35:0]];
     int events_lost;
+    int latency_checks;
     longint latency_min;
     longint latency_max;
     int errors;
@@ -1704,6 +1726,7 @@ package brm_chip_pkg;
         events_overflow++;
       end
       if (e.grid >= 0) begin
+        latency_checks++;
         if (cycle - e.grid != JetLatency)
           mismatch(lane, cycle, e, $sformatf("jet beat 15 at grid + %0d, expected + %0d", cycle - e.grid, JetLatency));
         if (cycle - e.grid < latency_min) latency_min = cycle - e.grid;
@@ -1767,6 +1790,7 @@ package brm_chip_pkg;
     int cfg_events[bit [`BRM_TAU_CFG_W-1:0]];
     int cfg_with_taus[bit [`BRM_TAU_CFG_W-1:0]];
     int events_lost;
+    int latency_checks;
     longint latency_min;
     longint latency_max;
     int errors;
@@ -2055,6 +2079,7 @@ package brm_chip_pkg;
         events_overflow++;
       end
       if (e.grid >= 0) begin
+        latency_checks++;
         if (cycle - e.grid != TauLatency)
           mismatch(lane, cycle, e, $sformatf("tau beat 7 at grid + %0d, expected + %0d", cycle - e.grid, TauLatency));
         if (cycle - e.grid < latency_min) latency_min = cycle - e.grid;

@@ -2585,6 +2585,22 @@ module tb_chip;
              taus.lane_overflow[2], taus.lane_overflow[3], taus.lane_overflow[4], taus.lane_overflow[5]);
   endtask
 
+  // Jet and tau latency of every event that left with a grid point
+  task automatic check_latency_counts();
+    int jet_events;
+    int tau_events;
+    jet_events = sb.events_kept(JetLatency);
+    tau_events = sb.events_kept(TauLatency);
+    $display("latency checks: %0d jet events of %0d and %0d tau events of %0d with a grid point, %0d events left, rst_n fell %0d times",
+             jets.latency_checks, jet_events, taus.latency_checks, tau_events, sb.events_out, sb.rst_falls.size());
+    if (jets.latency_checks != jet_events)
+      finding($sformatf("jet latency checked on %0d events, %0d events with a grid point kept their jets",
+                        jets.latency_checks, jet_events));
+    if (taus.latency_checks != tau_events)
+      finding($sformatf("tau latency checked on %0d events, %0d events with a grid point kept their taus",
+                        taus.latency_checks, tau_events));
+  endtask
+
   // Generated taus of each decay mode must reach the tau streams
   task automatic check_tau_decays();
     int generated;
@@ -2704,6 +2720,7 @@ module tb_chip;
     check_jet_overflow();
     check_tau_overflow();
     check_irq();
+    check_latency_counts();
     check_tau_decays();
     if (jets.errors != 0)
       finding($sformatf("%0d jet stream mismatches in %0d events, the first ones listed above", jets.errors,
