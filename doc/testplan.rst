@@ -701,7 +701,7 @@ follow in Tau builder.
      - ``object_lane`` parts ``random`` (300 or more such pairs) and
        ``spacing``
      - Every ``chip_*`` test checks 440 cycles from the grid point to jet
-       beat 15
+       beat 15 and counts its latency checks
      - ``c_jet_cone_back_to_back_full``, ``c_jet_event_after_pause``,
        ``c_object_capture_relock_gap``
    * - Flagged, substituted and cut-short events give 16 null jets with their
@@ -744,6 +744,29 @@ most busy events have more than 8 tau seeds. The parts ``random``,
 another one on parity 1, and ``random`` rewrites both banks with random tau
 settings as it does for the jets.
 
+The physics events of the chip testbench carry hadronic taus too. In 40 % of
+them one of the 1 to 4 jets is replaced by a tau decay, and two of them in a
+quarter of those events with two or more jets. A tau has a visible pT of
+20 GeV or more and decays into one prong (30 %), one prong with one or two
+photons (45 %) or three prongs with a charge sum of +1 or -1 (25 %). Every
+prong is a primary track with a hadronic cluster of 30 to 90 % of its pT
+within one unit, so the track links to that cluster. The photons are EM
+clusters up to 3 units off in eta and 6 to 20 units off in phi, inside the
+default strip, and no track links to them, so they leave as photon
+candidates with a weight from the prong beside them. The two other prongs of
+a three-prong decay lie within 8 units of the leading one, which takes 40 %
+or more of the pT. Each tau is placed 90 units or more in eta or in phi from
+every jet axis, so that no jet particle reaches its signal cone or strip.
+The instance tests draw no taus and keep their stimulus.
+
+The chip tau scoreboard finds a generated tau by the eta and phi of its
+leading prong among the tau words of its event, which that prong seeds. Every
+chip test prints the tau words by decay mode and by prong count, and the
+generated taus of each mode with the decay modes of the words they gave. A
+chip test that sends physics events fails when no generated tau gives a
+one-prong word, a one-prong word with neutral pions or a three-prong word, so
+that a generator that stops making taus cannot go unnoticed.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 22 22 26
@@ -779,7 +802,9 @@ settings as it does for the jets.
        saturation of the pT and the isolation sum
      - ``object_lane`` parts ``random`` and ``corner`` (five prongs and a muon
        at the largest pT, 17 negative and 9 positive prongs)
-     - ``tau_accuracy`` for the decay modes
+     - ``tau_accuracy`` for the decay modes, and every ``chip_*`` test
+       for the one-prong, one-prong with neutral pions and three-prong taus
+       of its generator
      - ``c_tau_out_mode_other``, ``c_tau_out_mode_one``,
        ``c_tau_out_mode_one_pi0``, ``c_tau_out_mode_two``,
        ``c_tau_out_mode_three``, ``c_tau_out_mode_three_pi0``,
@@ -809,7 +834,7 @@ settings as it does for the jets.
      - ``object_lane`` parts ``random`` (3,000 events at 60-cycle spacing),
        ``spacing`` and ``corner`` (25 events of moved seeds)
      - Every ``chip_*`` test checks tau beat ``t`` at ``G + 363 + t`` and
-       the zero words, on the jet streams too
+       the zero words, on the jet streams too, and counts its latency checks
      - ``c_object_lane_capture_in_tau_window``
    * - Flagged events give 8 null taus with their flags and bit 42 clear,
        also when the flag is on one later beat of one stream and the event
@@ -1051,7 +1076,12 @@ grid point at the chip ports. The chip testbench also predicts the 16 jets of ev
 every lane with the jet model and checks each jet beat, its TUSER and the
 jet beat 15 exactly 440 cycles after the grid point. In the same way it
 predicts the 8 taus with the tau model and checks tau beat 7 exactly 370
-cycles after the grid point.
+cycles after the grid point. Every test counts these jet and tau latency
+checks and fails unless each count equals the number of events that left the
+candidate streams with a grid point and kept their jets or taus. An event
+loses them when ``rst_n`` falls in the cycle of its candidate beat 47 or
+later, before the cycle of its jet beat 15 or tau beat 7. Cut-short, substituted
+and flagged events count like any other.
 
 .. list-table::
    :header-rows: 1

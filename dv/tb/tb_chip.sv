@@ -2585,6 +2585,35 @@ module tb_chip;
              taus.lane_overflow[2], taus.lane_overflow[3], taus.lane_overflow[4], taus.lane_overflow[5]);
   endtask
 
+  // Jet and tau latency of every event that left with a grid point
+  task automatic check_latency_counts();
+    int jet_events;
+    int tau_events;
+    jet_events = sb.events_kept(JetLatency);
+    tau_events = sb.events_kept(TauLatency);
+    $display("latency checks: %0d jet events of %0d and %0d tau events of %0d with a grid point, %0d events left, rst_n fell %0d times",
+             jets.latency_checks, jet_events, taus.latency_checks, tau_events, sb.events_out, sb.rst_falls.size());
+    if (jets.latency_checks != jet_events)
+      finding($sformatf("jet latency checked on %0d events, %0d events with a grid point kept their jets",
+                        jets.latency_checks, jet_events));
+    if (taus.latency_checks != tau_events)
+      finding($sformatf("tau latency checked on %0d events, %0d events with a grid point kept their taus",
+                        taus.latency_checks, tau_events));
+  endtask
+
+  // Generated taus of each decay mode must reach the tau streams
+  task automatic check_tau_decays();
+    int generated;
+    generated = 0;
+    for (int s = 0; s < NLanes; s++) generated += lanes.generated[s];
+    taus.print_decays();
+    if (generated == 0) return;
+    if (taus.found_words(`BRM_TAU_MODE_ONE) == 0) finding("no generated tau was found as a one-prong tau");
+    if (taus.found_words(`BRM_TAU_MODE_ONE_PI0) == 0)
+      finding("no generated tau was found as a one-prong tau with neutral pions");
+    if (taus.found_three_prongs() == 0) finding("no generated tau was found as a three-prong tau");
+  endtask
+
   // IRQ_STATUS reads and the irq pin against the model, once the drain has
   // shown every count, then the interrupt edges that the test met
   task automatic check_irq();
@@ -2691,6 +2720,8 @@ module tb_chip;
     check_jet_overflow();
     check_tau_overflow();
     check_irq();
+    check_latency_counts();
+    check_tau_decays();
     if (jets.errors != 0)
       finding($sformatf("%0d jet stream mismatches in %0d events, the first ones listed above", jets.errors,
                         jets.failed_events));
