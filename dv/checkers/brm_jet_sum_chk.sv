@@ -85,9 +85,11 @@ module brm_jet_sum_chk #(
   a_seed_spacing :
   assert property (disable iff (!rst_n) s_seed_valid |=> !s_seed_valid [* SPACING - 1]);
 
-  // Results held between events
+  // Results held between events. The sums are data registers, so a copy
+  // that falls in a reset cycle still loads them, and the cycle after a reset
+  // is not compared with it.
   a_sum_steady :
-  assert property (disable iff (!rst_n) !m_sum_valid |-> $stable(
+  assert property (disable iff (!rst_n) !m_sum_valid && $past(rst_n) |-> $stable(
       m_sum_pt
   ) && $stable(
       m_sum_eta
