@@ -1324,8 +1324,12 @@ formal`` proves a smaller cone still (12 candidates in 3 regions of 4, with
 narrower fields), see Test plan, Formal proofs. The sum keeps a lane per stream with its distances and products, and the
 carry-save tree and accumulator of every jet. Only the
 widths of the selects and maxima shrink. ``brm_jet_out`` (25,219 cells) is
-laid out whole. The tau units are not laid out (see the README, Known
-issues).
+laid out whole, and so is ``brm_tau_out`` (6,864 cells), on this tree. The
+tau cone and the tau sum are listed at reduced sizes, ``brm_tau_cone.small``
+(24 candidates in 3 regions of 8, 4 tau steps, both halves) and
+``brm_tau_sum.small`` (24 candidates and 4 steps, which keeps two levels of
+every adder tree and the accumulation over both halves), but neither layout
+has completed (see the README, Known issues).
 
 Paths that cross from one of these modules into its neighbour inside the
 larger unit are timed only against the port budgets of the SDC.
@@ -1858,6 +1862,15 @@ reads the new bits.
      - 832.3 / 1559.3
      - 52.1 / 25.9
      - 28,561
+     - 0
+     - pass
+   * - ``brm_tau_out``
+     - 6,864
+     - 2161.7
+     - 44%
+     - 649.1 / 1375.2
+     - 71.8 / 32.6
+     - 7,738
      - 0
      - pass
 
