@@ -151,12 +151,17 @@ A single test builds only what it needs, for example `make test-inst_corner`.
 
 ## Measured results
 
-This tree is release 1.1. It is release 1.0 with the seeded-cone jet finder
-and its formal proof, the hadronic tau builder beside it in every object
-lane, the APB transfer rules of the interface, and the hold of a transfer
-behind a spy answer that `s_apb_presetn` abandoned. Every row was measured
-on this tree by the make target it names, unless it names release 1.0 or an
-earlier tree.
+This tree is release 1.1 with part of the closure of the tau builder: the
+tau sum's six reduction trees as one parameterized adder tree
+(`brm_add_tree`), hadronic tau decays in the chip events, judged counts of
+jet and tau latency checks in the chip tests and of moved jet seeds in the
+`object_lane` test, the tau beats before a reset checked in `tau_sumout`,
+`+stop_on_error` in the unit tests, and the layout of `brm_tau_out`. The rows
+were measured on release 1.1 by the make target they name, unless they name
+this tree, release 1.0 or an earlier tree. On this tree the unit, chip and
+object lane tests that these changes touch were run, and `make synth` of
+`brm_tau_sum` and `brm_add_tree`; `make synth-full`, the gate-level runs,
+the mutants and `.ci/run` were not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -222,7 +227,7 @@ hangs the block.
 | Item | Reason |
 |---|---|
 | The jet units of an object lane have 453,757 cells, over their budget of 250,000 | The two candidate banks hold 27,253 flops, and with no enable flop in ASAP7 each carries a hold multiplexer (136,741 cells for `brm_object_capture`, which now also holds the type, charge and tau configuration). Each of the 288 cone lanes holds two differences, the phi wrap, two 8-bit squares and the cone compare, about 700 cells a lane, even with the squares summed as symmetric partial products in one carry-save tree (206,798 cells for `brm_jet_cone` in the full-size netlist). Clock gating of the banks or fewer cone lanes on more cycles per step would be needed to come under the budget (Timing and layout, Results). |
-| The tau builder has not been laid out or proved formally | The tau units are synthesized and timed (`make synth`, and inside the object lane in `make synth-full`) and checked in simulation by their bound checkers (`brm_tau_cone_chk`, `brm_tau_sum_chk`, `brm_tau_out_chk`, `brm_object_lane_chk`). They are not in `syn/pnr_units.txt`, and `make formal` has no tau harness. The tau cone checker checks the masks for type and free bits but not for distance, which only the bit-exact model in the `object_lane` test checks. |
+| The tau cone and the tau sum have not been laid out, and the tau builder has no proof | `brm_tau_out` passes `make pnr` whole on this tree. `brm_tau_cone.small` and `brm_tau_sum.small` are in `syn/pnr_units.txt`, but neither layout has completed: the detailed router of the tau cone was stopped by the kernel for lack of memory after two hours beside other large jobs, and its second run and the run of the tau sum on this tree's RTL had not finished, so `make pnr` reports both as not run. `make formal` has no tau harness. The tau cone checker checks the masks for type and free bits but not for distance, which only the bit-exact model in the `object_lane` test checks. The units are synthesized and timed (`make synth`) and checked in simulation by their bound checkers (`brm_tau_cone_chk`, `brm_tau_sum_chk`, `brm_tau_out_chk`, `brm_object_lane_chk`). |
 | The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `object_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
@@ -232,10 +237,11 @@ hangs the block.
 | `.ci/run` takes more than half an hour on two cores | It took 54.2 minutes on two cores, inside the 120-minute limit of a CI run. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run, and `make pnr` laid out only the units named in the layout row, so the other units keep the figures of the trees named in their rows. The timing of the whole instance as one netlist was not run on this tree. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
-| The mutant runner can count a row as killed when its build folder is not the default | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
+| The mutant runner can count a row as killed when its build folder is not the default, or when its test crashes | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
 | Some register and receiver checks are narrower than the interface | The `csr` test checks PRDATA zero in the wait cycles and at PREADY, but not in idle or setup cycles, and it counts the hold of a configuration write behind COMMIT from the CSR's own commit request rather than from COMMIT reads. A configuration read while instance 0 is in soft reset has no directed case. No chip test reads CNT_CLEAR or SPY_CTRL, and the chip tests check APB wait states only loosely and do not check the APB outputs while `s_apb_presetn` is low, which the `csr` and `csr_spy` unit tests do. The `vtx_rx` bench compares the flags and the vertex in every cycle from T0 + 36 until the cycle after the next start, but not before T0 + 36, not for an event with a reset inside its window, and not the vertex of the repeated-beat and missing-TLAST cases. |
 | The jet cone proof does not show that every candidate in the cone joins | The proof shows that a candidate joins at most one jet and that every constituent lies inside its jet's cone. A free candidate inside the cone that fails to join is caught only by the model in the `object_lane` test and the chip tests. |
-| Some jet and tau checks are weaker than their rows suggest | The moved-seed count of the jet part of the `object_lane` test is printed but only the tau count is judged. The chip scoreboards check the jet and tau latency of every event that has a grid point but do not judge a count of latency checks. The chip generator has no generated hadronic tau decays, so the chip tests check taus on events without the one- and three-prong decays that the object lane test generates. `tau_sumout` accepts every beat of an event cut by a reset without checking the beats that left before the reset. `brm_object_lane_chk` is bound in the object lane test only, because the lane's hierarchical block in the chip build hides the state it reads. |
+| Some jet and tau checks are weaker than their rows suggest | `brm_object_lane_chk` is bound in the object lane test only, because the lane's hierarchical block in the chip build hides the state it reads. The floors of moved seeds in the `object_lane` test (300 back-to-back events for jets and for taus, against 353 and 368 on its fixed seed) are judged only in a run of all its parts, and the tau count does not require the 60-cycle spacing that the jet count does. No `tau_sumout` case places a reset in the cycle of the record copy. The chip decay check of `chip_irq_rst_short` rests on the few taus of its 40 or so events. |
+| `chip_irq_rst_short` is a known failure | With the hadronic tau decays in the chip events, seed 1 places a one-cycle `rst_n` in cycle 586 on the jet sum copy of lane 2, and `a_sum_steady` of `brm_jet_sum_chk` fired in the cycle after the reset, because the sums are data registers that the copy loads in the reset cycle. The assertion now skips the cycle after a reset, as the tau cone checker does, but the chip test has not been run again with it, so `dv/known_failures.txt` lists it. Seeds 2 and 3 of the same test pass. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 88, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
