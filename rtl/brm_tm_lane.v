@@ -1,10 +1,14 @@
 `include "brm_defs.vh"
 
 // Input lane of the time-multiplex distributor. We register the 21 links of
-// one lane, track the first beat after TLAST per object link, and register the
+// one lane, track which object links are inside a packet, and register the
 // header detection together with the beat, so the claim logic downstream
-// starts from flops. For every slot we also keep the id of the lowest object
-// link whose header names that slot.
+// starts from flops. A header is a beat with the marker on a link outside a
+// packet. Its packet ends with TLAST or with the lane's 32-cycle frame, which
+// starts at the first header the lane shows outside a frame, so a packet cut
+// short or a word after a trailer cannot hide the link's next header. For
+// every slot we also keep the id of the lowest object link whose header names
+// that slot.
 module brm_tm_lane (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -26,12 +30,16 @@ module brm_tm_lane (
   localparam ID_W = `BRM_ID_W;
   localparam SLOT_W = `BRM_SLOT_W;
   localparam [7:0] HDR_MARKER = `BRM_HDR_MARKER;
+  localparam FRAME_W = 5;
+  localparam [FRAME_W-1:0] FRAME_LAST = `BRM_EVT_WINDOW - 1;
 
   // Input register
   reg [N_LINKS*DATA_W-1:0] in_data_reg;
   reg [       N_LINKS-1:0] in_valid_reg;
   reg [       N_LINKS-1:0] in_last_reg;
-  reg [         N_OBJ-1:0] first_reg;
+  reg [         N_OBJ-1:0] open_reg;
+  reg                      frame_reg;
+  reg [       FRAME_W-1:0] frame_count_reg;
 
   always @(posedge clk) begin
     in_data_reg <= s_tdata;
@@ -47,11 +55,12 @@ module brm_tm_lane (
     end
   end
 
-  // First beat after TLAST or reset
-  wire [N_OBJ-1:0] first_next;
+  // Headers and packets
+  wire [N_OBJ-1:0] open_next;
   wire [N_OBJ-1:0] header;
   wire [N_OBJ*SLOT_W-1:0] header_slot;
   wire [N_OBJ*ID_W-1:0] header_id;
+  wire frame_end = frame_reg & (frame_count_reg == FRAME_LAST);
 
   genvar k;
   generate
@@ -60,8 +69,8 @@ module brm_tm_lane (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [DATA_W-1:0] word = in_data_reg[k*DATA_W+:DATA_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign first_next[k] = in_valid_reg[k] ? in_last_reg[k] : first_reg[k];
-      assign header[k] = in_valid_reg[k] & first_reg[k] & (word[`BRM_HDR_MARK] == HDR_MARKER);
+      assign header[k] = in_valid_reg[k] & ~open_reg[k] & (word[`BRM_HDR_MARK] == HDR_MARKER);
+      assign open_next[k] = (open_reg[k] | header[k]) & ~frame_end & ~(in_valid_reg[k] & in_last_reg[k]);
       assign header_slot[k*SLOT_W+:SLOT_W] = word[`BRM_HDR_SLOT];
       assign header_id[k*ID_W+:ID_W] = word[`BRM_HDR_ID];
     end
@@ -69,9 +78,20 @@ module brm_tm_lane (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      first_reg <= {N_OBJ{1'b1}};
+      open_reg        <= {N_OBJ{1'b0}};
+      frame_reg       <= 1'b0;
+      frame_count_reg <= {FRAME_W{1'b0}};
     end else begin
-      first_reg <= first_next;
+      open_reg <= open_next;
+      if (frame_end) begin
+        frame_reg       <= 1'b0;
+        frame_count_reg <= {FRAME_W{1'b0}};
+      end else if (frame_reg) begin
+        frame_count_reg <= frame_count_reg + 1'b1;
+      end else if (|header) begin
+        frame_reg       <= 1'b1;
+        frame_count_reg <= {{(FRAME_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 

@@ -4,8 +4,11 @@
 // header naming it once it has been quiet for a while and then runs a 60-cycle
 // grid, on which the lowest requesting lane in the header window claims the
 // slot and stays steered to the instance until the end of the event window.
-// The expected id advances by 6 at every grid point and is reloaded from a
-// mismatching header only when the next event continues from it.
+// A header up to 7 cycles before the window locks the slot again there, so a
+// grid taken from an event that lost its earliest header moves back to the
+// earliest link. The expected id advances by 6 at every grid point and is
+// reloaded from a mismatching header only when the next event continues from
+// it.
 module brm_tm_slot (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -31,6 +34,7 @@ module brm_tm_slot (
   localparam [COUNT_W-1:0] PERIOD = `BRM_EVENT_PERIOD;
   localparam [COUNT_W-1:0] LAST_COUNT = `BRM_EVENT_PERIOD - 1;
   localparam [COUNT_W-1:0] HDR_WINDOW = `BRM_HDR_WINDOW;
+  localparam [COUNT_W-1:0] EARLY_FIRST = `BRM_EVENT_PERIOD - `BRM_HDR_WINDOW + 1;
   localparam [COUNT_W-1:0] EVT_LAST = `BRM_EVT_WINDOW - 1;
   localparam [QUIET_W-1:0] QUIET_MIN = `BRM_HDR_WINDOW;
   localparam [PERIODS_W-1:0] UNLOCK_PERIODS = 2'd3;
@@ -56,10 +60,11 @@ module brm_tm_slot (
   // Windows
   wire                 in_window = locked_reg & (count_reg < HDR_WINDOW) & ~claimed_reg;
   wire                 can_lock = ~locked_reg & (quiet_reg >= QUIET_MIN) & (since_reg >= PERIOD);
+  wire                 early = locked_reg & (count_reg >= EARLY_FIRST);
   wire                 grid_end = locked_reg & (count_reg == LAST_COUNT);
   wire                 off_window = locked_reg & (count_reg >= HDR_WINDOW);
 
-  assign m_eligible = in_window | can_lock;
+  assign m_eligible = in_window | can_lock | early;
 
   // Lowest requesting lane wins
   reg [N_LANES-1:0] grant;
@@ -81,7 +86,7 @@ module brm_tm_slot (
   end
 
   wire claim = |grant;
-  wire lock = claim & ~locked_reg;
+  wire lock = claim & (~locked_reg | early);
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
   wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
 
@@ -164,7 +169,7 @@ module brm_tm_slot (
       check_reg        <= 1'b0;
       resync_valid_reg <= 1'b0;
     end else begin
-      check_reg <= claim & locked_reg;
+      check_reg <= claim & ~lock;
 
       if (lock || unlock || (grid_end && !claimed_reg)) begin
         resync_valid_reg <= 1'b0;
@@ -203,8 +208,8 @@ module brm_tm_slot (
 
   always @(posedge clk) begin
     if (claim) begin
-      evt_id_reg     <= locked_reg ? expect_reg : grant_id;
-      evt_offset_reg <= locked_reg ? count_reg[OFFSET_W-1:0] : {OFFSET_W{1'b0}};
+      evt_id_reg     <= lock ? grant_id : expect_reg;
+      evt_offset_reg <= lock ? {OFFSET_W{1'b0}} : count_reg[OFFSET_W-1:0];
     end
   end
 

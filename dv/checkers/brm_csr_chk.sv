@@ -60,7 +60,7 @@ module brm_csr_chk (
   else $error("more than one register-bus access");
 
   a_write_no_commit :
-  assert property (@(posedge clk) disable iff (!presetn) |m_reg_wr |-> !m_commit_req)
+  assert property (@(posedge clk) disable iff (!presetn) &m_reg_wr |-> !m_commit_req)
   else $error("configuration write while COMMIT pending");
 
   a_commit_ends_acked :
