@@ -499,6 +499,27 @@ reset leaves the tau stream running on the collector's null events.
 Event ids and the distributor
 -----------------------------
 
+The distributor looks for headers on the object links (0 to 19) of every
+lane. A beat is a header when its marker is ``0xA5`` and its link is outside a
+packet, whatever its other bits hold. A header opens a packet on its link, and
+the packet ends with its TLAST beat or with the lane's frame, whichever comes
+first. A lane's frame starts at the first header that the lane shows while no
+frame runs and lasts 32 cycles, from that header's cycle to its cycle + 31, so
+every packet of an event has ended by the end of the event window. ``rst_n``
+ends every packet and frame. Inside a packet a word with the marker is an
+object and is never taken for a header. A beat outside a packet that is not a
+header opens nothing. This covers a stray word, a beat after a trailer and the
+rest of a packet cut short by ``rst_n`` or by its frame. Such beats go to the
+instance when their lane carries an event and are otherwise discarded and
+counted in DISCARDED. A stray word that carries the marker is a header like
+any other.
+
+For example, take a lane whose link 3 sends the header of an event in cycle
+``C`` and objects after it but no trailer. Link 3's packet ends after cycle
+``C + 31``, and the link's next header, in cycle ``C + 40``, is found. The event
+of cycle ``C`` is flagged by its instance for framing, and the event of cycle
+``C + 40`` is not.
+
 After ``rst_n`` every slot is unlocked. A slot locks to a header that names it
 once the slot has gone at least 8 cycles without a header naming it, counted
 from the reset or from its unlock, and at least 60 cycles have passed since its
@@ -513,13 +534,36 @@ counted as a time-multiplex error. The event leaves with the expected id. A
 header whose id differs from the expected id flags the event (bit 35). The
 expected id is kept, and it is reloaded from a mismatching id only when the
 next grid point's event continues from it (mismatching id + 6). That event is
-still flagged, and the one after it is not.
+still flagged, and the one after it is not. A locked slot whose header window
+holds no header naming it starts no event, and its output lane sends nothing
+for that grid point.
 
-On a lane that carries no event, a header naming a slot outside that slot's
-header window is a time-multiplex error, and its words are discarded. A slot
-whose windows stay empty while such headers name it at three consecutive grid
-points unlocks. Headers of other slots on a lane that carries an event go to the
-instance, which flags the event.
+A locked slot locks again to a header that names it on a lane that carries no
+event in the 7 cycles before its header window (grid point + 53 to grid point
++ 59). The lock is the same as after ``rst_n``: the header's cycle becomes the
+grid point, its id the expected id, and its lane carries the event. A slot that
+locked on an event whose earliest header was missing therefore moves its grid
+point back to the earliest link at the next event. The instance takes an event
+start only when the event's grid point is at least 60 cycles after that of the
+last event it took, so the event at the moved grid point leaves substituted
+(bits 32 and 38) when the instance took the event before it. The events after
+it leave whole.
+
+For example, let lane 0 deliver link 3's header at offset 0 and the other
+headers at offsets 1 to 4, and let slot 2's first event after ``rst_n`` (grid
+point ``C``, id 200) lose link 3's header. Slot 2 locks in cycle ``C + 1`` and
+the event leaves flagged, beat 47 in cycle ``C + 301``. Link 3's header of the
+next event, in cycle ``C + 60``, locks slot 2 again, and that event leaves
+substituted with id 206, beat 47 in cycle ``C + 360``. The events of grid
+points ``C + 120`` on leave whole, beat 47 in cycle ``C + 60j + 300``.
+
+A header on a lane that carries no event that neither claims the lane nor
+locks its slot is a time-multiplex error, and its words are discarded. Such
+headers count once per lane: those on the same lane in the 7 cycles after a
+counted one add nothing. A slot whose windows stay empty while such headers
+name it outside its header window at three consecutive grid points unlocks.
+Headers of other slots on a lane that carries an event go to the instance,
+which flags the event.
 
 Resets
 ------
