@@ -505,8 +505,9 @@ packet, whatever its other bits hold. A header opens a packet on its link, and
 the packet ends with its TLAST beat or with the lane's frame, whichever comes
 first. A lane's frame starts at the first header that the lane shows while no
 frame runs and lasts 32 cycles, from that header's cycle to its cycle + 31, so
-every packet of an event has ended by the end of the event window. ``rst_n``
-ends every packet and frame. Inside a packet a word with the marker is an
+every packet of an event has ended 32 cycles after the event's first header.
+A header inside a running frame does not start a new one. ``rst_n`` ends
+every packet and frame. Inside a packet a word with the marker is an
 object and is never taken for a header. A beat outside a packet that is not a
 header opens nothing. This covers a stray word, a beat after a trailer and the
 rest of a packet cut short by ``rst_n`` or by its frame. Such beats go to the
@@ -541,7 +542,10 @@ for that grid point.
 A locked slot locks again to a header that names it on a lane that carries no
 event in the 7 cycles before its header window (grid point + 53 to grid point
 + 59). The lock is the same as after ``rst_n``: the header's cycle becomes the
-grid point, its id the expected id, and its lane carries the event. A slot that
+grid point, its id the expected id, and its lane carries the event. When
+several lanes could lock or claim a slot in one cycle, the lower-numbered lane
+wins, and a lane whose headers name two slots that it could claim in one cycle
+asks only the lower-numbered slot. A slot that
 locked on an event whose earliest header was missing therefore moves its grid
 point back to the earliest link at the next event. The instance takes an event
 start only when the event's grid point is at least 60 cycles after that of the
