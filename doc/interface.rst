@@ -1142,8 +1142,8 @@ TM_ERRORS, SUBSTITUTED or ORDER_ERRORS have counts from more than one lane in
 the same cycle, the extra counts land one per cycle in the cycles that follow.
 
 An APB read with its access phase beginning in cycle ``X`` returns the value
-that a chip counter holds in cycle ``X`` and that an instance counter holds in
-cycle ``X + 1``. A CNT_CLEAR write with its access phase beginning in cycle
+that a chip register holds in cycle ``X`` and that an instance register holds
+in cycle ``X + 1``. A CNT_CLEAR write with its access phase beginning in cycle
 ``A`` makes the counters it names read zero in cycle ``A + 2``. A count whose
 new value would first be held in cycle ``A + 2`` or earlier is cleared, and one
 from cycle ``A + 3`` on is kept.
@@ -1225,7 +1225,9 @@ playback. Rows 60 to 63 are plain storage for software. A row is 48 words of
 A capture stores TDATA and TLAST as zero for a link without TVALID.
 
 SPY_CTRL takes one command per write. Bits 3:0 must hold exactly one of the
-command bits below, or none, in which case the write has no effect.
+command bits below, or none, in which case the write has no effect. A command
+acts from the instance's answer, one cycle before PREADY. In the table ``A`` is
+the first cycle of the access phase of the SPY_CTRL write.
 
 .. list-table::
    :header-rows: 1
@@ -1235,21 +1237,26 @@ command bits below, or none, in which case the write has no effect.
      - Effect
    * - 0
      - CAPTURE
-     - Arm a capture. The next event that starts after the write completes is
-       written to rows 0 to 59, and its event id to SPY_RECORDED_ID.
+     - Arm a capture. The next event whose start reaches the instance in
+       cycle ``A + 2`` or later is written to rows 0 to 59, and its event id
+       to SPY_RECORDED_ID. A start reaches the instance in cycle
+       ``G + n + 3`` (see Events around a soft reset), so with ``n = 0`` a
+       capture takes grid points from ``A - 1`` on.
    * - 1
      - PLAY
      - Arm a playback of the count in bits 23:16 (1 to 255). Each of the
-       next that many events that start after the write completes has its
-       input replaced by rows 0 to 59. The write takes eight wait states
-       more than the other instance registers, while rows 0 to 7 are read.
+       next that many events whose start reaches the instance in cycle
+       ``A + 10`` or later has its input replaced by rows 0 to 59. The write
+       takes eight wait states more than the other instance registers, while
+       rows 0 to 7 are read.
    * - 2
      - CLEAR
      - Write zero to all 64 rows, which takes 64 cycles.
    * - 3
      - STOP
      - Cancel an armed capture or the playbacks not yet started. An event
-       whose window has begun is completed.
+       whose window has begun is completed. An event whose start reaches the
+       instance in cycle ``A + 1`` is still captured or played.
 
 .. list-table:: SPY_STATUS
    :header-rows: 1
@@ -1262,7 +1269,15 @@ command bits below, or none, in which case the write has no effect.
        progress), 5 playback armed, 6 playing, 7 clearing
    * - 8
      - Done: the last CAPTURE, PLAY or CLEAR finished. Cleared when the next
-       one is accepted. STOP of an armed capture leaves it clear.
+       one is accepted.
+
+A command's state shows from the cycle after its strobe reaches the instance,
+and capturing or playing from the cycle after the event's start. From
+``T0 + 60`` the spy is idle with done set, or shows capture finishing for
+``n`` cycles after a start ``n`` cycles late, or playback armed while
+playbacks are left. CLEAR shows state 7 for 64 cycles. STOP of an armed
+capture or playback leaves done clear, and a playback stopped while it plays
+sets done when its event ends.
 
 A played event keeps the live event's grid point, its slot and its event id,
 so it leaves on TUSER with the live id and bit 40 set, and the distributor's id
@@ -1312,8 +1327,8 @@ Requests that meet on the spy have these outcomes:
      - PSLVERR, no effect
    * - STOP
      - Any
-     - Accepted. An event that starts in the same cycle is still captured or
-       played.
+     - Accepted, with the outcome for an event start given in the SPY_CTRL
+       table
    * - SPY_ADDR write, register reads
      - Any
      - Accepted

@@ -228,7 +228,7 @@ output word of a neutral is ``(w + 32) >> 6``, saturated to 1023.
 Default tables. The defaults sample a continuous weight function of the
 physical alpha, ``alpha_phys = ln(sum pT^2 / dR^2)`` with pT in GeV and dR in
 radians. Because pT has an LSB of 0.25 GeV and the angular unit is pi/720,
-``alpha_phys = alpha + C`` with ``C = ln((720 / pi)^2 / 16) = 8.09643``. The
+``alpha_phys = alpha + C`` with ``C = ln((720 / pi)^2 / 16) = 8.09645``. The
 function is the chi-square form of PUPPI with one degree of freedom, with a
 median ``M`` and an RMS ``R`` of alpha per band:
 
@@ -258,9 +258,10 @@ median, where the function has its kink.
 
 These are the median and RMS of alpha around the pile-up charged tracks that
 have a primary neighbour, in the testbench's physics events at 120 pile-up
-vertices (the ``accuracy_high`` run of ``make test``). The distance cuts
-default to ``R0_2 = 4728`` and ``RMIN2 = 5``, the integer
-forms of ``0.01 < dR < 0.3`` (with ``dR = sqrt(d2) * pi / 720``).
+vertices (the ``accuracy_high`` run of ``make test``). The median is the
+same in every band, so every default ``ALPHA0`` is -35987 (``0xF736D`` in 20
+bits). The distance cuts default to ``R0_2 = 4728`` and ``RMIN2 = 5``, the
+integer forms of ``0.01 < dR < 0.3`` (with ``dR = sqrt(d2) * pi / 720``).
 
 Precision. The table interpolations are good to better than 10^-4 in
 relative terms, and ``alpha`` carries 14 fractional bits, so the error of
@@ -505,6 +506,14 @@ its grid point is at least 60 cycles after the previous accepted one, and
 ignores it otherwise. A beat that reaches the instance before its event start
 belongs to no event and is dropped. This can only happen to an event whose
 earliest header is missing, which is flagged anyway.
+
+The same rule covers a slot that locks again. A header that names a locked
+slot, on a lane that carries no event, in the 7 cycles before the slot's
+header window becomes the new grid point with offset 0, so a grid taken from
+a late header moves back to the earliest link. The instance ignores that start
+when its grid point is fewer than 60 cycles after the last one it took, and
+the collector then substitutes the event. The lock rules are given in section
+Event ids and the distributor of the Broome-PFC interface.
 
 Microarchitecture
 -----------------
@@ -1105,7 +1114,12 @@ The distributor registers the 126 input links, detects headers, claims a lane
 for a slot, steers it to the slot's instance for the event window and issues
 the event start with the offset from the grid point. It adds three register
 stages, and it tells the collector about each started event (slot, id and
-offset).
+offset). A header is a beat with the marker on an object link outside a
+packet. A packet ends with its TLAST beat or with the lane's 32-cycle frame,
+so a lost trailer cannot hide the link's next header. A locked slot also locks
+again to a header that names it in the 7 cycles before its header window (see
+Event starts). The rules are given in section Event ids and the distributor
+of the Broome-PFC interface.
 
 The collector schedules the event's first beat at its fixed time. It forwards
 the instance's beats when the instance starts the event with the scheduled id,

@@ -75,8 +75,8 @@ stream 370 cycles after the event's grid point, and the jets on a jet stream
 - Bitonic top-16 sorter on core candidates only, and a packer that matches
   each region to its event by epoch, context and slot.
 - Distributor with a 60-cycle grid per slot, event-id sequence and relock,
-  and a collector that puts flagged null events in place of missing ones at
-  the fixed latency.
+  and a collector that puts flagged null events in place of events that the
+  instance does not send, at the fixed latency.
 - APB4 control with shadow configuration and configuration epochs, so that
   every event sees one configuration, and saturating counters.
 - Seeded-cone jet finder on every output lane. Each lane takes the 288
