@@ -542,16 +542,28 @@ for that grid point.
 A locked slot locks again to a header that names it on a lane that carries no
 event in the 7 cycles before its header window (grid point + 53 to grid point
 + 59). The lock is the same as after ``rst_n``: the header's cycle becomes the
-grid point, its id the expected id, and its lane carries the event. When
-several lanes could lock or claim a slot in one cycle, the lower-numbered lane
-wins, and a lane whose headers name two slots that it could claim in one cycle
-asks only the lower-numbered slot. A slot that
+grid point, its id the expected id, and its lane carries the event. A slot that
 locked on an event whose earliest header was missing therefore moves its grid
 point back to the earliest link at the next event. The instance takes an event
 start only when the event's grid point is at least 60 cycles after that of the
 last event it took, so the event at the moved grid point leaves substituted
 (bits 32 and 38) when the instance took the event before it. The events after
 it leave whole.
+
+A header before the window need not come from the earliest link of an event.
+It can be a stray word with the marker, or another lane's header sent early.
+So when the next event that claims the slot after such a lock is claimed after
+the grid point (offset 1 to 7), its claiming header locks the slot again in
+the same way, and the grid point returns to that event's earliest header. The
+instance takes this event, because its grid point lies more than 60 cycles
+after the last one the instance took. The early header's own event leaves
+substituted, and the event that it displaced is lost: on another lane its
+headers are time-multiplex errors, and on the same lane its words go to the
+early header's event.
+
+When several lanes could lock or claim a slot in one cycle, the lower-numbered
+lane wins. A lane whose headers name two slots that it could claim in one
+cycle asks only the lower-numbered slot.
 
 For example, let lane 0 deliver link 3's header at offset 0 and the other
 headers at offsets 1 to 4, and let slot 2's first event after ``rst_n`` (grid

@@ -6,7 +6,9 @@
 // slot and stays steered to the instance until the end of the event window.
 // A header up to 7 cycles before the window locks the slot again there, so a
 // grid taken from an event that lost its earliest header moves back to the
-// earliest link. The expected id advances by 6 at every grid point and is
+// earliest link. If the next claim after such a lock comes late in its window,
+// the early header was not the earliest link, and the claim locks the slot
+// back. The expected id advances by 6 at every grid point and is
 // reloaded from a mismatching header only when the next event continues from
 // it.
 module brm_tm_slot (
@@ -41,6 +43,7 @@ module brm_tm_slot (
   localparam [ID_W-1:0] ID_STEP = `BRM_N_SLOTS;
 
   reg                  locked_reg;
+  reg                  moved_reg;
   reg  [  COUNT_W-1:0] count_reg;
   reg                  claimed_reg;
   reg  [  N_LANES-1:0] owner_reg;
@@ -86,7 +89,7 @@ module brm_tm_slot (
   end
 
   wire claim = |grant;
-  wire lock = claim & (~locked_reg | early);
+  wire lock = claim & (~locked_reg | early | (moved_reg & (count_reg != {COUNT_W{1'b0}})));
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
   wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
 
@@ -94,6 +97,7 @@ module brm_tm_slot (
   always @(posedge clk) begin
     if (!rst_n) begin
       locked_reg        <= 1'b0;
+      moved_reg         <= 1'b0;
       count_reg         <= {COUNT_W{1'b0}};
       claimed_reg       <= 1'b0;
       empty_periods_reg <= {PERIODS_W{1'b0}};
@@ -115,6 +119,12 @@ module brm_tm_slot (
         claimed_reg <= 1'b1;
       end else if (grid_end) begin
         claimed_reg <= 1'b0;
+      end
+
+      if (claim) begin
+        moved_reg <= early;
+      end else if (unlock) begin
+        moved_reg <= 1'b0;
       end
 
       if (lock || (grid_end && !empty_period)) begin
