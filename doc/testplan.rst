@@ -307,12 +307,16 @@ Time multiplexing
      - Top-level tests
      - Cover points
    * - Slot lock, event starts after a missing earliest header, unlock after
-       three off-grid headers and relock
+       three off-grid headers and relock, and the lock again to a header in
+       the 7 cycles before the header window
      - ``tm_distributor``, the only test that hits these points
      -
      - ``c_tm_start_late_header``, ``c_tm_slot_unlock``,
        ``c_tm_slot_relock``
-   * - Time-multiplex errors and words outside every window
+   * - Time-multiplex errors and words outside every window, and which beats
+       are headers: packets that end at TLAST or with the lane's frame, beats
+       after a trailer, stray words with and without the marker, and packets
+       cut by ``rst_n``
      - ``tm_distributor``
      - ``chip_errors``, ``chip_reset``, ``chip_reset_first``,
        ``chip_spy_reset``
@@ -1031,9 +1035,19 @@ fails when either count is zero.
        macro shape.
    * - ``tm_distributor``
      - ``brm_tm_distributor``
-     - Event starts, steered words, time-multiplex errors and discarded words
-       per case, with slot lock, relock, corrupt and jumping ids and stray
-       words.
+     - Event starts, steered words and discarded words per cycle and
+       time-multiplex errors per case, with slot lock, relock, corrupt and
+       jumping ids and stray words. Directed cases of the header rules on
+       several lanes and links, which also check each time-multiplex error
+       pulse by cycle: a packet without TLAST or with TLAST low on its
+       trailer, a packet cut by its frame with a word carrying the marker in
+       frame cycle 31, a beat after a trailer, lone words before the first
+       event and before a locked slot's event, objects carrying the marker
+       inside packets, and ``rst_n`` in mid-packet. The lock before the header
+       window after a first event without its earliest header (also after an
+       unlock), a header at grid + 52 (an error) and at + 53 and + 59, one on
+       a lane that carries another slot's event, two lanes in one cycle, and
+       a slot locked by a stray header.
    * - ``tm_collector``
      - ``brm_tm_collector``
      - Every output beat, substitutions and order errors per case, with

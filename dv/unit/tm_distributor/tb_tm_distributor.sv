@@ -15,6 +15,10 @@ module tb_tm_distributor;
   localparam int MAX_CYCLES = 1600;
   localparam int WATCHDOG = 200000;
 
+  // Pulse delays at the distributor ports, one cycle before the chip counters
+  localparam int TM_DELAY = 3;
+  localparam int DISCARD_DELAY = 5;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -85,11 +89,22 @@ module tb_tm_distributor;
   } exp_event_t;
   exp_event_t expected[$];
 
+  // Header cycles of expected time-multiplex errors, when a case gives them
+  int tm_headers[$];
+
   int lane_offset[N_LANES][N_OBJ];
   string case_name;
   int n_cases = 0;
   int n_events = 0;
   int n_words = 0;
+  int case_errors = 0;
+  string failed_cases[$];
+
+  // Failed checks are counted per case, and the run fails after the last case
+  function automatic void fail(string message);
+    case_errors++;
+    if (case_errors <= 4) $display("ERROR %s: %s", case_name, message);
+  endfunction
 
   // Stimulus helpers
   function automatic void clear_case();
@@ -102,6 +117,7 @@ module tb_tm_distributor;
       end
     end
     expected.delete();
+    tm_headers.delete();
   endfunction
 
   function automatic void put(int c, int index, logic [63:0] data, bit last);
@@ -135,6 +151,50 @@ module tb_tm_distributor;
     logic [63:0] word = random_word();
     word[63:47] = 17'd0;
     return word;
+  endfunction
+
+  // Object word whose reserved bits begin with the header marker
+  function automatic logic [63:0] marked_object(int slot, int id);
+    logic [63:0] word = object_word();
+    word[`BRM_HDR_MARK] = `BRM_HDR_MARKER;
+    word[`BRM_HDR_SLOT] = slot[2:0];
+    word[`BRM_HDR_ID]   = id;
+    return word;
+  endfunction
+
+  function automatic void clear_link(int lane, int link, int first, int last);
+    for (int c = first; c <= last && c < MAX_CYCLES; c++) begin
+      stim_data[c][lane*N_LINKS+link]  = 64'd0;
+      stim_valid[c][lane*N_LINKS+link] = 1'b0;
+      stim_last[c][lane*N_LINKS+link]  = 1'b0;
+    end
+  endfunction
+
+  function automatic int trailer_cycle(int lane, int link, int first);
+    for (int c = first; c < MAX_CYCLES; c++) begin
+      if (stim_valid[c][lane*N_LINKS+link] && stim_last[c][lane*N_LINKS+link]) return c;
+    end
+    $fatal(1, "%s: no trailer on lane %0d link %0d from cycle %0d", case_name, lane, link, first);
+    return -1;
+  endfunction
+
+  // Header and one object a cycle up to last_object, with no trailer
+  function automatic void add_open_packet(int lane, int link, int start, logic [63:0] header,
+                                          int last_object);
+    put(start, lane * N_LINKS + link, header, 1'b0);
+    for (int c = start + 1; c <= last_object; c++) begin
+      put(c, lane * N_LINKS + link, object_word(), 1'b0);
+    end
+  endfunction
+
+  // Header, the given objects and a trailer, one beat a cycle
+  function automatic void add_short_packet(int lane, int link, int start, logic [63:0] header,
+                                           logic [63:0] objects[$]);
+    logic [63:0] trailer = random_word();
+    trailer[`BRM_TRL_MARK] = `BRM_TRL_MARKER;
+    put(start, lane * N_LINKS + link, header, 1'b0);
+    foreach (objects[i]) put(start + 1 + i, lane * N_LINKS + link, objects[i], 1'b0);
+    put(start + 1 + objects.size(), lane * N_LINKS + link, trailer, 1'b1);
   endfunction
 
   // Header, objects and trailer ending no later than last_cycle
@@ -202,6 +262,17 @@ module tb_tm_distributor;
     end
   endfunction
 
+  // One link of the lane at offset 0, the next at 1 and the rest at 1 to 4
+  function automatic void early_link(int lane, int link);
+    for (int k = 0; k < N_OBJ; k++) lane_offset[lane][k] = $urandom_range(1, 4);
+    lane_offset[lane][link] = 0;
+    lane_offset[lane][(link+1)%N_OBJ] = 1;
+  endfunction
+
+  function automatic void expect_tm(int header_cycle);
+    tm_headers.push_back(header_cycle);
+  endfunction
+
   // Expected state seen at the outputs
   function automatic bit reset_free(int first, int last);
     for (int c = first; c <= last; c++) begin
@@ -232,6 +303,26 @@ module tb_tm_distributor;
     int discards = 0;
     int model_discards = 0;
     int starts = 0;
+    int discard_due[MAX_CYCLES+DISCARD_DELAY];
+    bit tm_due[MAX_CYCLES+64];
+    bit tm_exact = tm_headers.size() > 0;
+    string message;
+
+    // Pulse cycles, one a cycle when headers meet
+    case_errors = 0;
+    foreach (discard_due[c]) discard_due[c] = 0;
+    foreach (tm_due[c]) tm_due[c] = 1'b0;
+    tm_headers.sort();
+    begin
+      int next_pulse = 0;
+      foreach (tm_headers[i]) begin
+        int pulse = tm_headers[i] + TM_DELAY;
+        if (pulse < next_pulse) pulse = next_pulse;
+        tm_due[pulse] = 1'b1;
+        next_pulse = pulse + 1;
+      end
+    end
+
     for (int c = 0; c < n_cycles + 8; c++) begin
       @(negedge clk);
       rst_n = (c < MAX_CYCLES) ? !reset_low[c] : 1'b1;
@@ -244,13 +335,16 @@ module tb_tm_distributor;
 
       // Ready follows the reset
       if (s_tready !== {N_FLAT{rst_n}})
-        $fatal(1, "%s: cycle %0d TREADY %0h with rst_n %0b", case_name, c, s_tready, rst_n);
+        fail($sformatf("cycle %0d TREADY %0h with rst_n %0b", c, s_tready, rst_n));
 
       // Accepted words that no event holds
       if (c < MAX_CYCLES && reset_free(c, c + 4)) begin
         for (int l = 0; l < N_LANES; l++) begin
           if (!lane_steered(l, c)) begin
-            for (int k = 0; k < N_LINKS; k++) model_discards += stim_valid[c][l*N_LINKS+k];
+            for (int k = 0; k < N_LINKS; k++) begin
+              model_discards += stim_valid[c][l*N_LINKS+k];
+              discard_due[c+DISCARD_DELAY] += stim_valid[c][l*N_LINKS+k];
+            end
           end
         end
       end
@@ -273,13 +367,13 @@ module tb_tm_distributor;
             bit word_differs = exp_valid && (m_tdata[o*64+:64] !== stim_data[t][input_link] ||
                                              m_tlast[o] !== stim_last[t][input_link]);
             if (m_tvalid[o] !== exp_valid || word_differs) begin
-              $fatal(
-                  1,
-                  "%s: cycle %0d instance %0d link %0d: input cycle %0d lane %0d, expected valid %0b data %h last %0b, got valid %0b data %h last %0b",
-                  case_name, c, s, k, t, lane, exp_valid,
-                  exp_valid ? stim_data[t][input_link] : 64'd0,
+              $sformat(
+                  message,
+                  "cycle %0d instance %0d link %0d: input cycle %0d lane %0d, expected valid %0b data %h last %0b, got valid %0b data %h last %0b",
+                  c, s, k, t, lane, exp_valid, exp_valid ? stim_data[t][input_link] : 64'd0,
                   exp_valid ? stim_last[t][input_link] : 1'b0, m_tvalid[o], m_tdata[o*64+:64],
                   m_tlast[o]);
+              fail(message);
             end
             if (exp_valid) n_words++;
           end
@@ -297,38 +391,59 @@ module tb_tm_distributor;
           start_differs = exp_start && (m_evt_id[s*32+:32] !== exp_id[31:0] ||
                                         m_evt_offset[s*3+:3] !== exp_offset[2:0]);
           if (m_evt_valid[s] !== exp_start || start_differs) begin
-            $fatal(
-                1,
-                "%s: cycle %0d slot %0d: expected start %0b id %0d offset %0d, got start %0b id %0d offset %0d",
-                case_name, c, s, exp_start, exp_id, exp_offset, m_evt_valid[s], m_evt_id[s*32+:32],
+            $sformat(
+                message,
+                "cycle %0d slot %0d: expected start %0b id %0d offset %0d, got start %0b id %0d offset %0d",
+                c, s, exp_start, exp_id, exp_offset, m_evt_valid[s], m_evt_id[s*32+:32],
                 m_evt_offset[s*3+:3]);
+            fail(message);
           end
           schedule_differs = m_evt_valid[s] && (m_sched_id[s*32+:32] !== m_evt_id[s*32+:32] ||
                                                 m_sched_offset[s*3+:3] !== m_evt_offset[s*3+:3]);
           if (m_sched_valid[s] !== m_evt_valid[s] || schedule_differs) begin
-            $fatal(1, "%s: cycle %0d slot %0d: schedule differs from event start", case_name, c, s);
+            fail($sformatf("cycle %0d slot %0d: schedule differs from event start", c, s));
           end
           starts += exp_start;
         end
       end
 
+      // Error pulses and discard counts by cycle
+      if (tm_exact && ev_tm_error !== tm_due[c]) begin
+        $sformat(message, "cycle %0d: expected tm error pulse %0b, got %0b", c, tm_due[c],
+                 ev_tm_error);
+        fail(message);
+      end
+      if (c < MAX_CYCLES && ev_discard_cnt !== 7'(discard_due[c])) begin
+        $sformat(message, "cycle %0d: expected %0d discarded words, got %0d", c, discard_due[c],
+                 ev_discard_cnt);
+        fail(message);
+      end
       tm_errors += ev_tm_error;
       discards += ev_discard_cnt;
     end
 
+    if (tm_exact && exp_tm_errors != tm_headers.size()) begin
+      $fatal(1, "%s: testbench gives %0d tm errors and %0d header cycles", case_name,
+             exp_tm_errors, tm_headers.size());
+    end
     if (starts != expected.size()) begin
-      $fatal(1, "%s: %0d of %0d expected event starts seen", case_name, starts, expected.size());
+      fail($sformatf("%0d of %0d expected event starts seen", starts, expected.size()));
     end
     if (tm_errors != exp_tm_errors) begin
-      $fatal(1, "%s: expected %0d time-multiplex errors, got %0d", case_name, exp_tm_errors,
-             tm_errors);
+      fail($sformatf("expected %0d time-multiplex errors, got %0d", exp_tm_errors, tm_errors));
     end
     if (discards != model_discards || (exp_discards >= 0 && discards != exp_discards)) begin
-      $fatal(1, "%s: expected %0d discarded words (case %0d), got %0d", case_name, model_discards,
-             exp_discards, discards);
+      $sformat(message, "expected %0d discarded words (case %0d), got %0d", model_discards,
+               exp_discards, discards);
+      fail(message);
     end
-    $display("%s: %0d starts, %0d tm errors, %0d discarded words", case_name, starts, tm_errors,
-             discards);
+    if (case_errors > 0) begin
+      $display("FAILED %s: %0d errors", case_name, case_errors);
+      failed_cases.push_back(case_name);
+    end else begin
+      $display("%s: %0d starts, %0d tm errors, %0d discarded words", case_name, starts, tm_errors,
+               discards);
+    end
     n_cases++;
     n_events += starts;
   endtask
@@ -533,6 +648,355 @@ module tb_tm_distributor;
     run_case(grid_of(5, 10) + 60, 3);
   endtask
 
+  // An event on its grid, started at its earliest header
+  function automatic void event_on_grid(int lane, int slot, int grid, int id, int max_obj = 20);
+    int first = add_event(lane, slot, grid, id, -1, 0, -1, 0, max_obj);
+    expect_event(slot, lane, grid, first, id);
+  endfunction
+
+  function automatic void zero_offsets();
+    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
+    random_offsets(min_offset);
+  endfunction
+
+  task automatic case_open_packet();
+    int trailer;
+    case_name = "packet without TLAST";
+    clear_case();
+    zero_offsets();
+    early_link(0, 3);
+    early_link(4, 15);
+    reset_cycles(0, 4);
+
+    // Slots 1 and 2 share lane 0, and link 3 of slot 1 sends no trailer
+    event_on_grid(1, 1, 30, 100);
+    event_on_grid(0, 1, 90, 106);
+    trailer = trailer_cycle(0, 3, 90);
+    clear_link(0, 3, trailer, trailer);
+    event_on_grid(1, 1, 150, 112);
+    event_on_grid(0, 1, 210, 118);
+    event_on_grid(2, 2, 70, 200);
+    event_on_grid(0, 2, 130, 206);
+    event_on_grid(2, 2, 190, 212);
+    event_on_grid(0, 2, 250, 218);
+
+    // Slots 4 and 5 share lane 4, and the trailer of link 15 has TLAST low
+    event_on_grid(3, 4, 45, 400);
+    event_on_grid(4, 4, 105, 406);
+    trailer = trailer_cycle(4, 15, 105);
+    stim_last[trailer][4*N_LINKS+15] = 1'b0;
+    event_on_grid(3, 4, 165, 412);
+    event_on_grid(4, 4, 225, 418);
+    event_on_grid(5, 5, 85, 500);
+    event_on_grid(4, 5, 145, 506);
+    event_on_grid(5, 5, 205, 512);
+    event_on_grid(4, 5, 265, 518);
+    run_case(340, 0);
+  endtask
+
+  task automatic case_frame_cut();
+    case_name = "packet cut by its frame";
+    clear_case();
+    zero_offsets();
+    early_link(2, 9);
+    early_link(5, 19);
+    reset_cycles(0, 4);
+
+    // Slot 0 at 90 and slot 3 at 122 back to back on lane 2. Link 9 of slot 0
+    // has no trailer and a word with the marker at frame cycle 31.
+    event_on_grid(0, 0, 30, 10);
+    event_on_grid(2, 0, 90, 16);
+    clear_link(2, 9, 90, 121);
+    add_open_packet(2, 9, 90, header_word(0, 16), 95);
+    put(121, 2 * N_LINKS + 9, marked_object(3, 309), 1'b0);
+    event_on_grid(0, 0, 150, 22);
+    event_on_grid(2, 0, 210, 28);
+    event_on_grid(3, 3, 62, 303);
+    event_on_grid(2, 3, 122, 309);
+    event_on_grid(3, 3, 182, 315);
+    event_on_grid(2, 3, 242, 321);
+
+    // Slot 4 at 110 and slot 5 at 142 on lane 5, muon link 19 cut the same way
+    event_on_grid(4, 4, 50, 40);
+    event_on_grid(5, 4, 110, 46);
+    clear_link(5, 19, 110, 141);
+    add_open_packet(5, 19, 110, header_word(4, 46), 113);
+    put(141, 5 * N_LINKS + 19, marked_object(4, 46), 1'b0);
+    event_on_grid(4, 4, 170, 52);
+    event_on_grid(1, 5, 82, 55);
+    event_on_grid(5, 5, 142, 61);
+    event_on_grid(1, 5, 202, 67);
+    run_case(300, 0);
+  endtask
+
+  task automatic case_stray_beats();
+    int trailer;
+    case_name = "beat after a trailer and lone words";
+    clear_case();
+    zero_offsets();
+    early_link(1, 0);
+    early_link(3, 6);
+    early_link(5, 12);
+    reset_cycles(0, 4);
+
+    // One more beat after the trailers of links 0 and 11 of slot 2 on lane 1,
+    // then slot 3 on lane 1 forty cycles later
+    event_on_grid(1, 2, 40, 20);
+    trailer = trailer_cycle(1, 0, 40);
+    put(trailer + 1, 1 * N_LINKS + 0, object_word(), 1'b0);
+    trailer = trailer_cycle(1, 11, 40);
+    put(trailer + 1, 1 * N_LINKS + 11, object_word(), 1'b0);
+    event_on_grid(2, 2, 100, 26);
+    event_on_grid(1, 2, 160, 32);
+    event_on_grid(2, 2, 220, 38);
+    event_on_grid(3, 3, 20, 30);
+    event_on_grid(1, 3, 80, 36);
+    event_on_grid(0, 3, 140, 42);
+    event_on_grid(1, 3, 200, 48);
+
+    // Lone word on idle lane 3 before slot 4, which is locked
+    event_on_grid(4, 4, 50, 70);
+    put(90, 3 * N_LINKS + 6, object_word(), 1'b0);
+    event_on_grid(3, 4, 110, 76);
+    event_on_grid(4, 4, 170, 82);
+    event_on_grid(3, 4, 230, 88);
+
+    // Lone word on idle lane 5 before the first event of slot 5
+    put(60, 5 * N_LINKS + 12, object_word(), 1'b0);
+    for (int n = 0; n < 4; n++) event_on_grid(5, 5, 80 + PERIOD * n, 90 + 6 * n);
+    run_case(300, 0);
+  endtask
+
+  task automatic case_marked_objects();
+    int link_offset;
+    int marked_cycle;
+    logic [63:0] objects[$];
+    case_name = "objects with the marker inside packets";
+    clear_case();
+    zero_offsets();
+    reset_cycles(0, 4);
+
+    // Link 2 of slot 0 carries words with the marker that name slot 0 and the
+    // unlocked slot 1. Slot 1 then locks at its first header 3 cycles later.
+    for (int n = 0; n < 3; n++) event_on_grid(0, 0, 30 + PERIOD * n, 600 + 6 * n);
+    link_offset = lane_offset[0][2];
+    clear_link(0, 2, 90, 90 + EVT_LAST);
+    objects = '{object_word(), marked_object(0, 999), marked_object(1, 700)};
+    add_short_packet(0, 2, 90 + link_offset, header_word(0, 606), objects);
+    marked_cycle = 90 + link_offset + 3;
+    for (int n = 0; n < 3; n++) event_on_grid(1, 1, marked_cycle + 3 + PERIOD * n, 701 + 6 * n);
+
+    // A stray packet of slot 3 on idle lane 4 carries words with the marker 5
+    // and 9 cycles after its header. A header 20 cycles after the first counts
+    // again.
+    for (int n = 0; n < 4; n++) event_on_grid(3, 3, 50 + PERIOD * n, 803 + 6 * n);
+    objects.delete();
+    for (int i = 0; i < 10; i++) objects.push_back(object_word());
+    objects[4] = marked_object(3, 815);
+    objects[8] = marked_object(3, 815);
+    add_short_packet(4, 10, 125, header_word(3, 815), objects);
+    expect_tm(125);
+    objects = '{object_word()};
+    add_short_packet(4, 10, 145, header_word(3, 815), objects);
+    expect_tm(145);
+    run_case(300, 2);
+  endtask
+
+  task automatic case_reset_cut();
+    logic [63:0] objects[$];
+    case_name = "rst_n cuts packets";
+    clear_case();
+    zero_offsets();
+    early_link(2, 3);
+    early_link(4, 11);
+    reset_cycles(0, 4);
+    reset_cycles(106, 108);
+
+    // Slot 2 on lane 2 and slot 4 on lane 4, cut by rst_n in cycles 106 to 108
+    event_on_grid(2, 2, 40, 196);
+    void'(add_event(2, 2, 100, 202));
+    expect_event(2, 2, 100, 0, 202, 106);
+    event_on_grid(4, 4, 35, 398);
+    void'(add_event(4, 4, 95, 404));
+    expect_event(4, 4, 95, 0, 404, 106);
+
+    // The earliest links keep sending objects after the release, without a
+    // trailer. Links 7 and 0 send a header in the first cycle after it, which
+    // is a time-multiplex error because the slots have just unlocked.
+    clear_link(2, 3, 100, 131);
+    add_open_packet(2, 3, 100, header_word(2, 202), 115);
+    clear_link(2, 7, 100, 131);
+    add_open_packet(2, 7, 100 + lane_offset[2][7], header_word(2, 202), 105);
+    objects = '{object_word(), object_word()};
+    add_short_packet(2, 7, 109, header_word(2, 208), objects);
+    expect_tm(109);
+    clear_link(4, 11, 95, 126);
+    add_open_packet(4, 11, 95, header_word(4, 404), 114);
+    clear_link(4, 0, 95, 126);
+    add_open_packet(4, 0, 95 + lane_offset[4][0], header_word(4, 404), 105);
+    objects = '{object_word()};
+    add_short_packet(4, 0, 109, header_word(4, 410), objects);
+    expect_tm(109);
+
+    // The slots lock again at their next earliest headers
+    for (int n = 0; n < 3; n++) begin
+      event_on_grid(2, 2, 160 + PERIOD * n, 214 + 6 * n);
+      event_on_grid(4, 4, 155 + PERIOD * n, 416 + 6 * n);
+    end
+    run_case(330, 2);
+  endtask
+
+  task automatic case_late_first();
+    case_name = "first event without its earliest header";
+    clear_case();
+    zero_offsets();
+    early_link(0, 3);
+    early_link(3, 17);
+    reset_cycles(0, 4);
+
+    // Slot 2 on lane 0 loses the packet of link 3 in its first event. It
+    // locks a cycle late and locks again at the next header of link 3.
+    void'(add_event(0, 2, 40, 200));
+    clear_link(0, 3, 40, 40 + EVT_LAST);
+    expect_event(2, 0, 41, 0, 200);
+    for (int n = 1; n < 5; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
+
+    // Slot 4 on lane 3: the header of link 17 has marker 0xA4
+    void'(add_event(3, 4, 55, 400));
+    stim_data[55][3*N_LINKS+17][`BRM_HDR_MARK] = 8'hA4;
+    expect_event(4, 3, 56, 0, 400);
+    for (int n = 1; n < 5; n++) event_on_grid(3, 4, 55 + PERIOD * n, 400 + 6 * n);
+    run_case(340, 0);
+  endtask
+
+  task automatic case_late_after_unlock();
+    case_name = "missing earliest header after an unlock";
+    clear_case();
+    zero_offsets();
+    early_link(5, 8);
+    reset_cycles(0, 4);
+
+    // Three events on the grid, three off it by 20 cycles, which unlock the
+    // slot, then one without link 8 and three whole events
+    for (int n = 0; n < 3; n++) event_on_grid(5, 5, 30 + PERIOD * n, 500 + 6 * n);
+    for (int n = 3; n < 6; n++) begin
+      void'(add_event(5, 5, 50 + PERIOD * n, 500 + 6 * n));
+      expect_tm(50 + PERIOD * n);
+    end
+    void'(add_event(5, 5, 410, 536));
+    clear_link(5, 8, 410, 410 + EVT_LAST);
+    expect_event(5, 5, 411, 0, 536);
+    for (int n = 7; n < 10; n++) event_on_grid(5, 5, 50 + PERIOD * n, 500 + 6 * n);
+
+    // Slot 1 runs steadily on lane 1 alongside
+    for (int n = 0; n < 10; n++) event_on_grid(1, 1, 45 + PERIOD * n, 101 + 6 * n);
+    run_case(660, 3);
+  endtask
+
+  task automatic case_early_lock();
+    logic [63:0] objects[$];
+    int bad_link;
+    case_name = "headers before the window";
+    clear_case();
+    zero_offsets();
+    reset_cycles(0, 4);
+
+    // Slot 0: a lone header at grid + 52 on idle lane 5 is an error, and the
+    // event at grid + 53 on lane 5 locks the slot again
+    event_on_grid(0, 0, 30, 1000);
+    event_on_grid(0, 0, 90, 1006);
+    objects = '{object_word()};
+    add_short_packet(5, 5, 142, header_word(0, 1012), objects);
+    expect_tm(142);
+    event_on_grid(0, 0, 150, 1012);
+    event_on_grid(5, 0, 203, 1018);
+    event_on_grid(0, 0, 263, 1024);
+    event_on_grid(0, 0, 323, 1030);
+
+    // Slot 1: the event at grid + 59 on idle lane 4 locks the slot again
+    event_on_grid(1, 1, 40, 1101);
+    event_on_grid(1, 1, 100, 1107);
+    event_on_grid(4, 1, 159, 1113);
+    event_on_grid(1, 1, 219, 1119);
+    event_on_grid(4, 1, 279, 1125);
+
+    // Slot 2 on lane 2 has a header naming slot 3 at offset 4, which is
+    // grid + 55 of slot 3 on a lane that carries an event
+    bad_link = 0;
+    while (lane_offset[2][bad_link] == 0) bad_link++;
+    lane_offset[2][bad_link] = 4;
+    for (int n = 0; n < 4; n++) begin
+      int grid = 50 + PERIOD * n;
+      int first;
+      if (n == 1) first = add_event(2, 2, grid, 1202 + 6 * n, bad_link, 3, bad_link, 1309);
+      else first = add_event(2, 2, grid, 1202 + 6 * n);
+      expect_event(2, 2, grid, first, 1202 + 6 * n);
+    end
+    for (int n = 0; n < 4; n++) event_on_grid(3, 3, 59 + PERIOD * n, 1303 + 6 * n);
+    run_case(400, 1);
+  endtask
+
+  task automatic case_early_two_lanes();
+    case_name = "two lanes before the window";
+    clear_case();
+    zero_offsets();
+    reset_cycles(0, 4);
+
+    // Slot 4 arrives on lanes 1 and 3 at grid + 56, and lane 1 wins
+    event_on_grid(4, 4, 30, 404);
+    event_on_grid(4, 4, 90, 410);
+    event_on_grid(1, 4, 146, 416);
+    void'(add_event(3, 4, 146, 416, -1, 0, -1, 0, 4));
+    expect_tm(146);
+    event_on_grid(1, 4, 206, 422);
+    event_on_grid(4, 4, 266, 428);
+
+    // Slot 5 arrives on lanes 5 and 0 at grid + 54, and lane 0 wins
+    event_on_grid(2, 5, 40, 505);
+    event_on_grid(2, 5, 100, 511);
+    event_on_grid(0, 5, 154, 517);
+    void'(add_event(5, 5, 154, 517));
+    expect_tm(154);
+    event_on_grid(0, 5, 214, 523);
+    event_on_grid(2, 5, 274, 529);
+    run_case(340, 2);
+  endtask
+
+  task automatic case_stray_marker();
+    case_name = "stray words with the marker";
+    clear_case();
+    zero_offsets();
+    early_link(1, 3);
+    reset_cycles(0, 4);
+
+    // Single-beat headers of the locked slot 2 on idle lane 3. The one 7
+    // cycles after a counted one adds nothing, the one 16 cycles after counts.
+    for (int n = 0; n < 4; n++) event_on_grid(2, 2, 40 + PERIOD * n, 202 + 6 * n);
+    put(125, 3 * N_LINKS + 7, header_word(2, 214), 1'b1);
+    put(132, 3 * N_LINKS + 13, header_word(2, 214), 1'b1);
+    put(141, 3 * N_LINKS + 7, header_word(2, 214), 1'b1);
+    expect_tm(125);
+    expect_tm(141);
+
+    // A single-beat header locks the unlocked slot 4 on lane 5, and its first
+    // event 57 cycles later on lane 4 locks it again
+    put(70, 5 * N_LINKS + 1, header_word(4, 4444), 1'b1);
+    expect_event(4, 5, 70, 0, 4444);
+    for (int n = 0; n < 3; n++) event_on_grid(4, 4, 127 + PERIOD * n, 904 + 6 * n);
+
+    // A stray header of slot 2 with TLAST low on link 3 of lane 1 opens a
+    // packet to the end of its frame, so link 3 of the slot 1 event 20 cycles
+    // later is no header and the lane is claimed at offset 1
+    event_on_grid(1, 1, 50, 301);
+    event_on_grid(1, 1, 110, 307);
+    put(150, 1 * N_LINKS + 3, header_word(2, 226), 1'b0);
+    expect_tm(150);
+    void'(add_event(1, 1, 170, 313));
+    expect_event(1, 1, 170, 1, 313);
+    event_on_grid(1, 1, 230, 319);
+    run_case(300, 3);
+  endtask
+
   // One pulse a cycle for every event, with up to 16 waiting at once. The
   // bursts of 6, 6 and 5 events leave exactly 15 waiting in the third cycle.
   task automatic case_pulses();
@@ -583,7 +1047,21 @@ module tb_tm_distributor;
     case_shared_slot();
     case_stray_words();
     case_relock();
+    case_open_packet();
+    case_frame_cut();
+    case_stray_beats();
+    case_marked_objects();
+    case_reset_cut();
+    case_late_first();
+    case_late_after_unlock();
+    case_early_lock();
+    case_early_two_lanes();
+    case_stray_marker();
     case_pulses();
+    if (failed_cases.size() > 0) begin
+      foreach (failed_cases[i]) $display("failed case: %s", failed_cases[i]);
+      $fatal(1, "%0d of %0d cases failed", failed_cases.size(), n_cases);
+    end
     $display("TEST PASSED tm_distributor: %0d cases, %0d event starts, %0d steered words", n_cases,
              n_events, n_words);
     $finish;
