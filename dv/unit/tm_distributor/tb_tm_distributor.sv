@@ -962,6 +962,37 @@ module tb_tm_distributor;
     run_case(340, 2);
   endtask
 
+  task automatic case_lock_back();
+    case_name = "lock back after a stray header before the window";
+    clear_case();
+    zero_offsets();
+    reset_cycles(0, 4);
+
+    // Slot 2: a lone header at grid - 3 on idle lane 4 locks the slot there.
+    // The event on lane 2 at the old grid point is an error, and the next one,
+    // claimed 3 cycles into its window, locks the slot back.
+    event_on_grid(2, 2, 30, 202);
+    event_on_grid(2, 2, 90, 208);
+    put(147, 4 * N_LINKS + 6, header_word(2, 2222), 1'b1);
+    expect_event(2, 4, 147, 0, 2222);
+    void'(add_event(2, 2, 150, 214));
+    expect_tm(150);
+    event_on_grid(2, 2, 210, 220);
+    event_on_grid(2, 2, 270, 226);
+    event_on_grid(2, 2, 330, 232);
+
+    // Slot 3: the lone header at grid - 5 is on the slot's own lane, so the
+    // event at the old grid point goes to the lone header's event
+    event_on_grid(3, 3, 40, 303);
+    event_on_grid(3, 3, 100, 309);
+    put(155, 3 * N_LINKS + 11, header_word(3, 3333), 1'b1);
+    expect_event(3, 3, 155, 0, 3333);
+    void'(add_event(3, 3, 160, 315, -1, 0, -1, 0, 4));
+    event_on_grid(3, 3, 220, 321);
+    event_on_grid(3, 3, 280, 327);
+    run_case(400, 1);
+  endtask
+
   task automatic case_stray_marker();
     case_name = "stray words with the marker";
     clear_case();
@@ -1057,6 +1088,7 @@ module tb_tm_distributor;
     case_early_lock();
     case_early_two_lanes();
     case_stray_marker();
+    case_lock_back();
     case_pulses();
     if (failed_cases.size() > 0) begin
       foreach (failed_cases[i]) $display("failed case: %s", failed_cases[i]);
