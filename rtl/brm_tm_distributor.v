@@ -69,7 +69,7 @@ module brm_tm_distributor (
   endgenerate
 
   // Lane and slot cross terms
-  wire [N_SLOTS-1:0] eligible;
+  wire [N_SLOTS*N_LANES-1:0] eligible;
   wire [N_SLOTS*N_LANES-1:0] grant;
   wire [N_SLOTS*N_LANES-1:0] owner;
   reg [N_LANES-1:0] busy;
@@ -102,8 +102,9 @@ module brm_tm_distributor (
     for (lane = 0; lane < N_LANES; lane = lane + 1) begin
       lower = busy[lane];
       for (slot = 0; slot < N_SLOTS; slot = slot + 1) begin
-        request[slot*N_LANES+lane] = lane_names[lane*N_SLOTS+slot] & eligible[slot] & ~lower;
-        lower = lower | (lane_names[lane*N_SLOTS+slot] & eligible[slot]);
+        request[slot*N_LANES+lane] = lane_names[lane*N_SLOTS+slot] &
+            eligible[slot*N_LANES+lane] & ~lower;
+        lower = lower | (lane_names[lane*N_SLOTS+slot] & eligible[slot*N_LANES+lane]);
         slot_lane_id[(slot*N_LANES+lane)*ID_W+:ID_W] = lane_ids[(lane*N_SLOTS+slot)*ID_W+:ID_W];
         named[slot] = named[slot] | lane_names[lane*N_SLOTS+slot];
       end
@@ -145,7 +146,7 @@ module brm_tm_distributor (
       brm_tm_slot u_slot (
           .clk         (clk),
           .rst_n       (rst_n),
-          .m_eligible  (eligible[s]),
+          .m_eligible  (eligible[s*N_LANES+:N_LANES]),
           .s_request   (request[s*N_LANES+:N_LANES]),
           .s_lane_id   (slot_lane_id[s*N_LANES*ID_W+:N_LANES*ID_W]),
           .s_primed    (primed_reg[1]),

@@ -31,7 +31,8 @@ module brm_tm_lane (
   localparam SLOT_W = `BRM_SLOT_W;
   localparam [7:0] HDR_MARKER = `BRM_HDR_MARKER;
   localparam FRAME_W = 5;
-  localparam [FRAME_W-1:0] FRAME_LAST = `BRM_EVT_WINDOW - 1;
+  localparam integer FRAME_LAST_COUNT = `BRM_EVT_WINDOW - 1;
+  localparam [FRAME_W-1:0] FRAME_LAST = FRAME_LAST_COUNT[FRAME_W-1:0];
 
   // Input register
   reg [N_LINKS*DATA_W-1:0] in_data_reg;

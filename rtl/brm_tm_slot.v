@@ -4,17 +4,16 @@
 // header naming it once it has been quiet for a while and then runs a 60-cycle
 // grid, on which the lowest requesting lane in the header window claims the
 // slot and stays steered to the instance until the end of the event window.
-// A header up to 7 cycles before the window locks the slot again there, so a
-// grid taken from an event that lost its earliest header moves back to the
-// earliest link. If the next claim after such a lock comes late in its window,
-// the early header was not the earliest link, and the claim locks the slot
-// back. The expected id advances by 6 at every grid point and is
-// reloaded from a mismatching header only when the next event continues from
-// it.
+// A header up to 7 cycles before the window that carries the next expected id
+// locks the slot again there, and so does the second of two claims in a row
+// at the same offset after the grid point. A grid taken from a late or stray
+// header thus moves back to the events' earliest link. The expected id
+// advances by 6 at every grid point and is reloaded from a mismatching header
+// only when the next event continues from it.
 module brm_tm_slot (
     input  wire                              clk,
     input  wire                              rst_n,
-    output wire                              m_eligible,
+    output wire [          `BRM_N_LANES-1:0] m_eligible,
     input  wire [          `BRM_N_LANES-1:0] s_request,
     input  wire [`BRM_N_LANES*`BRM_ID_W-1:0] s_lane_id,
     input  wire                              s_primed,
@@ -37,13 +36,16 @@ module brm_tm_slot (
   localparam [COUNT_W-1:0] LAST_COUNT = `BRM_EVENT_PERIOD - 1;
   localparam [COUNT_W-1:0] HDR_WINDOW = `BRM_HDR_WINDOW;
   localparam [COUNT_W-1:0] EARLY_FIRST = `BRM_EVENT_PERIOD - `BRM_HDR_WINDOW + 1;
+  localparam [COUNT_W-1:0] EARLY_ID_LOAD = `BRM_EVENT_PERIOD - `BRM_HDR_WINDOW;
   localparam [COUNT_W-1:0] EVT_LAST = `BRM_EVT_WINDOW - 1;
   localparam [QUIET_W-1:0] QUIET_MIN = `BRM_HDR_WINDOW;
   localparam [PERIODS_W-1:0] UNLOCK_PERIODS = 2'd3;
   localparam [ID_W-1:0] ID_STEP = `BRM_N_SLOTS;
 
   reg                  locked_reg;
-  reg                  moved_reg;
+  reg                  late_reg;
+  reg  [ OFFSET_W-1:0] late_offset_reg;
+  reg  [     ID_W-1:0] early_id_reg;
   reg  [  COUNT_W-1:0] count_reg;
   reg                  claimed_reg;
   reg  [  N_LANES-1:0] owner_reg;
@@ -67,7 +69,18 @@ module brm_tm_slot (
   wire                 grid_end = locked_reg & (count_reg == LAST_COUNT);
   wire                 off_window = locked_reg & (count_reg >= HDR_WINDOW);
 
-  assign m_eligible = in_window | can_lock | early;
+  // Early headers must carry the id of the next grid point
+  reg [N_LANES-1:0] eligible;
+
+  always @(*) begin : p_eligible
+    integer lane;
+    for (lane = 0; lane < N_LANES; lane = lane + 1) begin
+      eligible[lane] = in_window | can_lock |
+          (early & (s_lane_id[lane*ID_W+:ID_W] == early_id_reg));
+    end
+  end
+
+  assign m_eligible = eligible;
 
   // Lowest requesting lane wins
   reg [N_LANES-1:0] grant;
@@ -80,7 +93,7 @@ module brm_tm_slot (
     grant_id = {ID_W{1'b0}};
     lower    = 1'b0;
     for (lane = 0; lane < N_LANES; lane = lane + 1) begin
-      grant[lane] = s_request[lane] & m_eligible & ~lower;
+      grant[lane] = s_request[lane] & eligible[lane] & ~lower;
       lower = lower | s_request[lane];
       if (grant[lane]) begin
         grant_id = grant_id | s_lane_id[lane*ID_W+:ID_W];
@@ -89,7 +102,9 @@ module brm_tm_slot (
   end
 
   wire claim = |grant;
-  wire lock = claim & (~locked_reg | early | (moved_reg & (count_reg != {COUNT_W{1'b0}})));
+  wire late_claim = claim & in_window & (count_reg != {COUNT_W{1'b0}});
+  wire late_again = late_claim & late_reg & (count_reg[OFFSET_W-1:0] == late_offset_reg);
+  wire lock = claim & (~locked_reg | early | late_again);
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
   wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
 
@@ -97,7 +112,7 @@ module brm_tm_slot (
   always @(posedge clk) begin
     if (!rst_n) begin
       locked_reg        <= 1'b0;
-      moved_reg         <= 1'b0;
+      late_reg          <= 1'b0;
       count_reg         <= {COUNT_W{1'b0}};
       claimed_reg       <= 1'b0;
       empty_periods_reg <= {PERIODS_W{1'b0}};
@@ -122,9 +137,9 @@ module brm_tm_slot (
       end
 
       if (claim) begin
-        moved_reg <= early;
+        late_reg <= late_claim & ~lock;
       end else if (unlock) begin
-        moved_reg <= 1'b0;
+        late_reg <= 1'b0;
       end
 
       if (lock || (grid_end && !empty_period)) begin
@@ -204,6 +219,14 @@ module brm_tm_slot (
 
     if (check_reg) begin
       resync_id_reg <= check_id_reg + ID_STEP;
+    end
+
+    if (claim) begin
+      late_offset_reg <= count_reg[OFFSET_W-1:0];
+    end
+
+    if (count_reg == EARLY_ID_LOAD) begin
+      early_id_reg <= expect_reg + ID_STEP;
     end
   end
 

@@ -963,34 +963,41 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_lock_back();
-    case_name = "lock back after a stray header before the window";
+    case_name = "headers before the window and the lock back";
     clear_case();
     zero_offsets();
     reset_cycles(0, 4);
 
-    // Slot 2: a lone header at grid - 3 on idle lane 4 locks the slot there.
-    // The event on lane 2 at the old grid point is an error, and the next one,
-    // claimed 3 cycles into its window, locks the slot back.
+    // Slot 2: a lone header at grid - 3 on idle lane 4 with a wrong id is an
+    // error. One with the next id locks the slot there, and the event on lane
+    // 2 at the old grid point is an error. The next two events are claimed 3
+    // cycles into their windows, and the second locks the slot back.
     event_on_grid(2, 2, 30, 202);
     event_on_grid(2, 2, 90, 208);
     put(147, 4 * N_LINKS + 6, header_word(2, 2222), 1'b1);
-    expect_event(2, 4, 147, 0, 2222);
-    void'(add_event(2, 2, 150, 214));
-    expect_tm(150);
-    event_on_grid(2, 2, 210, 220);
-    event_on_grid(2, 2, 270, 226);
+    expect_tm(147);
+    event_on_grid(2, 2, 150, 214);
+    put(207, 4 * N_LINKS + 6, header_word(2, 220), 1'b1);
+    expect_event(2, 4, 207, 0, 220);
+    void'(add_event(2, 2, 210, 220));
+    expect_tm(210);
+    void'(add_event(2, 2, 270, 226));
+    expect_event(2, 2, 267, 3, 226);
     event_on_grid(2, 2, 330, 232);
+    event_on_grid(2, 2, 390, 238);
 
-    // Slot 3: the lone header at grid - 5 is on the slot's own lane, so the
-    // event at the old grid point goes to the lone header's event
+    // Slot 3: the lone header with the next id at grid - 5 is on the slot's
+    // own lane, so the event at the old grid point goes to its event
     event_on_grid(3, 3, 40, 303);
     event_on_grid(3, 3, 100, 309);
-    put(155, 3 * N_LINKS + 11, header_word(3, 3333), 1'b1);
-    expect_event(3, 3, 155, 0, 3333);
+    put(155, 3 * N_LINKS + 11, header_word(3, 315), 1'b1);
+    expect_event(3, 3, 155, 0, 315);
     void'(add_event(3, 3, 160, 315, -1, 0, -1, 0, 4));
-    event_on_grid(3, 3, 220, 321);
+    void'(add_event(3, 3, 220, 321));
+    expect_event(3, 3, 215, 5, 321);
     event_on_grid(3, 3, 280, 327);
-    run_case(400, 1);
+    event_on_grid(3, 3, 340, 333);
+    run_case(460, 2);
   endtask
 
   task automatic case_stray_marker();
@@ -1009,11 +1016,16 @@ module tb_tm_distributor;
     expect_tm(125);
     expect_tm(141);
 
-    // A single-beat header locks the unlocked slot 4 on lane 5, and its first
-    // event 57 cycles later on lane 4 locks it again
-    put(70, 5 * N_LINKS + 1, header_word(4, 4444), 1'b1);
-    expect_event(4, 5, 70, 0, 4444);
-    for (int n = 0; n < 3; n++) event_on_grid(4, 4, 127 + PERIOD * n, 904 + 6 * n);
+    // A single-beat header locks the unlocked slot 4 on lane 5 three cycles
+    // before its first event, which is an error. The next event is claimed at
+    // offset 3 with the expected id, and the one after it locks the slot back.
+    put(124, 5 * N_LINKS + 1, header_word(4, 4444), 1'b1);
+    expect_event(4, 5, 124, 0, 4444);
+    void'(add_event(4, 4, 127, 904));
+    expect_tm(127);
+    void'(add_event(4, 4, 187, 910));
+    expect_event(4, 4, 184, 3, 4450);
+    event_on_grid(4, 4, 247, 916);
 
     // A stray header of slot 2 with TLAST low on link 3 of lane 1 opens a
     // packet to the end of its frame, so link 3 of the slot 1 event 20 cycles
@@ -1025,7 +1037,7 @@ module tb_tm_distributor;
     void'(add_event(1, 1, 170, 313));
     expect_event(1, 1, 170, 1, 313);
     event_on_grid(1, 1, 230, 319);
-    run_case(300, 3);
+    run_case(300, 4);
   endtask
 
   // One pulse a cycle for every event, with up to 16 waiting at once. The
