@@ -999,7 +999,13 @@ fails when either count is zero.
        The wait states of every transfer against the interface's table, with
        configuration writes held for 1 to about 300 cycles and answers
        delayed as by SPY_DATA and PLAY, PSLVERR and PRDATA zero while
-       PREADY is low, and PRDATA zero for every write. Reads drive random
+       PREADY is low, and PRDATA zero for every write. While a second
+       COMMIT waits for the drain of the first, reads and writes of instance
+       registers of all six instances (SPY_ADDR of instance 3 among them)
+       take 3 wait states, and each write strobes only the instance it
+       addresses and leaves the shadow and active configuration unchanged.
+       A configuration write that follows is held until COMMIT clears.
+       Reads drive random
        PWDATA, so CNT_CLEAR reads zero and clears nothing even with its bits
        set, with PSLVERR under ``rst_n``.
        ``s_apb_presetn`` in the first and later cycles of chip, instance,

@@ -271,6 +271,25 @@ module tb_csr;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Register-bus writes
+  logic [N_INST-1:0] bus_wr_mask;
+  logic [      11:0] bus_wr_addr;
+  logic [      31:0] bus_wr_data;
+  logic [       3:0] bus_wr_strb;
+  logic              bus_wr_commit;
+  int                bus_wr_count = 0;
+
+  always @(posedge clk) begin
+    if (|reg_wr) begin
+      bus_wr_mask   <= reg_wr;
+      bus_wr_addr   <= reg_addr;
+      bus_wr_data   <= reg_wdata;
+      bus_wr_strb   <= reg_strb;
+      bus_wr_commit <= commit_req;
+      bus_wr_count  <= bus_wr_count + 1;
+    end
+  end
+
   // Tau model
   longint        model_tau    [    N_INST];
   logic   [31:0] tau_shadow   [N_TAU_REGS];
@@ -925,6 +944,46 @@ module tb_csr;
     check_active();
   endtask
 
+  // Instance access while COMMIT is pending. It must take the wait states of
+  // any instance access, with COMMIT high in each of them, and a write must
+  // reach that instance alone and leave every active bank as it was.
+  task automatic pending_access(int i, logic [11:0] offset, logic write, logic [31:0] d = 32'd0);
+    int waits;
+    int count_before = bus_wr_count;
+    if (commit_req !== 1'b1)
+      $fatal(1, "COMMIT cleared before the access to instance %0d offset 0x%03h", i, offset);
+    access (inst_addr(i, offset), write, d, write ? 4'hF : 4'h0, waits);
+    if (waits != WAITS_INSTANCE || commit_waits != waits)
+      $fatal(
+          1,
+          "%s instance %0d offset 0x%03h with COMMIT pending: %0d wait states, %0d with COMMIT high",
+          write ? "write" : "read",
+          i,
+          offset,
+          waits,
+          commit_waits
+      );
+    if (write && (bus_wr_count != count_before + 1 || bus_wr_mask !== N_INST'(1 << i) ||
+                  bus_wr_addr !== offset || bus_wr_data !== d || bus_wr_strb !== 4'hF ||
+                  bus_wr_commit !== 1'b1))
+      $fatal(
+          1,
+          "write instance %0d offset 0x%03h data 0x%08h: %0d strobes, last to %b at 0x%03h data 0x%08h strb %h COMMIT %b",
+          i,
+          offset,
+          d,
+          bus_wr_count - count_before,
+          bus_wr_mask,
+          bus_wr_addr,
+          bus_wr_data,
+          bus_wr_strb,
+          bus_wr_commit
+      );
+    if (!write && bus_wr_count != count_before)
+      $fatal(1, "read instance %0d offset 0x%03h issued a register-bus write", i, offset);
+    check_active();
+  endtask
+
   task automatic commit_all();
     logic [CFG_W-1:0] committed = shadow_vec();
     wr(A_COMMIT, 32'd1);
@@ -1238,6 +1297,65 @@ module tb_csr;
     end
     check_active();
     rd(A_RES_THR + 16'd8);
+
+    // Instance accesses while a second COMMIT waits for the drain of the first.
+    // Only the broadcast configuration write is held. Offsets 0x900, 0x904,
+    // 0x988 and 0xA40 differ from LINK_CONE, MUON_CONE, TAU_SEED and a
+    // PU_WEIGHT word in bit 11 alone, so a write that leaked into the shadow
+    // would show in the commit below.
+    idle(DRAIN);
+    wr(A_LINK_CONE, 32'h0_0ABC);
+    committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    finish_commit(committed);
+    committed = shadow_vec();
+    wr(A_COMMIT, 32'd1);
+    model_commit  = 1'b1;
+    model_waiting = '1;
+    pending_access(3, 12'hC14, 1'b1, 32'h0000_0A05);
+    pending_access(3, 12'hC14, 1'b0);
+    pending_access(0, L_STATUS, 1'b0);
+    pending_access(0, 12'h904, 1'b1, 32'h0001_2345);
+    rd(A_MUON_CONE);
+    pending_access(1, L_EVENTS, 1'b1, 32'hFFFF_FFFF);
+    pending_access(1, L_EVENTS, 1'b0);
+    pending_access(2, 12'h900, 1'b1, 32'h000F_FFFF);
+    pending_access(2, L_FLAGGED, 1'b0);
+    pending_access(4, 12'h988, 1'b1, 32'h000A_BCDE);
+    pending_access(4, L_OVERRUNS, 1'b0);
+    pending_access(5, 12'hA40, 1'b1, 32'h0000_7FFF);
+    pending_access(5, 12'hC08, 1'b1, 32'h0000_00C6);
+    pending_access(5, L_STATUS, 1'b0);
+    pending_access(1, 12'hC14, 1'b1, 32'h0000_3F2F);
+    rd(A_LINK_CONE);
+    rd(A_TAU_SEED);
+    rd(16'h0240);
+    rd(A_COMMIT);
+
+    // The configuration write that follows is held until COMMIT clears
+    wr(A_RES_THR + 16'd12, 32'h0000_0222);
+    if (commit_waits == 0 || bus_wr_mask !== '1 || bus_wr_commit !== 1'b0)
+      $fatal(
+          1,
+          "config write with COMMIT pending: held %0d cycles, strobe to %b with COMMIT %b",
+          commit_waits,
+          bus_wr_mask,
+          bus_wr_commit
+      );
+    model_commit = 1'b0;
+    model_waiting = '0;
+    model_status[IRQ_COMMIT] = 1'b1;
+    commits++;
+    for (int i = 0; i < N_INST; i++) begin
+      model_epoch[i]  = !model_epoch[i];
+      model_active[i] = committed;
+      tau_active[i]   = tau_committed;
+    end
+    check_active();
+    rd(A_RES_THR + 16'd12);
+    rd(A_IRQ_STATUS);
+    for (int i = 0; i < N_INST; i++) rd(inst_addr(i, L_STATUS));
+    commit_all();
 
     // Commit with instance 3 in soft reset: it acknowledges at once
     wr(A_SOFT_RESET, 32'h0000_0008);
