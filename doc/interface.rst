@@ -539,27 +539,27 @@ still flagged, and the one after it is not. A locked slot whose header window
 holds no header naming it starts no event, and its output lane sends nothing
 for that grid point.
 
-A locked slot locks again to a header that names it on a lane that carries no
-event in the 7 cycles before its header window (grid point + 53 to grid point
-+ 59). The lock is the same as after ``rst_n``: the header's cycle becomes the
-grid point, its id the expected id, and its lane carries the event. A slot that
+A locked slot locks again to a header that names it and carries the id of
+its next grid point (expected id + 6), on a lane that carries no event, in the
+7 cycles before its header window (grid point + 53 to grid point + 59). The
+lock is the same as after ``rst_n``: the header's cycle becomes the grid
+point, its id the expected id, and its lane carries the event. A slot that
 locked on an event whose earliest header was missing therefore moves its grid
 point back to the earliest link at the next event. The instance takes an event
 start only when the event's grid point is at least 60 cycles after that of the
 last event it took, so the event at the moved grid point leaves substituted
 (bits 32 and 38) when the instance took the event before it. The events after
-it leave whole.
+it leave whole. A header in those 7 cycles with any other id is a
+time-multiplex error.
 
-A header before the window need not come from the earliest link of an event.
-It can be a stray word with the marker, or another lane's header sent early.
-So when the next event that claims the slot after such a lock is claimed after
-the grid point (offset 1 to 7), its claiming header locks the slot again in
-the same way, and the grid point returns to that event's earliest header. The
-instance takes this event, because its grid point lies more than 60 cycles
-after the last one the instance took. The early header's own event leaves
-substituted, and the event that it displaced is lost: on another lane its
-headers are time-multiplex errors, and on the same lane its words go to the
-early header's event.
+A slot also locks again when two events in a row claim it at the same offset
+``d`` (1 to 7) after the grid point. The second claiming header becomes the
+grid point, and its event starts with offset 0 and the header's id. The grid
+point then lies ``d`` cycles later than before, so a slot that locked on a
+stray word with the marker returns to the events' earliest link. That event
+is more than 60 cycles after the last one the instance took, and it leaves
+whole. A single late claim, such as an event whose earliest header is
+missing, moves nothing.
 
 When several lanes could lock or claim a slot in one cycle, the lower-numbered
 lane wins. A lane whose headers name two slots that it could claim in one
@@ -1431,7 +1431,9 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_evt_valid``
      - in
      - 1
-     - Event start, at most once per 60 cycles
+     - Event start. Grid points of taken starts are at least 60 cycles apart,
+       and a start under 60 cycles after the last one taken is ignored (see
+       Event ids and the distributor)
    * - ``s_evt_id``
      - in
      - 32

@@ -501,19 +501,14 @@ Event starts
 
 An event start carries the offset of the claiming header from the grid point,
 so consecutive starts of one slot can lie 53 to 67 cycles apart while their
-grid points are exactly 60 apart. The instance therefore accepts a start when
-its grid point is at least 60 cycles after the previous accepted one, and
-ignores it otherwise. A beat that reaches the instance before its event start
-belongs to no event and is dropped. This can only happen to an event whose
-earliest header is missing, which is flagged anyway.
-
-The same rule covers a slot that locks again. A header that names a locked
-slot, on a lane that carries no event, in the 7 cycles before the slot's
-header window becomes the new grid point with offset 0, so a grid taken from
-a late header moves back to the earliest link. The instance ignores that start
-when its grid point is fewer than 60 cycles after the last one it took, and
-the collector then substitutes the event. The lock rules are given in section
-Event ids and the distributor of the Broome-PFC interface.
+grid points are 60 apart. When a slot locks again, its grid point moves, and
+the new grid point can lie 53 to 59 cycles after the previous one (a lock
+before the header window) or 61 to 67 after it (two late claims in a row).
+The instance therefore accepts a start when its grid point is at least 60
+cycles after the previous accepted one, and ignores it otherwise, and the
+collector then substitutes the event. A beat that reaches the instance before
+its event start belongs to no event and is dropped. The lock rules are given
+in section Event ids and the distributor of the Broome-PFC interface.
 
 Microarchitecture
 -----------------
@@ -1117,8 +1112,11 @@ stages, and it tells the collector about each started event (slot, id and
 offset). A header is a beat with the marker on an object link outside a
 packet. A packet ends with its TLAST beat or with the lane's 32-cycle frame,
 so a lost trailer cannot hide the link's next header. A locked slot also locks
-again to a header that names it in the 7 cycles before its header window (see
-Event starts). The rules are given in section Event ids and the distributor
+again to a header with its next id in the 7 cycles before its header window,
+and to the second of two claims in a row at the same offset after the grid
+point (see Event starts). Each slot keeps the next id in a register loaded at
+grid point + 52, so the early header's id compare runs from flops beside the
+request logic. The rules are given in section Event ids and the distributor
 of the Broome-PFC interface.
 
 The collector schedules the event's first beat at its fixed time. It forwards
