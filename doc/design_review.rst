@@ -26,10 +26,11 @@ column names the test or run that exercises the case.
      - critical
      - A per-slot 60-cycle grid in the distributor. The instance takes T0
        from the distributor's event start, which carries the offset of the
-       claiming header from the grid point. A header in the 7 cycles before
-       the window locks the slot again, so a grid taken from an event whose
-       earliest header was missing moves back to the earliest link at the
-       next event.
+       claiming header from the grid point. A header with the next id in the
+       7 cycles before the window locks the slot again, so a grid taken from
+       an event whose earliest header was missing moves back to the earliest
+       link at the next event, and two late claims in a row at one offset
+       move a grid taken from a stray header forward.
      - ``tm_distributor`` cases a and e (random fixed offsets, earliest header
        wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``,
        ``chip_soft_window`` (soft reset released at grid point -1 to +8, then
