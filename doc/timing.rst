@@ -11,8 +11,9 @@ parts (``make gate``, ``make xstart``) and lay out every unit up to 40,000
 cells, and the larger ones through their parts (``make pnr``). None of these
 targets runs in CI. Each figure below names its tree where it is not this
 tree. ``make synth`` timed the units of release 1.0 on that tree, and the
-units that the jet finder and the tau builder added or changed again
-(Synthesis, Results).
+units that the jet finder and the tau builder added or changed, and the
+distributor with its lane and slot units, again on later trees (Synthesis,
+Results).
 
 Synthesis
 ---------
@@ -118,7 +119,9 @@ before the jet finder, with
 ``SYNTH_JOBS=2`` and ``SYNTH_TIMEOUT=7200``, beside a layout run and at a
 load of about 7 to 12 on eight cores. All 45 units passed with no negative
 slack, and the roll-up was complete. Slack is the worst setup slack at the
-slow corner.
+slow corner. The three rows marked this tree come from ``syn/synth.sh
+brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
+8 to 12, and replace the release 1.0 rows of the same units.
 
 .. list-table::
    :header-rows: 1
@@ -283,19 +286,19 @@ slow corner.
      - 110
      - 1553.8
      - ``s_events[3]`` to ``pending_reg[2]``
-   * - ``brm_tm_lane``
-     - 8,241
-     - 1876.4
-     - ``in_data_reg[48]`` to ``m_ids[65]``
-   * - ``brm_tm_slot``
-     - 1,237
-     - 1208.4
-     - ``s_request[1]`` to ``m_grant[5]``
-   * - ``brm_tm_distributor``
-     - 87,509
-     - 1564.6
-     - ``g_slot[0].u_slot.count_reg[4]`` to
-       ``u_tm_error_pulses.pending_reg[2]``
+   * - ``brm_tm_lane`` (this tree)
+     - 8,894
+     - 1874.6
+     - ``in_data_reg[377]`` to ``m_ids[161]``
+   * - ``brm_tm_slot`` (this tree)
+     - 1,270
+     - 1243.8
+     - ``s_request[0]`` to ``m_grant[5]``
+   * - ``brm_tm_distributor`` (this tree)
+     - 87,984
+     - 1568.3
+     - ``g_slot[2].u_slot.locked_reg`` to
+       ``u_tm_error_pulses.pending_reg[3]``
    * - ``brm_tm_collect_lane``
      - 5,546
      - 1492.3
@@ -314,9 +317,9 @@ no unit has a path under 200 ps. The script does not print peak memory.
 The largest peak we measured, in a full run on the tree before the register
 copies, was 0.83 GB (``brm_pu_weight``).
 
-The roll-up comes to 4,792,408 cells per instance, and the distributor,
-collector and CSR block add 121,943 at chip level, so the chip is
-6 x 4,792,408 + 121,943 = 28,876,391 cells. The three ``brm_region_out``
+The roll-up of the release 1.0 run comes to 4,792,408 cells per instance,
+and the distributor, collector and CSR block add 121,943 at chip level, so
+the chip is 6 x 4,792,408 + 121,943 = 28,876,391 cells. The three ``brm_region_out``
 variants are the largest share, at 1,688,922 cells (35% of an instance),
 followed by the weight engines at 1,167,936 cells (24%). The 18
 ``brm_ingress`` copies are counted with the defaults of link 0.
