@@ -614,8 +614,8 @@ tree, and its row is that of release 1.0.
      - 0
      - 2.2 GB
    * - ``brm_tm_distributor``
-     - 1052.7
-     - ``g_slot[0].u_slot/locked_reg`` to ``u_tm_error_pulses/m_pulse``
+     - 1105.3
+     - ``g_slot[0].u_slot/count_reg[3]`` to ``u_tm_error_pulses/m_pulse``
      - 0
      - 611 MB
    * - ``brm_tm_collector``
@@ -635,10 +635,12 @@ release 1.0 the instance with the regionizer as a black box had 991.0 ps,
 the distributor 957.1 ps, the collector 1570.5 ps and the register block
 1573.6 ps.
 
-The distributor has 511.9 ps less than its 1564.6 ps in ``make synth``. Its
-worst path runs from a slot's ``locked_reg`` through the slot's error logic
-into the error pulse counter, which is another module here, and the flat
-unit of ``make synth`` was optimized across that boundary.
+The distributor has 463.0 ps less than its 1568.3 ps in ``make synth``. Its
+worst path runs from ``count_reg`` of slot 0 through that slot's
+``m_eligible``, the request chain of one lane across the six slots, the grant
+of slot 5 and the error test into the error pulse counter. The slots and the
+counter are modules of their own here, and the flat unit of ``make synth``
+was optimized across those boundaries.
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -1033,13 +1035,16 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - pass, 3,317 events in four parts, every one of 52,839 jet beats and
        26,485 tau beats matched against the bit-exact models
      - 5,475 s (6,943 MB in one process, 7,434 MB in all), 612 s
-   * - ``tm_collector``, ``tm_distributor`` and ``csr`` unit tests (``make
-       gate-units``)
-     - 33,526, 101,997 and 4,248 cells
-     - pass (7 cases and 385 events with 21 substituted, 9 cases and 436
-       event starts with 99,554 steered words, 9,236 transfers with
-       chip counter saturation skipped)
-     - 25 s, 186 s and 116 s, each run under 2 s
+   * - ``tm_collector`` and ``csr`` unit tests (``make gate-units``)
+     - 33,526 and 4,248 cells
+     - pass (7 cases and 385 events with 21 substituted, 9,236 transfers
+       with chip counter saturation skipped)
+     - 25 s and 116 s, each run under 2 s
+   * - ``tm_distributor`` unit test (``make gate-units
+       GATE_UNITS=tm_distributor``)
+     - ``brm_tm_distributor``, 102,171 cells
+     - pass, 9 cases and 436 event starts with 99,554 steered words
+     - 417 s (1,349 MB in one process, 1,367 MB in all), 2 s
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
      - ``brm_region_pipe`` (sector 0), 449,877 cells
      - pass, 300 events, every word matched, every event 60 cycles after the
@@ -1055,7 +1060,7 @@ processes of the build, with ``GATE_JOBS`` at 2.
    * - ``chip_units`` reset from X (``make xstart``)
      - distributor, collector and CSR from the ``top`` part
      - pass, 865 control bits known
-     - 30 s and 4,284 MB, 19 s and 548 MB
+     - 55 s and 2,482 MB, 36 s and 549 MB
    * - ``inst_units`` reset from X (``make xstart``)
      - both receivers, event sequencer, spy and instance registers, 135,820
        cells
