@@ -291,13 +291,13 @@ brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
      - 1874.6
      - ``in_data_reg[377]`` to ``m_ids[161]``
    * - ``brm_tm_slot`` (this tree)
-     - 1,270
-     - 1243.8
-     - ``s_request[0]`` to ``m_grant[5]``
+     - 1,513
+     - 1156.0
+     - ``s_lane_id[15]`` to ``m_eligible[0]``
    * - ``brm_tm_distributor`` (this tree)
-     - 87,984
-     - 1568.3
-     - ``g_slot[2].u_slot.locked_reg`` to
+     - 89,610
+     - 1383.4
+     - ``g_slot[1].u_slot.early_id_reg[24]`` to
        ``u_tm_error_pulses.pending_reg[3]``
    * - ``brm_tm_collect_lane``
      - 5,546
