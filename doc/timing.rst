@@ -1042,9 +1042,10 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - 25 s and 116 s, each run under 2 s
    * - ``tm_distributor`` unit test (``make gate-units
        GATE_UNITS=tm_distributor``)
-     - ``brm_tm_distributor``, 102,171 cells
-     - pass, 9 cases and 436 event starts with 99,554 steered words
-     - 417 s (1,349 MB in one process, 1,367 MB in all), 2 s
+     - ``brm_tm_distributor``, 89,610 cells, the flat netlist of ``make
+       synth`` on this tree (``CHIP_NETLIST``)
+     - pass, 20 cases and 582 event starts with 132,528 steered words
+     - 766 s (2,514 MB in one process, 2,532 MB in all), under 1 s
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
      - ``brm_region_pipe`` (sector 0), 449,877 cells
      - pass, 300 events, every word matched, every event 60 cycles after the
@@ -1519,7 +1520,7 @@ is deterministic, so its passes repeat those of the stopped run.
 ``PNR_RESUME=1 syn/pnr.sh UNIT`` keeps its build folder and goes on from the
 last stage that finished there, through sign-off. We use the pair to hold a
 large detailed router until the machine has room for it. ``syn/pnr.sh
---report`` prints the row of a resumed unit like any other. The rows of ``brm_tm_lane``, ``brm_pf_builder.small``,
+--report`` prints the row of a resumed unit like any other. The rows of ``brm_pf_builder.small``,
 ``brm_pu_back`` and ``brm_region_out.mu`` come from
 detailed routing resumed in this way, so the whole flow of these units has not
 been shown to finish within its limit in one run. ``brm_sort_layer`` and
@@ -1647,13 +1648,13 @@ reads the new bits.
      - 1,440
      - 0
      - pass
-   * - ``brm_tm_slot``
-     - 1,426
-     - 422.2
-     - 44%
-     - 1202.3 / 1365.7
-     - 75.2 / 37.2
-     - 1,614
+   * - ``brm_tm_slot`` (this tree)
+     - 1,672
+     - 541.7
+     - 43%
+     - 1013.2 / 1287.2
+     - 81.7 / 35.4
+     - 1,860
      - 0
      - pass
    * - ``brm_csr``
@@ -1755,13 +1756,13 @@ reads the new bits.
      - 7,917
      - 0
      - pass
-   * - ``brm_tm_lane``
-     - 11,593
-     - 9042.9
+   * - ``brm_tm_lane`` (this tree)
+     - 12,235
+     - 9311.9
      - 22%
-     - 1449.7 / 1814.2
-     - 13.7 / 10.8
-     - 12,821
+     - 1388.8 / 1769.5
+     - 14.2 / 12.3
+     - 13,472
      - 0
      - pass
    * - ``brm_pf_builder.small``
@@ -1898,8 +1899,9 @@ else of more than a few GB beside it. At 7% with spread pins its core is
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
-corner, against 314.6 ps after synthesis. The worst hold slack is 10.8 ps on
-``brm_tm_lane`` at the fast corner. No unit that reached routing had an
+corner, against 314.6 ps after synthesis. The worst hold slack is 12.3 ps on
+``brm_tm_lane`` at the fast corner. ``brm_tm_lane`` and ``brm_tm_slot`` were
+laid out on this tree, the lane in one run of 60 minutes with five threads. No unit that reached routing had an
 unrouted net.
 
 The spread of the clock leaves within a unit is within the 16 ps that the
