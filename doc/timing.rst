@@ -613,7 +613,7 @@ tree, and its row is that of release 1.0.
      - ``u_jet_cone/head_reg[446]`` to ``u_jet_cone/table_phi_reg[119]``
      - 0
      - 2.2 GB
-   * - ``brm_tm_distributor``
+   * - ``brm_tm_distributor`` (tree before the id check of early headers)
      - 1105.3
      - ``g_slot[0].u_slot/count_reg[3]`` to ``u_tm_error_pulses/m_pulse``
      - 0
@@ -635,7 +635,9 @@ release 1.0 the instance with the regionizer as a black box had 991.0 ps,
 the distributor 957.1 ps, the collector 1570.5 ps and the register block
 1573.6 ps.
 
-The distributor has 463.0 ps less than its 1568.3 ps in ``make synth``. Its
+The distributor row comes from the tree before each slot checked the id of
+an early header, whose flat unit had 1568.3 ps in ``make synth``, 463.0 ps
+more than here. Its
 worst path runs from ``count_reg`` of slot 0 through that slot's
 ``m_eligible``, the request chain of one lane across the six slots, the grant
 of slot 5 and the error test into the error pulse counter. The slots and the
@@ -1059,9 +1061,10 @@ processes of the build, with ``GATE_JOBS`` at 2.
        the one before it, latency 295 cycles for every event
      - 689 s (2,318 MB in all), 84 s and 81 s
    * - ``chip_units`` reset from X (``make xstart``)
-     - distributor, collector and CSR from the ``top`` part
+     - distributor from ``make synth`` on this tree, collector and CSR from
+       the ``top`` part of ``make synth-full``, whose RTL is unchanged
      - pass, 865 control bits known
-     - 55 s and 2,482 MB, 36 s and 549 MB
+     - 21 s and 1,458 MB, 27 s and 520 MB
    * - ``inst_units`` reset from X (``make xstart``)
      - both receivers, event sequencer, spy and instance registers, 135,820
        cells
