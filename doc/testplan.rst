@@ -1195,6 +1195,34 @@ and flagged events count like any other.
        write during a pending COMMIT, TAU_OVERFLOW next to its landings and
        CNT_CLEAR bit 8, ``rst_n`` at a tau beat, a soft reset, and the event
        of review finding J4 for taus
+   * - ``chip_tm_packet``
+     - Lane 0 carries slot 2, with link 3 its only link at offset 0, the
+       other object links at 1 to 4 and the vertex word at 6. Link 3's next
+       header must be found after a packet left without its trailer and
+       after a beat sent behind a trailer (each in an event of slot 1 moved
+       to lane 0, 40 cycles before), and after a lone word with TLAST low 20
+       cycles before, once before the slot's first lock and once with the
+       slot locked. Each event of slot 2 must leave whole at its grid point
+       + 300, and the two events of slot 1 flagged for framing.
+   * - ``chip_tm_relock``, ``chip_tm_relock_marker``
+     - On the lanes of ``chip_tm_packet``, slot 2's first event after
+       ``rst_n`` loses link 3's header, and so does its first event after
+       stray headers at three grid points have unlocked it. One header is
+       missing with its whole packet and the other carries marker ``0xA4``,
+       in the other order in the second test. Each such event leaves flagged
+       at grid point + 301, the next is substituted at its moved grid point,
+       and the events after it must leave whole.
+
+The ``chip_tm_*`` tests take their event starts from a model of the
+distributor rules in the chip testbench (``brm_tm_model``), not from the
+fixed lock of one slot per lane that the other chip tests use. The model
+follows the packets and frames of every object link, the lock, header
+window, relock and unlock of every slot and the 60-cycle start spacing of the
+instance, and it gives TM_ERRORS and DISCARDED. Each test also holds the
+starts of slot 2 to a list written from the interface's example, so a rule
+that the model and the design get wrong in the same way still fails it. A
+plusarg ``+tm_cases`` runs a subset of a test's cases (letters ``u``, ``c``,
+``a`` and ``b`` of ``chip_tm_packet``, ``i`` and ``u`` of the relock tests).
 
 Coverage
 --------

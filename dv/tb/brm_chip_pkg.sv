@@ -336,7 +336,9 @@ package brm_chip_pkg;
   // Share of chip events with one or two hadronic taus among their jets
   localparam int TauEventPercent = 40;
 
-  // Six input lanes, slot s on lane s, each slot on its own 60-cycle grid
+  // Six input lanes, each slot on its own 60-cycle grid. Slot s comes on
+  // lane s at phase 10 s unless a directed schedule moves it, and a lane
+  // keeps its own link timing whatever slot it carries.
   class brm_lane_driver;
     brm_generator gen[NLanes];
     brm_link_driver link[NLanes];
@@ -346,6 +348,16 @@ package brm_chip_pkg;
     int generated[NLanes];
     string inject[NLanes][int];
     int tm_stray;
+
+    // Directed schedule: phase and lane of each slot, and per grid index a
+    // lane of its own or none (-1)
+    int slot_phase[NLanes];
+    int slot_lane[NLanes];
+    int route[NLanes][int];
+    int lane_off[NLanes][NObjLinks];
+    int vertex_at[NLanes];
+    bit keep_sent;
+    brm_event sent[NLanes][$];
 
     bit [LaneLinks*64-1:0] tdata;
     bit [LaneLinks-1:0] tvalid;
@@ -358,15 +370,31 @@ package brm_chip_pkg;
         gen[s].set_slot(3'(s), 32'h0010_0000 + 32'(s));
         gen[s].tau_percent = TauEventPercent;
         link[s] = new();
+        slot_phase[s] = SlotSpacing * s;
+        slot_lane[s] = s;
+        lane_off[s] = gen[s].hdr_off;
+        vertex_at[s] = -1;
       end
     endfunction
 
     function void start(longint first_grid, int count);
       for (int s = 0; s < NLanes; s++) begin
-        next_grid[s] = first_grid + SlotSpacing * s;
+        next_grid[s] = first_grid + slot_phase[s];
         grid_base[s] = next_grid[s];
       end
       events_left = count;
+    endfunction
+
+    // One word outside every event, kept in time order on its link
+    function void add_word(int lane, int k, longint at, bit [63:0] data, bit last);
+      brm_link_driver::abs_beat_t a;
+      int i;
+      a.cycle = at;
+      a.data = data;
+      a.last = last;
+      i = 0;
+      while (i < link[lane].queue[k].size() && link[lane].queue[k][i].cycle <= at) i++;
+      link[lane].queue[k].insert(i, a);
     endfunction
 
     function bit idle();
@@ -381,7 +409,7 @@ package brm_chip_pkg;
     endfunction
 
     function int first_link(int lane);
-      for (int k = 0; k < NObjLinks; k++) if (gen[lane].hdr_off[k] == 0) return k;
+      for (int k = 0; k < NObjLinks; k++) if (lane_off[lane][k] == 0) return k;
       return -1;
     endfunction
 
@@ -428,19 +456,57 @@ package brm_chip_pkg;
           ev.kind = "stray header after the window";
           tm_stray++;
         end
+
+        // Packets of the lane's earliest link
+        "no_trailer": begin
+          k = first_link(lane);
+          void'(ev.beats[k].pop_back());
+          ev.kind = $sformatf("no trailer on link %0d", k);
+        end
+        "after_trailer": begin
+          k = first_link(lane);
+          if (ev.beats[k][ev.beats[k].size()-1].t >= EvtLast)
+            gen[ev.slot].repack_words(ev, k, 0, ev.beats[k][0].t);
+          b.t = ev.beats[k][ev.beats[k].size()-1].t + 1;
+          b.data = {8'h00, 24'($urandom), 32'($urandom)};
+          b.last = 0;
+          ev.beats[k].push_back(b);
+          ev.kind = $sformatf("beat after the trailer on link %0d at T0+%0d", k, b.t);
+        end
+        "no_packet": begin
+          k = first_link(lane);
+          ev.beats[k].delete();
+          ev.kind = $sformatf("no packet on link %0d", k);
+        end
+        "marker_a4": begin
+          k = first_link(lane);
+          ev.beats[k][0].data[`BRM_HDR_MARK] = 8'hA4;
+          ev.kind = $sformatf("marker A4 in the header of link %0d", k);
+        end
         default: $fatal(1, "unknown injection %s", what);
       endcase
     endfunction
 
     function void drive(longint cycle);
       brm_event ev;
+      int index;
+      int lane;
       for (int s = 0; s < NLanes; s++) begin
         if (events_left > 0 && cycle + SlotSpacing >= next_grid[s]) begin
-          ev = gen[s].physics(next_grid[s]);
-          if (inject[s].exists(generated[s])) apply(ev, s, inject[s][generated[s]]);
-          link[s].add(ev);
+          index = int'((next_grid[s] - grid_base[s]) / EventPeriod);
+          lane = route[s].exists(index) ? route[s][index] : slot_lane[s];
+          if (lane >= 0) begin
+            gen[s].hdr_off = lane_off[lane];
+            ev = gen[s].physics(next_grid[s]);
+            if (vertex_at[lane] >= 0) ev.beats[VtxLink][0].t = vertex_at[lane];
+            if (inject[s].exists(index)) apply(ev, lane, inject[s][index]);
+            link[lane].add(ev);
+            if (keep_sent) sent[lane].push_back(ev);
+            generated[s]++;
+          end else begin
+            gen[s].next_id += `BRM_N_SLOTS;
+          end
           next_grid[s] += EventPeriod;
-          generated[s]++;
           events_left--;
         end
         link[s].drive(cycle);
@@ -454,6 +520,194 @@ package brm_chip_pkg;
         tvalid[NLinks*s+VtxLink] = link[s].vtx_tvalid;
         tlast[NLinks*s+VtxLink] = link[s].vtx_tlast;
       end
+    endfunction
+  endclass
+
+  // Event start of a slot as the distributor issues it
+  typedef struct {
+    int slot;
+    int lane;
+    longint grid;
+    int offset;
+    bit [31:0] id;
+    bit taken;
+  } tm_claim_t;
+
+  // Distributor rules at the input ports: headers and packets, lane frames,
+  // slot lock, window, relock and unlock, and the instance's start spacing.
+  // It is stepped with the stimulus of every cycle and logs its TM_ERRORS
+  // and DISCARDED counts.
+  class brm_tm_model;
+    localparam int NSlots = `BRM_N_SLOTS;
+    localparam int RelockLead = `BRM_HDR_WINDOW - 1;
+    localparam int UnlockMisses = 3;
+    localparam longint Never = -1000;
+
+    bit in_packet[NLanes][NObjLinks];
+    longint frame_last[NLanes];
+    longint carry_last[NLanes];
+    longint tm_counted[NLanes];
+    longint tm_landing;
+
+    bit locked[NSlots];
+    longint grid[NSlots];
+    bit claimed[NSlots];
+    bit [31:0] expected_id[NSlots];
+    longint quiet_from[NSlots];
+    longint last_start[NSlots];
+    bit has_taken[NSlots];
+    longint taken_grid[NSlots];
+    bit off_grid[NSlots];
+    int misses[NSlots];
+
+    tm_claim_t claims[$];
+    tm_claim_t history[$];
+    int tm_errors;
+    int discarded;
+    int relocks;
+    int unlocks;
+
+    function new();
+      reset(0);
+    endfunction
+
+    function void reset(longint first);
+      for (int l = 0; l < NLanes; l++) begin
+        for (int k = 0; k < NObjLinks; k++) in_packet[l][k] = 0;
+        frame_last[l] = Never;
+        carry_last[l] = Never;
+        tm_counted[l] = Never;
+      end
+      for (int s = 0; s < NSlots; s++) begin
+        locked[s] = 0;
+        claimed[s] = 0;
+        quiet_from[s] = first;
+        last_start[s] = Never;
+        has_taken[s] = 0;
+        off_grid[s] = 0;
+        misses[s] = 0;
+      end
+      tm_landing = 0;
+    endfunction
+
+    local function void tm_error(int lane, longint cycle, brm_count_log counts);
+      longint landing;
+      if (cycle - tm_counted[lane] <= RelockLead) return;
+      tm_counted[lane] = cycle;
+      landing = cycle + CountTmErrorsAt;
+      if (landing <= tm_landing) landing = tm_landing + 1;
+      tm_landing = landing;
+      counts.add(RegTmErrors, landing, cycle, 1);
+      tm_errors++;
+    endfunction
+
+    local function void claim(int s, int lane, longint cycle, bit [31:0] id);
+      tm_claim_t c;
+      c.slot = s;
+      c.lane = lane;
+      c.grid = grid[s];
+      c.offset = int'(cycle - grid[s]);
+      c.id = expected_id[s];
+      c.taken = !has_taken[s] || grid[s] - taken_grid[s] >= EventPeriod;
+      if (c.taken) begin
+        has_taken[s] = 1;
+        taken_grid[s] = grid[s];
+      end
+      claimed[s] = 1;
+      last_start[s] = cycle;
+      carry_last[lane] = grid[s] + EvtLast;
+      claims.push_back(c);
+      history.push_back(c);
+    endfunction
+
+    function void step(longint cycle, bit rst_low, bit [LaneLinks*64-1:0] tdata, bit [LaneLinks-1:0] tvalid,
+                       bit [LaneLinks-1:0] tlast, brm_count_log counts);
+      bit [63:0] d;
+      int s;
+      int words;
+      bit seen[NLanes];
+      int named[$];
+      claims.delete();
+      if (rst_low) begin
+        reset(cycle + 1);
+        return;
+      end
+
+      // Windows that closed in the cycle before
+      for (s = 0; s < NSlots; s++) begin
+        if (!locked[s] || cycle <= grid[s] + HdrLast) continue;
+        if (claimed[s] || !off_grid[s]) misses[s] = 0;
+        else misses[s]++;
+        off_grid[s] = 0;
+        claimed[s] = 0;
+        grid[s] += EventPeriod;
+        expected_id[s] += NSlots;
+        if (misses[s] == UnlockMisses) begin
+          locked[s] = 0;
+          misses[s] = 0;
+          quiet_from[s] = cycle;
+          unlocks++;
+        end
+      end
+
+      // Headers, lane by lane, the lower lane first
+      for (int l = 0; l < NLanes; l++) begin
+        seen[l] = 0;
+        for (int k = 0; k < NObjLinks; k++) begin
+          if (!tvalid[NLinks*l+k]) continue;
+          d = tdata[(NLinks*l+k)*64+:64];
+          if (in_packet[l][k]) begin
+            if (tlast[NLinks*l+k]) in_packet[l][k] = 0;
+            continue;
+          end
+          if (d[`BRM_HDR_MARK] != `BRM_HDR_MARKER) continue;
+          in_packet[l][k] = !tlast[NLinks*l+k];
+          seen[l] = 1;
+          s = int'(d[`BRM_HDR_SLOT]);
+          named.push_back(s);
+          if (cycle <= carry_last[l] || s >= NSlots) continue;
+
+          if (!locked[s]) begin
+            if (cycle - quiet_from[s] >= LockQuiet && cycle - last_start[s] >= EventPeriod) begin
+              locked[s] = 1;
+              grid[s] = cycle;
+              expected_id[s] = d[`BRM_HDR_ID];
+              claimed[s] = 0;
+              misses[s] = 0;
+              claim(s, l, cycle, d[`BRM_HDR_ID]);
+            end else begin
+              tm_error(l, cycle, counts);
+            end
+          end else if (!claimed[s] && cycle >= grid[s] && cycle <= grid[s] + HdrLast) begin
+            claim(s, l, cycle, d[`BRM_HDR_ID]);
+          end else if (cycle >= grid[s] - RelockLead && cycle < grid[s]) begin
+            grid[s] = cycle;
+            expected_id[s] = d[`BRM_HDR_ID];
+            claimed[s] = 0;
+            claim(s, l, cycle, d[`BRM_HDR_ID]);
+            relocks++;
+          end else begin
+            if (cycle < grid[s] || cycle > grid[s] + HdrLast) off_grid[s] = 1;
+            tm_error(l, cycle, counts);
+          end
+        end
+        if (seen[l] && cycle > frame_last[l]) frame_last[l] = cycle + EvtLast;
+      end
+      foreach (named[i]) if (named[i] < NSlots) quiet_from[named[i]] = cycle;
+
+      // Words of lanes that carry no event
+      for (int l = 0; l < NLanes; l++) begin
+        if (cycle <= carry_last[l]) continue;
+        words = 0;
+        for (int k = 0; k < NLinks; k++) words += tvalid[NLinks*l+k];
+        if (words == 0) continue;
+        counts.add(RegDiscarded, cycle + CountDiscardedAt, cycle, words);
+        discarded += words;
+      end
+
+      // A frame ends every packet of its lane in its last cycle
+      for (int l = 0; l < NLanes; l++)
+      if (cycle == frame_last[l]) for (int k = 0; k < NObjLinks; k++) in_packet[l][k] = 0;
     endfunction
   endclass
 
@@ -666,6 +920,8 @@ package brm_chip_pkg;
     bit [NStreams-1:0] stream_cut_mask;
     int stream_cut_beat;
     bit delivered;
+    bit not_taken;
+    bit [15:0] flags_seen;
     brm_event played;
 
     function new(brm_event ev, int lane, longint grid);
@@ -1013,7 +1269,8 @@ package brm_chip_pkg;
     function void on_rst();
       rst_falls.push_back(now);
       for (int s = 0; s < NLanes; s++) begin
-        foreach (queue[s][i]) count_event(s, queue[s][i], predict_counts(s, queue[s][i]));
+        foreach (queue[s][i])
+        if (!queue[s][i].not_taken) count_event(s, queue[s][i], predict_counts(s, queue[s][i]));
         queue[s].delete();
         current[s] = null;
       end
@@ -1138,10 +1395,11 @@ package brm_chip_pkg;
         fail(lane, $sformatf("event delivered (TUSER %012h), expected a substituted null event", tuser));
 
       if (!tuser[TuserSubst]) x.delivered = 1;
+      x.flags_seen = tuser[47:32];
 
       if (tuser[TuserSubst]) begin
         count_substituted(cycle);
-        count_event(lane, x, predict_counts(lane, x));
+        if (!x.not_taken) count_event(lane, x, predict_counts(lane, x));
         expected[lane] = null;
         flags = '0;
         flags[`BRM_FLAG_ERROR] = 1;

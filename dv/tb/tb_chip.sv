@@ -84,6 +84,9 @@ module tb_chip;
   brm_chip_scoreboard sb;
   brm_jet_scoreboard  jets;
   brm_tau_scoreboard  taus;
+  brm_tm_model        tm;
+  brm_chip_expect     tm_expect         [longint];
+  string              tm_cases;
 
   bit                 stage_rst_n;
   bit                 stage_presetn;
@@ -155,7 +158,7 @@ module tb_chip;
     plant_faults();
 
     #1;
-    for (int s = 0; s < NLanes; s++) if (lanes.started[s] != null) grid_point(s, lanes.started[s]);
+    if (tm == null) for (int s = 0; s < NLanes; s++) if (lanes.started[s] != null) grid_point(s, lanes.started[s]);
     for (int s = 0; s < NLanes; s++)
     sb.sample(s, cycle, rst_n_last, m_axis_cand_tdata[NStreams*64*s+:NStreams*64],
               m_axis_cand_tvalid[NStreams*s+:NStreams], m_axis_cand_tlast[NStreams*s+:NStreams],
@@ -191,6 +194,18 @@ module tb_chip;
       taus.sample_all(cycle, rst_n_last, m_axis_cand_tdata, m_axis_cand_tvalid, m_axis_cand_tuser,
                       m_axis_tau_tdata, m_axis_tau_tvalid, m_axis_tau_tlast, m_axis_tau_tuser);
       if (!rst_n && rst_n_last) taus.on_rst();
+    end
+  end
+
+  // Distributor model of the directed lane schedules, stepped outside tick
+  // for the same reason
+  longint tm_stepped = -1;
+  always @(negedge clk) begin
+    #2;
+    if (tm != null && cycle != tm_stepped) begin
+      tm_stepped = cycle;
+      tm.step(cycle, !rst_n, lanes.tdata, lanes.tvalid, lanes.tlast, sb.chip_counts);
+      tm_starts();
     end
   end
 
@@ -232,6 +247,56 @@ module tb_chip;
       return;
     end
     void'(sb.add(lane, ev, cycle));
+  endfunction
+
+  // Directed lane schedules: the distributor model issues the starts. An
+  // event whose slot locked on a later header than its earliest one is seen
+  // by the instance from the new grid point, so its beats move with it.
+  function automatic void tm_starts();
+    brm_event planned;
+    brm_event ev;
+    brm_chip_expect x;
+    tm_claim_t c;
+    beat_t b;
+    int shift;
+    foreach (tm.claims[i]) begin
+      c = tm.claims[i];
+      planned = null;
+      while (lanes.sent[c.lane].size() != 0 && lanes.sent[c.lane][0].t0 < cycle - 2 * EventPeriod)
+        void'(lanes.sent[c.lane].pop_front());
+      foreach (lanes.sent[c.lane][j])
+      if (lanes.sent[c.lane][j].t0 >= c.grid - HdrLast && lanes.sent[c.lane][j].t0 <= c.grid + HdrLast)
+        planned = lanes.sent[c.lane][j];
+      if (planned == null)
+        $fatal(1, "start of slot %0d on lane %0d at grid point %0d with no event sent there", c.slot, c.lane, c.grid);
+      if (planned.start_id != c.id)
+        $fatal(1, "start of slot %0d at grid point %0d with id %08h, event sent with id %08h", c.slot, c.grid,
+               c.id, planned.start_id);
+      shift = int'(c.grid - planned.t0);
+      if (shift == 0) begin
+        ev = planned;
+        ev.start_off = c.offset;
+      end else begin
+        ev = new(planned.seq, planned.id, planned.slot, c.grid, c.offset);
+        ev.kind = $sformatf("%s, grid point moved by %0d", planned.kind, shift);
+        ev.taus = planned.taus;
+        for (int k = 0; k < NLinks; k++)
+        foreach (planned.beats[k][j]) begin
+          b = planned.beats[k][j];
+          b.t -= shift;
+          ev.beats[k].push_back(b);
+        end
+      end
+      x = sb.add(c.slot, ev, c.grid);
+      tm_expect[c.grid] = x;
+      ev.start_cycle = c.grid + c.offset;
+      if (!c.taken) begin
+        x.not_taken = 1;
+        x.must_subst = 1;
+      end
+      $display("cycle %0d: slot %0d starts on lane %0d, grid point %0d, offset %0d, id %08h%s", cycle, c.slot,
+               c.lane, c.grid, c.offset, c.id, c.taken ? "" : ", not taken by the instance");
+    end
   endfunction
 
   task automatic wait_phase(int lane, int phase);
@@ -2301,6 +2366,227 @@ module tb_chip;
   endtask
 
   // JET_OVERFLOW of every lane once the last jets have left
+  // Lane 0 carries slot 2, with link 3 its only link at offset 0, the other
+  // object links at offsets 1 to 4 and the vertex word at 6, and slot 0 moves
+  // to lane 2. Slot 1 runs 40 cycles ahead of slot 2, so an event of slot 1
+  // moved to lane 0 ends 9 cycles before the next grid point of slot 2.
+  localparam int TmLane = 0;
+  localparam int TmSlot = 2;
+  localparam int TmLink = 3;
+  localparam int TmOtherSlot = 1;
+  localparam int TmLoneLead = 20;
+  localparam int TmStrayAt = 30;
+
+  function automatic bit tm_case(string name);
+    for (int i = 0; i < tm_cases.len(); i++) if (tm_cases.substr(i, i) == name) return 1;
+    return 0;
+  endfunction
+
+  function automatic longint tm_grid(int slot, int index);
+    return lanes.grid_base[slot] + EventPeriod * index;
+  endfunction
+
+  task automatic tm_setup(string all_cases);
+    if (!$value$plusargs("tm_cases=%s", tm_cases)) tm_cases = all_cases;
+    for (int k = 0; k < NObjLinks; k++) lanes.lane_off[TmLane][k] = (k == TmLink) ? 0 : 1 + k % 4;
+    lanes.vertex_at[TmLane] = 6;
+    lanes.slot_lane[TmSlot] = TmLane;
+    lanes.slot_lane[0] = TmSlot;
+    lanes.slot_phase = '{0, 10, 50, 30, 40, 20};
+    lanes.keep_sent = 1;
+    tm = new();
+    tm.reset(release_cycle);
+    start_traffic(n_events);
+    $display("cases %s, lane %0d header offsets %p, vertex word at %0d", tm_cases, TmLane,
+             lanes.lane_off[TmLane], lanes.vertex_at[TmLane]);
+  endtask
+
+  // A word goes into its link's queue once every event before it is queued
+  task automatic tm_word(longint at, bit [63:0] data, bit last);
+    while (cycle < at - 5) tick();
+    lanes.add_word(TmLane, TmLink, at, data, last);
+  endtask
+
+  // Word with TLAST low and no header marker
+  task automatic tm_lone_word(longint at);
+    tm_word(at, {8'h00, 24'($urandom), 32'($urandom)}, 1'b0);
+  endtask
+
+  // Header naming the slot and its trailer, outside every window
+  task automatic tm_stray(longint at);
+    bit [63:0] header;
+    header = header_word(lanes.gen[TmSlot].next_id, 3'(TmSlot));
+    tm_word(at, header, 1'b0);
+    tm_word(at + 1, trailer_word(crc32_word(`BRM_CRC32_INIT, header)), 1'b1);
+  endtask
+
+  // Event of slot 1 on lane 0, 40 cycles before the next event of slot 2,
+  // whose event before it is not sent
+  function automatic void tm_move(int index, string kind, ref longint clean[$], ref longint flagged[$]);
+    lanes.route[TmSlot][index-1] = -1;
+    lanes.route[TmOtherSlot][index] = TmLane;
+    lanes.inject[TmOtherSlot][index] = kind;
+    flagged.push_back(tm_grid(TmOtherSlot, index));
+    clean.push_back(tm_grid(TmSlot, index));
+  endfunction
+
+  // How the events of given grid points left
+  function automatic void tm_check_events(longint grids[$], string outcome);
+    brm_chip_expect x;
+    bit ok;
+    foreach (grids[i]) begin
+      if (!tm_expect.exists(grids[i])) begin
+        finding($sformatf("no event start at grid point %0d, expected a %s event", grids[i], outcome));
+        continue;
+      end
+      x = tm_expect[grids[i]];
+      case (outcome)
+        "whole": ok = x.delivered && !x.flags_seen[`BRM_FLAG_ERROR];
+        "flagged": ok = x.delivered && x.flags_seen[`BRM_FLAG_ERROR] && x.flags_seen[`BRM_FLAG_FRAMING];
+        default: ok = !x.delivered && x.flags_seen[`BRM_FLAG_SUBST];
+      endcase
+      if (!ok)
+        finding($sformatf("event of slot %0d at grid point %0d left %s with flags %04h, expected %s",
+                          x.lane, grids[i], x.delivered ? "from the instance" : "substituted",
+                          x.flags_seen, outcome));
+      $display("slot %0d grid point %0d: %s, TUSER flags %04h, beat 47 in cycle %0d", x.lane, grids[i], outcome,
+               x.flags_seen, x.grid + Latency);
+    end
+  endfunction
+
+  // Starts of slot 2 issued by the distributor model against the expected list
+  function automatic void tm_check_starts(longint grids[$], int offsets[$], bit taken[$]);
+    int n;
+    n = 0;
+    foreach (tm.history[i]) begin
+      if (tm.history[i].slot != TmSlot) continue;
+      if (n >= grids.size() || tm.history[i].grid != grids[n] || tm.history[i].offset != offsets[n] ||
+          tm.history[i].taken != taken[n])
+        finding($sformatf("start %0d of slot %0d: grid point %0d offset %0d taken %0d, expected %0d %0d %0d", n,
+                          TmSlot, tm.history[i].grid, tm.history[i].offset, tm.history[i].taken,
+                          (n < grids.size()) ? grids[n] : -1, (n < grids.size()) ? offsets[n] : -1,
+                          (n < grids.size()) ? taken[n] : 0));
+      n++;
+    end
+    if (n != grids.size()) finding($sformatf("%0d starts of slot %0d, expected %0d", n, TmSlot, grids.size()));
+  endfunction
+
+  task automatic tm_check_counters(int tm_errors, int discarded, int substituted);
+    if (tm.tm_errors != tm_errors || tm.discarded != discarded || sb.events_subst != substituted)
+      finding($sformatf("distributor model: %0d time-multiplex errors, %0d discarded words, %0d substituted events, planned %0d, %0d and %0d",
+                        tm.tm_errors, tm.discarded, sb.events_subst, tm_errors, discarded, substituted));
+    check_chip_counter(RegTmErrors, "TM_ERRORS");
+    check_chip_counter(RegDiscarded, "DISCARDED");
+    check_chip_counter(RegSubstituted, "SUBSTITUTED");
+    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    check_instance_counters(1);
+    $display("DISCARDED reads %0d, TM_ERRORS %0d, SUBSTITUTED %0d", sb.chip_counter(RegDiscarded),
+             sb.chip_counter(RegTmErrors), sb.chip_counter(RegSubstituted));
+  endtask
+
+  // Mode 17: packets of lane 0's earliest link left open before an event of slot 2.
+  // Cases: u lone word before the first lock, c lone word, a no trailer,
+  // b a beat after the trailer.
+  task automatic run_tm_packet();
+    longint clean[$];
+    longint flagged[$];
+    longint grids[$];
+    int offsets[$];
+    bit taken[$];
+    int lone;
+    tm_setup("ucab");
+    if (tm_case("a")) tm_move(6, "no_trailer", clean, flagged);
+    if (tm_case("b")) tm_move(9, "after_trailer", clean, flagged);
+    lone = 0;
+    if (tm_case("u")) begin
+      tm_lone_word(tm_grid(TmSlot, 0) - TmLoneLead);
+      clean.push_back(tm_grid(TmSlot, 0));
+      lone++;
+    end
+    if (tm_case("c")) begin
+      tm_lone_word(tm_grid(TmSlot, 3) - TmLoneLead);
+      clean.push_back(tm_grid(TmSlot, 3));
+      lone++;
+    end
+    drain();
+
+    for (int j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
+      if (lanes.route[TmSlot].exists(j)) continue;
+      grids.push_back(tm_grid(TmSlot, j));
+      offsets.push_back(0);
+      taken.push_back(1);
+    end
+    tm_check_starts(grids, offsets, taken);
+    tm_check_events(clean, "whole");
+    tm_check_events(flagged, "flagged");
+    tm_check_counters(0, lone, 0);
+  endtask
+
+  // Mode 18: slot 2 locks on a late header and moves back to its grid at the
+  // next event. Cases: i the first event after rst_n, u the first event
+  // after an unlock by stray headers at three grid points.
+  task automatic run_tm_relock(bit marker_first);
+    string first_loss;
+    string second_loss;
+    longint clean[$];
+    longint flagged[$];
+    longint substituted[$];
+    longint grids[$];
+    int offsets[$];
+    bit taken[$];
+    int discarded;
+    int strays;
+    int j;
+    tm_setup("iu");
+    first_loss  = marker_first ? "marker_a4" : "no_packet";
+    second_loss = marker_first ? "no_packet" : "marker_a4";
+    discarded   = 0;
+    strays      = 0;
+    if (tm_case("i")) begin
+      lanes.inject[TmSlot][0] = first_loss;
+      if (marker_first) discarded++;
+    end
+    if (tm_case("u")) begin
+      for (j = 6; j <= 9; j++) lanes.route[TmSlot][j] = -1;
+      lanes.inject[TmSlot][10] = second_loss;
+      if (!marker_first) discarded++;
+      for (j = 6; j <= 8; j++) begin
+        tm_stray(tm_grid(TmSlot, j) + TmStrayAt);
+        strays++;
+      end
+    end
+    discarded += 2 * strays;
+    drain();
+
+    // The late lock, the substituted event at the moved grid point, then whole events
+    for (j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
+      if (lanes.route[TmSlot].exists(j)) continue;
+      if (lanes.inject[TmSlot].exists(j)) begin
+        grids.push_back(tm_grid(TmSlot, j) + 1);
+        offsets.push_back(0);
+        taken.push_back(1);
+        flagged.push_back(tm_grid(TmSlot, j) + 1);
+      end else if (lanes.inject[TmSlot].exists(j - 1)) begin
+        grids.push_back(tm_grid(TmSlot, j));
+        offsets.push_back(0);
+        taken.push_back(0);
+        substituted.push_back(tm_grid(TmSlot, j));
+      end else begin
+        grids.push_back(tm_grid(TmSlot, j));
+        offsets.push_back(0);
+        taken.push_back(1);
+        clean.push_back(tm_grid(TmSlot, j));
+      end
+    end
+    tm_check_starts(grids, offsets, taken);
+    tm_check_events(flagged, "flagged");
+    tm_check_events(substituted, "substituted");
+    tm_check_events(clean, "whole");
+    if (tm.unlocks != (tm_case("u") ? 1 : 0))
+      finding($sformatf("distributor model unlocked a slot %0d times", tm.unlocks));
+    tm_check_counters(strays, discarded, substituted.size());
+  endtask
+
   task automatic check_jet_overflow();
     while (!jets.idle()) tick();
     for (int s = 0; s < NLanes; s++)
@@ -2664,7 +2950,8 @@ module tb_chip;
     if (!$value$plusargs("pileup=%d", pileup)) pileup = 40;
     if (!$value$plusargs("events=%d", n_events))
       n_events = (mode == "chip_reset") ? 480 : (mode == "chip_random" || mode == "chip_config" ||
-                                                  mode == "chip_errors") ? 360 : 3000;
+                                                  mode == "chip_errors") ? 360 :
+          (mode.substr(0, 7) == "chip_tm_") ? 96 : 3000;
     full = !$test$plusargs("nofull");
     process::self().srandom(seed);
     max_cycles = 40000 + 20 * longint'(n_events);
@@ -2715,6 +3002,8 @@ module tb_chip;
       "chip_irq_tm": run_irq_tm();
       "chip_jet": run_jet();
       "chip_tau": run_tau();
+      "chip_tm_packet": run_tm_packet();
+      "chip_tm_relock", "chip_tm_relock_marker": run_tm_relock(mode == "chip_tm_relock_marker");
       default: $fatal(1, "unknown test %s", test);
     endcase
     check_jet_overflow();
