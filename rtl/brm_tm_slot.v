@@ -9,7 +9,9 @@
 // at the same offset after the grid point. A grid taken from a late or stray
 // header thus moves back to the events' earliest link. The expected id
 // advances by 6 at every grid point and is reloaded from a mismatching header
-// only when the next event continues from it.
+// only when the next event continues from it. A lock before the window that
+// comes under 60 cycles after the grid point of the last start steers its lane
+// but starts no event, because the instance and the object lane need 60.
 module brm_tm_slot (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -54,6 +56,7 @@ module brm_tm_slot (
   reg                  resync_valid_reg;
   reg  [  QUIET_W-1:0] quiet_reg;
   reg  [  COUNT_W-1:0] since_reg;
+  reg  [  COUNT_W-1:0] gap_reg;
   reg  [PERIODS_W-1:0] empty_periods_reg;
   reg                  offgrid_reg;
   reg                  check_reg;
@@ -105,6 +108,7 @@ module brm_tm_slot (
   wire late_claim = claim & in_window & (count_reg != {COUNT_W{1'b0}});
   wire late_again = late_claim & late_reg & (count_reg[OFFSET_W-1:0] == late_offset_reg);
   wire lock = claim & (~locked_reg | early | late_again);
+  wire start = claim & ~(early & (gap_reg < PERIOD));
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
   wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
 
@@ -161,6 +165,7 @@ module brm_tm_slot (
     if (!rst_n) begin
       quiet_reg <= {QUIET_W{1'b0}};
       since_reg <= PERIOD;
+      gap_reg   <= PERIOD;
     end else begin
       if (locked_reg || s_named || !s_primed) begin
         quiet_reg <= {QUIET_W{1'b0}};
@@ -172,6 +177,14 @@ module brm_tm_slot (
         since_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       end else if (since_reg != PERIOD) begin
         since_reg <= since_reg + 1'b1;
+      end
+
+      // Cycles since the grid point of the last start
+      if (start) begin
+        gap_reg <= lock ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
+            {{(COUNT_W - OFFSET_W) {1'b0}}, count_reg[OFFSET_W-1:0]} + 1'b1;
+      end else if (gap_reg != PERIOD) begin
+        gap_reg <= gap_reg + 1'b1;
       end
     end
   end
@@ -235,7 +248,7 @@ module brm_tm_slot (
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= claim;
+      evt_valid_reg <= start;
     end
   end
 

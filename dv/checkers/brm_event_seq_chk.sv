@@ -50,16 +50,10 @@ module brm_event_seq_chk (
   end
 
   // Event starts
-  // A start under 60 cycles after the last T0 comes only from a slot that
-  // locked again before its header window, at offset 0, and is ignored
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_evt_valid && age_reg < Period + int'(s_evt_offset) |->
-      s_evt_offset == 3'd0 && age_reg > Period - `BRM_HDR_WINDOW && !rx_start)
+      s_evt_valid |-> age_reg >= Period + int'(s_evt_offset))
   else $error("event start %0d cycles after the previous T0 (offset %0d)", age_reg, s_evt_offset);
-
-  c_start_ignored :
-  cover property (@(posedge clk) disable iff (!rst_n) s_evt_valid && !rx_start);
 
   a_event_is_start :
   assert property (@(posedge clk) disable iff (!rst_n) ev_event == rx_start)

@@ -76,12 +76,11 @@ module brm_tm_distributor_chk (
         end
       end
 
-      // Grid points of one slot (start minus offset) are a period apart, less
-      // the 7 cycles by which a lock before the header window can move them,
-      // and offsets stay within the header window
+      // Grid points of one slot (start minus offset) are a period apart, and
+      // offsets stay within the header window
       a_spacing :
       assert property (disable iff (!rst_n)
-          m_evt_valid[s] |-> since - int'(offset) + last_offset >= PERIOD - `BRM_HDR_WINDOW + 1);
+          m_evt_valid[s] |-> since - int'(offset) + last_offset >= PERIOD);
 
       a_offset :
       assert property (disable iff (!rst_n)

@@ -534,7 +534,7 @@ package brm_chip_pkg;
   } tm_claim_t;
 
   // Distributor rules at the input ports: headers and packets, lane frames,
-  // slot lock, window, relock and unlock, and the instance's start spacing.
+  // slot lock, window, relock and unlock, and the 60-cycle spacing of issued starts.
   // It is stepped with the stimulus of every cycle and logs its TM_ERRORS
   // and DISCARDED counts.
   class brm_tm_model;

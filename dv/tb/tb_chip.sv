@@ -261,6 +261,14 @@ module tb_chip;
     int shift;
     foreach (tm.claims[i]) begin
       c = tm.claims[i];
+
+      // A lock before the window under 60 cycles after the last start only
+      // steers its lane, and no event leaves for it
+      if (!c.taken) begin
+        $display("cycle %0d: slot %0d locks again on lane %0d, grid point %0d, with no event start", cycle,
+                 c.slot, c.lane, c.grid);
+        continue;
+      end
       planned = null;
       while (lanes.sent[c.lane].size() != 0 && lanes.sent[c.lane][0].t0 < cycle - 2 * EventPeriod)
         void'(lanes.sent[c.lane].pop_front());
@@ -290,12 +298,8 @@ module tb_chip;
       x = sb.add(c.slot, ev, c.grid);
       tm_expect[c.grid] = x;
       ev.start_cycle = c.grid + c.offset;
-      if (!c.taken) begin
-        x.not_taken = 1;
-        x.must_subst = 1;
-      end
-      $display("cycle %0d: slot %0d starts on lane %0d, grid point %0d, offset %0d, id %08h%s", cycle, c.slot,
-               c.lane, c.grid, c.offset, c.id, c.taken ? "" : ", not taken by the instance");
+      $display("cycle %0d: slot %0d starts on lane %0d, grid point %0d, offset %0d, id %08h", cycle, c.slot,
+               c.lane, c.grid, c.offset, c.id);
     end
   endfunction
 
@@ -2530,7 +2534,7 @@ module tb_chip;
     string second_loss;
     longint clean[$];
     longint flagged[$];
-    longint substituted[$];
+    longint held[$];
     longint grids[$];
     int offsets[$];
     bit taken[$];
@@ -2558,7 +2562,7 @@ module tb_chip;
     discarded += 2 * strays;
     drain();
 
-    // The late lock, the substituted event at the moved grid point, then whole events
+    // The late lock, the lock with no start at the moved grid point, then whole events
     for (j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
       if (lanes.route[TmSlot].exists(j)) continue;
       if (lanes.inject[TmSlot].exists(j)) begin
@@ -2570,7 +2574,7 @@ module tb_chip;
         grids.push_back(tm_grid(TmSlot, j));
         offsets.push_back(0);
         taken.push_back(0);
-        substituted.push_back(tm_grid(TmSlot, j));
+        held.push_back(tm_grid(TmSlot, j));
       end else begin
         grids.push_back(tm_grid(TmSlot, j));
         offsets.push_back(0);
@@ -2580,11 +2584,12 @@ module tb_chip;
     end
     tm_check_starts(grids, offsets, taken);
     tm_check_events(flagged, "flagged");
-    tm_check_events(substituted, "substituted");
+    foreach (held[i])
+      if (tm_expect.exists(held[i])) finding($sformatf("event start at the held grid point %0d", held[i]));
     tm_check_events(clean, "whole");
     if (tm.unlocks != (tm_case("u") ? 1 : 0))
       finding($sformatf("distributor model unlocked a slot %0d times", tm.unlocks));
-    tm_check_counters(strays, discarded, substituted.size());
+    tm_check_counters(strays, discarded, 0);
   endtask
 
   task automatic check_jet_overflow();

@@ -86,6 +86,7 @@ module tb_tm_distributor;
     int last;
     int id;
     int offset;
+    bit started;
   } exp_event_t;
   exp_event_t expected[$];
 
@@ -249,7 +250,20 @@ module tb_tm_distributor;
     e.last = (grid + EVT_LAST < cut) ? grid + EVT_LAST : cut - 1;
     e.id = id;
     e.offset = offset;
+    e.started = 1'b1;
     expected.push_back(e);
+  endfunction
+
+  // A lock before the window under 60 cycles after the grid point of the
+  // slot's last start steers its lane but starts no event
+  function automatic void expect_held(int slot, int lane, int grid);
+    expect_event(slot, lane, grid, 0, 0);
+    expected[$].started = 1'b0;
+  endfunction
+
+  function automatic void held_on_grid(int lane, int slot, int grid, int id);
+    void'(add_event(lane, slot, grid, id));
+    expect_held(slot, lane, grid);
   endfunction
 
   // Per-link offsets 0..7 with the earliest link of every lane at 0
@@ -299,6 +313,7 @@ module tb_tm_distributor;
 
   // Run one case and compare every cycle
   task automatic run_case(int n_cycles, int exp_tm_errors, int exp_discards = -1);
+    int n_started;
     int tm_errors = 0;
     int discards = 0;
     int model_discards = 0;
@@ -381,7 +396,7 @@ module tb_tm_distributor;
           if (ok) begin
             foreach (expected[i]) begin
               if (expected[i].slot == s && expected[i].claim == t) begin
-                exp_start = 1'b1;
+                exp_start = expected[i].started;
                 exp_id = expected[i].id;
                 exp_offset = expected[i].offset;
               end
@@ -426,8 +441,10 @@ module tb_tm_distributor;
       $fatal(1, "%s: testbench gives %0d tm errors and %0d header cycles", case_name,
              exp_tm_errors, tm_headers.size());
     end
-    if (starts != expected.size()) begin
-      fail($sformatf("%0d of %0d expected event starts seen", starts, expected.size()));
+    n_started = 0;
+    foreach (expected[i]) n_started += int'(expected[i].started);
+    if (starts != n_started) begin
+      fail($sformatf("%0d of %0d expected event starts seen", starts, n_started));
     end
     if (tm_errors != exp_tm_errors) begin
       fail($sformatf("expected %0d time-multiplex errors, got %0d", exp_tm_errors, tm_errors));
@@ -859,13 +876,15 @@ module tb_tm_distributor;
     void'(add_event(0, 2, 40, 200));
     clear_link(0, 3, 40, 40 + EVT_LAST);
     expect_event(2, 0, 41, 0, 200);
-    for (int n = 1; n < 5; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
+    held_on_grid(0, 2, 100, 206);
+    for (int n = 2; n < 5; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
 
     // Slot 4 on lane 3: the header of link 17 has marker 0xA4
     void'(add_event(3, 4, 55, 400));
     stim_data[55][3*N_LINKS+17][`BRM_HDR_MARK] = 8'hA4;
     expect_event(4, 3, 56, 0, 400);
-    for (int n = 1; n < 5; n++) event_on_grid(3, 4, 55 + PERIOD * n, 400 + 6 * n);
+    held_on_grid(3, 4, 115, 406);
+    for (int n = 2; n < 5; n++) event_on_grid(3, 4, 55 + PERIOD * n, 400 + 6 * n);
     run_case(340, 0);
   endtask
 
@@ -886,7 +905,8 @@ module tb_tm_distributor;
     void'(add_event(5, 5, 410, 536));
     clear_link(5, 8, 410, 410 + EVT_LAST);
     expect_event(5, 5, 411, 0, 536);
-    for (int n = 7; n < 10; n++) event_on_grid(5, 5, 50 + PERIOD * n, 500 + 6 * n);
+    held_on_grid(5, 5, 470, 542);
+    for (int n = 8; n < 10; n++) event_on_grid(5, 5, 50 + PERIOD * n, 500 + 6 * n);
 
     // Slot 1 runs steadily on lane 1 alongside
     for (int n = 0; n < 10; n++) event_on_grid(1, 1, 45 + PERIOD * n, 101 + 6 * n);
@@ -909,14 +929,14 @@ module tb_tm_distributor;
     add_short_packet(5, 5, 142, header_word(0, 1012), objects);
     expect_tm(142);
     event_on_grid(0, 0, 150, 1012);
-    event_on_grid(5, 0, 203, 1018);
+    held_on_grid(5, 0, 203, 1018);
     event_on_grid(0, 0, 263, 1024);
     event_on_grid(0, 0, 323, 1030);
 
     // Slot 1: the event at grid + 59 on idle lane 4 locks the slot again
     event_on_grid(1, 1, 40, 1101);
     event_on_grid(1, 1, 100, 1107);
-    event_on_grid(4, 1, 159, 1113);
+    held_on_grid(4, 1, 159, 1113);
     event_on_grid(1, 1, 219, 1119);
     event_on_grid(4, 1, 279, 1125);
 
@@ -945,7 +965,7 @@ module tb_tm_distributor;
     // Slot 4 arrives on lanes 1 and 3 at grid + 56, and lane 1 wins
     event_on_grid(4, 4, 30, 404);
     event_on_grid(4, 4, 90, 410);
-    event_on_grid(1, 4, 146, 416);
+    held_on_grid(1, 4, 146, 416);
     void'(add_event(3, 4, 146, 416, -1, 0, -1, 0, 4));
     expect_tm(146);
     event_on_grid(1, 4, 206, 422);
@@ -954,7 +974,7 @@ module tb_tm_distributor;
     // Slot 5 arrives on lanes 5 and 0 at grid + 54, and lane 0 wins
     event_on_grid(2, 5, 40, 505);
     event_on_grid(2, 5, 100, 511);
-    event_on_grid(0, 5, 154, 517);
+    held_on_grid(0, 5, 154, 517);
     void'(add_event(5, 5, 154, 517));
     expect_tm(154);
     event_on_grid(0, 5, 214, 523);
@@ -978,7 +998,7 @@ module tb_tm_distributor;
     expect_tm(147);
     event_on_grid(2, 2, 150, 214);
     put(207, 4 * N_LINKS + 6, header_word(2, 220), 1'b1);
-    expect_event(2, 4, 207, 0, 220);
+    expect_held(2, 4, 207);
     void'(add_event(2, 2, 210, 220));
     expect_tm(210);
     void'(add_event(2, 2, 270, 226));
@@ -991,7 +1011,7 @@ module tb_tm_distributor;
     event_on_grid(3, 3, 40, 303);
     event_on_grid(3, 3, 100, 309);
     put(155, 3 * N_LINKS + 11, header_word(3, 315), 1'b1);
-    expect_event(3, 3, 155, 0, 315);
+    expect_held(3, 3, 155);
     void'(add_event(3, 3, 160, 315, -1, 0, -1, 0, 4));
     void'(add_event(3, 3, 220, 321));
     expect_event(3, 3, 215, 5, 321);
