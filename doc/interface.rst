@@ -545,20 +545,20 @@ its next grid point (expected id + 6), on a lane that carries no event, in the
 lock is the same as after ``rst_n``: the header's cycle becomes the grid
 point, its id the expected id, and its lane carries the event. A slot that
 locked on an event whose earliest header was missing therefore moves its grid
-point back to the earliest link at the next event. The instance takes an event
-start only when the event's grid point is at least 60 cycles after that of the
-last event it took, so the event at the moved grid point leaves substituted
-(bits 32 and 38) when the instance took the event before it. The events after
-it leave whole. A header in those 7 cycles with any other id is a
-time-multiplex error.
+point back to the earliest link at the next event. Grid points of started
+events stay at least 60 cycles apart, because the instance and the object lane
+need that much between events. So when the moved grid point is under 60 cycles
+after the grid point of the slot's last start, the lane is steered to the
+instance for the event window but no event is started, and the output lane
+sends nothing for that grid point. The events after it leave whole. A header
+in those 7 cycles with any other id is a time-multiplex error.
 
 A slot also locks again when two events in a row claim it at the same offset
 ``d`` (1 to 7) after the grid point. The second claiming header becomes the
 grid point, and its event starts with offset 0 and the header's id. The grid
 point then lies ``d`` cycles later than before, so a slot that locked on a
 stray word with the marker returns to the events' earliest link. That event
-is more than 60 cycles after the last one the instance took, and it leaves
-whole. A single late claim, such as an event whose earliest header is
+is more than 60 cycles after the last start, and it leaves whole. A single late claim, such as an event whose earliest header is
 missing, moves nothing.
 
 When several lanes could lock or claim a slot in one cycle, the lower-numbered
@@ -569,9 +569,10 @@ For example, let lane 0 deliver link 3's header at offset 0 and the other
 headers at offsets 1 to 4, and let slot 2's first event after ``rst_n`` (grid
 point ``C``, id 200) lose link 3's header. Slot 2 locks in cycle ``C + 1`` and
 the event leaves flagged, beat 47 in cycle ``C + 301``. Link 3's header of the
-next event, in cycle ``C + 60``, locks slot 2 again, and that event leaves
-substituted with id 206, beat 47 in cycle ``C + 360``. The events of grid
-points ``C + 120`` on leave whole, beat 47 in cycle ``C + 60j + 300``.
+next event, in cycle ``C + 60``, locks slot 2 again, 59 cycles after the last
+start, so event 206 is steered but not started and nothing leaves for it. The
+events of grid points ``C + 120`` on leave whole, beat 47 in cycle ``C + 60j +
+300``.
 
 A header on a lane that carries no event that neither claims the lane nor
 locks its slot is a time-multiplex error, and its words are discarded. Such
@@ -1431,9 +1432,7 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_evt_valid``
      - in
      - 1
-     - Event start. Grid points of taken starts are at least 60 cycles apart,
-       and a start under 60 cycles after the last one taken is ignored (see
-       Event ids and the distributor)
+     - Event start. Grid points of starts are at least 60 cycles apart
    * - ``s_evt_id``
      - in
      - 32

@@ -501,14 +501,15 @@ Event starts
 
 An event start carries the offset of the claiming header from the grid point,
 so consecutive starts of one slot can lie 53 to 67 cycles apart while their
-grid points are 60 apart. When a slot locks again, its grid point moves, and
-the new grid point can lie 53 to 59 cycles after the previous one (a lock
-before the header window) or 61 to 67 after it (two late claims in a row).
-The instance therefore accepts a start when its grid point is at least 60
-cycles after the previous accepted one, and ignores it otherwise, and the
-collector then substitutes the event. A beat that reaches the instance before
-its event start belongs to no event and is dropped. The lock rules are given
-in section Event ids and the distributor of the Broome-PFC interface.
+grid points are at least 60 apart. When a slot locks again, its grid point
+moves. A lock before the header window that comes under 60 cycles after the
+grid point of the slot's last start steers the lane but issues no start, and
+two late claims in a row move the grid point 1 to 7 cycles later. The
+instance still accepts a start only when its grid point is at least 60
+cycles after the previous accepted one. A beat that reaches the instance
+before its event start belongs to no event and is dropped. The lock rules
+are given in section Event ids and the distributor of the Broome-PFC
+interface.
 
 Microarchitecture
 -----------------
@@ -1114,7 +1115,9 @@ packet. A packet ends with its TLAST beat or with the lane's 32-cycle frame,
 so a lost trailer cannot hide the link's next header. A locked slot also locks
 again to a header with its next id in the 7 cycles before its header window,
 and to the second of two claims in a row at the same offset after the grid
-point (see Event starts). Each slot keeps the next id in a register loaded at
+point (see Event starts). A lock before the window under 60 cycles after the
+slot's last start issues no start, which a 6-bit count of the cycles since
+the last start's grid point decides. Each slot keeps the next id in a register loaded at
 grid point + 52, so the early header's id compare runs from flops beside the
 request logic. The rules are given in section Event ids and the distributor
 of the Broome-PFC interface.

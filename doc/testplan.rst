@@ -1210,8 +1210,9 @@ and flagged events count like any other.
        stray headers at three grid points have unlocked it. One header is
        missing with its whole packet and the other carries marker ``0xA4``,
        in the other order in the second test. Each such event leaves flagged
-       at grid point + 301, the next is substituted at its moved grid point,
-       and the events after it must leave whole.
+       at grid point + 301, the next locks the slot again at its moved grid
+       point with no event start and nothing leaving for it, and the events
+       after it must leave whole.
 
 The ``chip_tm_*`` tests take their event starts from a model of the
 distributor rules in the chip testbench (``brm_tm_model``), not from the

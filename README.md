@@ -159,7 +159,8 @@ the tau beats before a reset checked in `tau_sumout`, `+stop_on_error` in the
 unit tests and the layout of `brm_tau_out`) and with a repaired distributor.
 The distributor takes a beat as a header only on a link outside a packet, a
 packet ends with TLAST or with its lane's 32-cycle frame, and a slot locks
-again to a header with its next id before its header window or to the second
+again to a header with its next id before its header window (starting no
+event when that comes under 60 cycles after its last start) or to the second
 of two late claims in a row (Broome-PFC interface, Event ids and the
 distributor). The register checker holds only configuration writes behind
 COMMIT. The rows were measured on release 1.1 by the make target they name,
@@ -247,9 +248,9 @@ hangs the block.
 | Some register and receiver checks are narrower than the interface | The `csr` test checks PRDATA zero in the wait cycles and at PREADY, but not in idle or setup cycles, and it counts the hold of a configuration write behind COMMIT from the CSR's own commit request rather than from COMMIT reads. A configuration read while instance 0 is in soft reset has no directed case. No chip test reads CNT_CLEAR or SPY_CTRL, and the chip tests check APB wait states only loosely and do not check the APB outputs while `s_apb_presetn` is low, which the `csr` and `csr_spy` unit tests do. The `vtx_rx` bench compares the flags and the vertex in every cycle from T0 + 36 until the cycle after the next start, but not before T0 + 36, not for an event with a reset inside its window, and not the vertex of the repeated-beat and missing-TLAST cases. |
 | The jet cone proof does not show that every candidate in the cone joins | The proof shows that a candidate joins at most one jet and that every constituent lies inside its jet's cone. A free candidate inside the cone that fails to join is caught only by the model in the `object_lane` test and the chip tests. |
 | Some jet and tau checks are weaker than their rows suggest | `brm_object_lane_chk` is bound in the object lane test only, because the lane's hierarchical block in the chip build hides the state it reads. The floors of moved seeds in the `object_lane` test (300 back-to-back events for jets and for taus, against 353 and 368 on its fixed seed) are judged only in a run of all its parts, and the tau count does not require the 60-cycle spacing that the jet count does. No `tau_sumout` case places a reset in the cycle of the record copy. The chip decay check of `chip_irq_rst_short` rests on the few taus of its 40 or so events. |
-| A slot that locked on an event without its earliest header loses the next event too | A header with the next id in the 7 cycles before a slot's header window moves the grid point back to the earliest link, but the event there has its grid point 53 to 59 cycles after the event before it. The instance schedule needs 60 cycles between grid points, so the instance ignores that start and the collector substitutes the event. The events after it leave whole (Broome-PFC interface, Event ids and the distributor). |
+| A slot that locked on an event without its earliest header loses the next event too | A header with the next id in the 7 cycles before a slot's header window moves the grid point back to the earliest link, but the event there has its grid point 53 to 59 cycles after the slot's last start. The instance schedule and the jet and tau units need 60 cycles between events, so the distributor steers that event's lane without starting it, and nothing leaves for its grid point. The events after it leave whole (Broome-PFC interface, Event ids and the distributor). |
 | A stray word with the header marker can delay or displace events | A word with the marker on a link outside a packet is a header. With TLAST low it opens a packet that hides the link's next header until TLAST or the end of its 32-cycle frame, so an event within 31 cycles after it is claimed at its next link and leaves flagged. A stray that locks an unlocked slot 1 to 7 cycles before the slot's first event moves the grid early until two late claims in a row lock it back: the first event is lost, and the second is claimed late with its grid point up to 7 cycles before its first word, so it leaves that much early unless its late headers flag it. A stray with the next id in the 7 cycles before a locked slot's window, or another lane's early copy of the next header, displaces one event the same way. |
-| A slot whose events come on lanes of different skew can move its grid | Two events in a row of one slot claimed at the same offset after the grid point, as on a lane whose earliest link is late, lock the grid point later. The next event on a lane without that skew then locks it back before its window and leaves substituted. Events that alternate between such lanes never lock twice in a row and keep the grid. |
+| A slot whose events come on lanes of different skew can move its grid | Two events in a row of one slot claimed at the same offset after the grid point, as on a lane whose earliest link is late, lock the grid point later. The next event on a lane without that skew then locks it back before its window, and no event leaves for it. Events that alternate between such lanes never lock twice in a row and keep the grid. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 88, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
