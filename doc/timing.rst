@@ -291,10 +291,10 @@ brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
      - 1874.6
      - ``in_data_reg[377]`` to ``m_ids[161]``
    * - ``brm_tm_slot`` (this tree)
-     - 1,513
-     - 1156.0
-     - ``s_lane_id[15]`` to ``m_eligible[0]``
-   * - ``brm_tm_distributor`` (this tree)
+     - 1,560
+     - 1127.5
+     - ``s_lane_id[44]`` to ``m_grant[1]``
+   * - ``brm_tm_distributor`` (tree before the start hold of an early lock)
      - 89,610
      - 1383.4
      - ``g_slot[1].u_slot.early_id_reg[24]`` to
@@ -1045,7 +1045,8 @@ processes of the build, with ``GATE_JOBS`` at 2.
    * - ``tm_distributor`` unit test (``make gate-units
        GATE_UNITS=tm_distributor``)
      - ``brm_tm_distributor``, 89,610 cells, the flat netlist of ``make
-       synth`` on this tree (``CHIP_NETLIST``)
+       synth`` on the tree before the start hold of an early lock
+       (``CHIP_NETLIST``)
      - pass, 20 cases and 582 event starts with 132,528 steered words
      - 766 s (2,514 MB in one process, 2,532 MB in all), under 1 s
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
@@ -1061,7 +1062,8 @@ processes of the build, with ``GATE_JOBS`` at 2.
        the one before it, latency 295 cycles for every event
      - 689 s (2,318 MB in all), 84 s and 81 s
    * - ``chip_units`` reset from X (``make xstart``)
-     - distributor from ``make synth`` on this tree, collector and CSR from
+     - distributor from ``make synth`` on the tree before the start hold of
+       an early lock, collector and CSR from
        the ``top`` part of ``make synth-full``, whose RTL is unchanged
      - pass, 865 control bits known
      - 21 s and 1,458 MB, 27 s and 520 MB
@@ -1652,12 +1654,12 @@ reads the new bits.
      - 0
      - pass
    * - ``brm_tm_slot`` (this tree)
-     - 1,672
-     - 541.7
+     - 1,706
+     - 558.1
      - 43%
-     - 1013.2 / 1287.2
-     - 81.7 / 35.4
-     - 1,860
+     - 1040.5 / 1291.5
+     - 59.8 / 34.9
+     - 1,899
      - 0
      - pass
    * - ``brm_csr``

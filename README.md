@@ -193,11 +193,11 @@ runs and the other mutant rows were not run on it.
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (871 of 873 points), branches 99.6 % (1,553 of 1,560), 92 points excluded, all 143 cover points hit | `make coverage` |
 | Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). Of the 84 unit-level rows, 78 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). The 11 rows of the distributor units (18 to 20, 55 to 58, 69, 70, 79 and 80) were run again on this tree with the repaired distributor, and all 11 were killed. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. The repaired `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed on this tree, with 1874.6, 1156.0 and 1383.4 ps (Timing and layout, Results) | `make synth` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. The repaired `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1874.6, 1127.5 and 1383.4 ps, the slot on this tree and the distributor as a whole on the tree before the start hold of an early lock (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree's netlists, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `tm_collector` and `csr` unit tests on theirs (33,526 and 4,248 cells), the last without its chip counter preload. On this tree the `tm_distributor` unit test (20 cases, 582 event starts, every steered word matched) passes on the repaired distributor's netlist from `make synth` (89,610 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches of this tree's netlists, with 865 control bits of the distributor, collector and CSR, 4,056 of the instance units, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist. The `chip_units` bench passes again on this tree with the repaired distributor's netlist, 865 control bits known (Timing and layout, Start from X) | `make xstart` |
-| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 12.3 ps (`brm_tm_lane`, fast corner). The repaired distributor units `brm_tm_lane` (12,235 cells, setup 1388.8 ps, hold 12.3 ps) and `brm_tm_slot` (1,672 cells, 1013.2 ps, 35.4 ps) were laid out on this tree at both corners. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` keep their layouts of release 1.0 and the other 25 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree's netlists, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `tm_collector` and `csr` unit tests on theirs (33,526 and 4,248 cells), the last without its chip counter preload. On this tree the `tm_distributor` unit test (20 cases, 582 event starts, every steered word matched) passes on the distributor's netlist from `make synth` (89,610 cells) of the tree before the start hold of an early lock, whose test expected those starts (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches of this tree's netlists, with 865 control bits of the distributor, collector and CSR, 4,056 of the instance units, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist. The `chip_units` bench passes with the repaired distributor's netlist of the tree before the start hold of an early lock, 865 control bits known (Timing and layout, Start from X) | `make xstart` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 12.3 ps (`brm_tm_lane`, fast corner). The repaired distributor units `brm_tm_lane` (12,235 cells, setup 1388.8 ps, hold 12.3 ps) and `brm_tm_slot` (1,706 cells, 1040.5 ps, 34.9 ps) were laid out on this tree at both corners. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` keep their layouts of release 1.0 and the other 25 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | aims at half an hour | 54.2 minutes (3,249.8 s) and 108.0 CPU-minutes on two cores (`taskset -c 0-1`), with gate-level builds on other cores for its first 20 minutes, passing with 52 of 52 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour. Not measured on eight cores with this set of steps | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
