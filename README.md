@@ -165,10 +165,12 @@ of two late claims in a row (Broome-PFC interface, Event ids and the
 distributor). The register checker holds only configuration writes behind
 COMMIT. The rows were measured on release 1.1 by the make target they name,
 unless they name this tree, release 1.0 or an earlier tree. On this tree
-`.ci/run` was run (every test, coverage, elaboration and proof of CI), with
-`make synth`, `make pnr`, the gate-level unit test, the start from X and the
-11 mutant rows of the distributor; `make synth-full`, the other gate-level
-runs and the other mutant rows were not run on it.
+`make synth` and `make pnr` of the slot and the lane, the distributor unit
+test and the three `chip_tm_*` tests were run, and `.ci/run` was started on
+it. The distributor's `make synth`, gate-level unit test, start from X and
+11 mutant rows, and the other chip tests, ran on the tree just before the
+start hold of an early lock. `make synth-full`, the other gate-level runs and
+the other mutant rows were not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -192,7 +194,7 @@ runs and the other mutant rows were not run on it.
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (871 of 873 points), branches 99.6 % (1,553 of 1,560), 92 points excluded, all 143 cover points hit | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). Of the 84 unit-level rows, 78 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). The 11 rows of the distributor units (18 to 20, 55 to 58, 69, 70, 79 and 80) were run again on this tree with the repaired distributor, and all 11 were killed. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). Of the 84 unit-level rows, 78 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). The 11 rows of the distributor units (18 to 20, 55 to 58, 69, 70, 79 and 80) were run again with the repaired distributor on the tree before the start hold of an early lock, and all 11 were killed. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. The repaired `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1874.6, 1127.5 and 1383.4 ps, the slot on this tree and the distributor as a whole on the tree before the start hold of an early lock (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree's netlists, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `tm_collector` and `csr` unit tests on theirs (33,526 and 4,248 cells), the last without its chip counter preload. On this tree the `tm_distributor` unit test (20 cases, 582 event starts, every steered word matched) passes on the distributor's netlist from `make synth` (89,610 cells) of the tree before the start hold of an early lock, whose test expected those starts (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
