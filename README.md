@@ -166,8 +166,10 @@ distributor). The register checker holds only configuration writes behind
 COMMIT. The rows were measured on release 1.1 by the make target they name,
 unless they name this tree, release 1.0 or an earlier tree. On this tree
 `make synth` and `make pnr` of the slot and the lane, the distributor unit
-test and the three `chip_tm_*` tests were run, and `.ci/run` was started on
-it. The distributor's `make synth`, gate-level unit test, start from X and
+test and the three `chip_tm_*` tests were run, and `.ci/run` passed on it with an empty
+HOME (55 of 55 tests, every proof, lint and elaboration check, coverage
+with 143 of 143 cover points) in 35.7 minutes on eight cores beside a layout
+run; its two-core time was not measured on this tree. The distributor's `make synth`, gate-level unit test, start from X and
 11 mutant rows, and the other chip tests, ran on the tree just before the
 start hold of an early lock. `make synth-full`, the other gate-level runs and
 the other mutant rows were not run on it.
