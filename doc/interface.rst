@@ -499,6 +499,28 @@ reset leaves the tau stream running on the collector's null events.
 Event ids and the distributor
 -----------------------------
 
+The distributor looks for headers on the object links (0 to 19) of every
+lane. A beat is a header when its marker is ``0xA5`` and its link is outside a
+packet, whatever its other bits hold. A header opens a packet on its link, and
+the packet ends with its TLAST beat or with the lane's frame, whichever comes
+first. A lane's frame starts at the first header that the lane shows while no
+frame runs and lasts 32 cycles, from that header's cycle to its cycle + 31, so
+every packet of an event has ended 32 cycles after the event's first header.
+A header inside a running frame does not start a new one. ``rst_n`` ends
+every packet and frame. Inside a packet a word with the marker is an
+object and is never taken for a header. A beat outside a packet that is not a
+header opens nothing. This covers a stray word, a beat after a trailer and the
+rest of a packet cut short by ``rst_n`` or by its frame. Such beats go to the
+instance when their lane carries an event and are otherwise discarded and
+counted in DISCARDED. A stray word that carries the marker is a header like
+any other.
+
+For example, take a lane whose link 3 sends the header of an event in cycle
+``C`` and objects after it but no trailer. Link 3's packet ends after cycle
+``C + 31``, and the link's next header, in cycle ``C + 40``, is found. The event
+of cycle ``C`` is flagged by its instance for framing, and the event of cycle
+``C + 40`` is not.
+
 After ``rst_n`` every slot is unlocked. A slot locks to a header that names it
 once the slot has gone at least 8 cycles without a header naming it, counted
 from the reset or from its unlock, and at least 60 cycles have passed since its
@@ -513,13 +535,52 @@ counted as a time-multiplex error. The event leaves with the expected id. A
 header whose id differs from the expected id flags the event (bit 35). The
 expected id is kept, and it is reloaded from a mismatching id only when the
 next grid point's event continues from it (mismatching id + 6). That event is
-still flagged, and the one after it is not.
+still flagged, and the one after it is not. A locked slot whose header window
+holds no header naming it starts no event, and its output lane sends nothing
+for that grid point.
 
-On a lane that carries no event, a header naming a slot outside that slot's
-header window is a time-multiplex error, and its words are discarded. A slot
-whose windows stay empty while such headers name it at three consecutive grid
-points unlocks. Headers of other slots on a lane that carries an event go to the
-instance, which flags the event.
+A locked slot locks again to a header that names it and carries the id of
+its next grid point (expected id + 6), on a lane that carries no event, in the
+7 cycles before its header window (grid point + 53 to grid point + 59). The
+lock is the same as after ``rst_n``: the header's cycle becomes the grid
+point, its id the expected id, and its lane carries the event. A slot that
+locked on an event whose earliest header was missing therefore moves its grid
+point back to the earliest link at the next event. Grid points of started
+events stay at least 60 cycles apart, because the instance and the object lane
+need that much between events. So when the moved grid point is under 60 cycles
+after the grid point of the slot's last start, the lane is steered to the
+instance for the event window but no event is started, and the output lane
+sends nothing for that grid point. The events after it leave whole. A header
+in those 7 cycles with any other id is a time-multiplex error.
+
+A slot also locks again when two events in a row claim it at the same offset
+``d`` (1 to 7) after the grid point. The second claiming header becomes the
+grid point, and its event starts with offset 0 and the header's id. The grid
+point then lies ``d`` cycles later than before, so a slot that locked on a
+stray word with the marker returns to the events' earliest link. That event
+is more than 60 cycles after the last start, and it leaves whole. A single late claim, such as an event whose earliest header is
+missing, moves nothing.
+
+When several lanes could lock or claim a slot in one cycle, the lower-numbered
+lane wins. A lane whose headers name two slots that it could claim in one
+cycle asks only the lower-numbered slot.
+
+For example, let lane 0 deliver link 3's header at offset 0 and the other
+headers at offsets 1 to 4, and let slot 2's first event after ``rst_n`` (grid
+point ``C``, id 200) lose link 3's header. Slot 2 locks in cycle ``C + 1`` and
+the event leaves flagged, beat 47 in cycle ``C + 301``. Link 3's header of the
+next event, in cycle ``C + 60``, locks slot 2 again, 59 cycles after the last
+start, so event 206 is steered but not started and nothing leaves for it. The
+events of grid points ``C + 120`` on leave whole, beat 47 in cycle ``C + 60j +
+300``.
+
+A header on a lane that carries no event that neither claims the lane nor
+locks its slot is a time-multiplex error, and its words are discarded. Such
+headers count once per lane: those on the same lane in the 7 cycles after a
+counted one add nothing. A slot whose windows stay empty while such headers
+name it outside its header window at three consecutive grid points unlocks.
+Headers of other slots on a lane that carries an event go to the instance,
+which flags the event.
 
 Resets
 ------
@@ -1098,8 +1159,8 @@ TM_ERRORS, SUBSTITUTED or ORDER_ERRORS have counts from more than one lane in
 the same cycle, the extra counts land one per cycle in the cycles that follow.
 
 An APB read with its access phase beginning in cycle ``X`` returns the value
-that a chip counter holds in cycle ``X`` and that an instance counter holds in
-cycle ``X + 1``. A CNT_CLEAR write with its access phase beginning in cycle
+that a chip register holds in cycle ``X`` and that an instance register holds
+in cycle ``X + 1``. A CNT_CLEAR write with its access phase beginning in cycle
 ``A`` makes the counters it names read zero in cycle ``A + 2``. A count whose
 new value would first be held in cycle ``A + 2`` or earlier is cleared, and one
 from cycle ``A + 3`` on is kept.
@@ -1181,7 +1242,9 @@ playback. Rows 60 to 63 are plain storage for software. A row is 48 words of
 A capture stores TDATA and TLAST as zero for a link without TVALID.
 
 SPY_CTRL takes one command per write. Bits 3:0 must hold exactly one of the
-command bits below, or none, in which case the write has no effect.
+command bits below, or none, in which case the write has no effect. A command
+acts from the instance's answer, one cycle before PREADY. In the table ``A`` is
+the first cycle of the access phase of the SPY_CTRL write.
 
 .. list-table::
    :header-rows: 1
@@ -1191,21 +1254,26 @@ command bits below, or none, in which case the write has no effect.
      - Effect
    * - 0
      - CAPTURE
-     - Arm a capture. The next event that starts after the write completes is
-       written to rows 0 to 59, and its event id to SPY_RECORDED_ID.
+     - Arm a capture. The next event whose start reaches the instance in
+       cycle ``A + 2`` or later is written to rows 0 to 59, and its event id
+       to SPY_RECORDED_ID. A start reaches the instance in cycle
+       ``G + n + 3`` (see Events around a soft reset), so with ``n = 0`` a
+       capture takes grid points from ``A - 1`` on.
    * - 1
      - PLAY
      - Arm a playback of the count in bits 23:16 (1 to 255). Each of the
-       next that many events that start after the write completes has its
-       input replaced by rows 0 to 59. The write takes eight wait states
-       more than the other instance registers, while rows 0 to 7 are read.
+       next that many events whose start reaches the instance in cycle
+       ``A + 10`` or later has its input replaced by rows 0 to 59. The write
+       takes eight wait states more than the other instance registers, while
+       rows 0 to 7 are read.
    * - 2
      - CLEAR
      - Write zero to all 64 rows, which takes 64 cycles.
    * - 3
      - STOP
      - Cancel an armed capture or the playbacks not yet started. An event
-       whose window has begun is completed.
+       whose window has begun is completed. An event whose start reaches the
+       instance in cycle ``A + 1`` is still captured or played.
 
 .. list-table:: SPY_STATUS
    :header-rows: 1
@@ -1218,7 +1286,15 @@ command bits below, or none, in which case the write has no effect.
        progress), 5 playback armed, 6 playing, 7 clearing
    * - 8
      - Done: the last CAPTURE, PLAY or CLEAR finished. Cleared when the next
-       one is accepted. STOP of an armed capture leaves it clear.
+       one is accepted.
+
+A command's state shows from the cycle after its strobe reaches the instance,
+and capturing or playing from the cycle after the event's start. From
+``T0 + 60`` the spy is idle with done set, or shows capture finishing for
+``n`` cycles after a start ``n`` cycles late, or playback armed while
+playbacks are left. CLEAR shows state 7 for 64 cycles. STOP of an armed
+capture or playback leaves done clear, and a playback stopped while it plays
+sets done when its event ends.
 
 A played event keeps the live event's grid point, its slot and its event id,
 so it leaves on TUSER with the live id and bit 40 set, and the distributor's id
@@ -1268,8 +1344,8 @@ Requests that meet on the spy have these outcomes:
      - PSLVERR, no effect
    * - STOP
      - Any
-     - Accepted. An event that starts in the same cycle is still captured or
-       played.
+     - Accepted, with the outcome for an event start given in the SPY_CTRL
+       table
    * - SPY_ADDR write, register reads
      - Any
      - Accepted
@@ -1356,7 +1432,7 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_evt_valid``
      - in
      - 1
-     - Event start, at most once per 60 cycles
+     - Event start. Grid points of starts are at least 60 cycles apart
    * - ``s_evt_id``
      - in
      - 32

@@ -307,12 +307,16 @@ Time multiplexing
      - Top-level tests
      - Cover points
    * - Slot lock, event starts after a missing earliest header, unlock after
-       three off-grid headers and relock
+       three off-grid headers and relock, and the lock again to a header in
+       the 7 cycles before the header window
      - ``tm_distributor``, the only test that hits these points
      -
      - ``c_tm_start_late_header``, ``c_tm_slot_unlock``,
        ``c_tm_slot_relock``
-   * - Time-multiplex errors and words outside every window
+   * - Time-multiplex errors and words outside every window, and which beats
+       are headers: packets that end at TLAST or with the lane's frame, beats
+       after a trailer, stray words with and without the marker, and packets
+       cut by ``rst_n``
      - ``tm_distributor``
      - ``chip_errors``, ``chip_reset``, ``chip_reset_first``,
        ``chip_spy_reset``
@@ -999,7 +1003,13 @@ fails when either count is zero.
        The wait states of every transfer against the interface's table, with
        configuration writes held for 1 to about 300 cycles and answers
        delayed as by SPY_DATA and PLAY, PSLVERR and PRDATA zero while
-       PREADY is low, and PRDATA zero for every write. Reads drive random
+       PREADY is low, and PRDATA zero for every write. While a second
+       COMMIT waits for the drain of the first, reads and writes of instance
+       registers of all six instances (SPY_ADDR of instance 3 among them)
+       take 3 wait states, and each write strobes only the instance it
+       addresses and leaves the shadow and active configuration unchanged.
+       A configuration write that follows is held until COMMIT clears.
+       Reads drive random
        PWDATA, so CNT_CLEAR reads zero and clears nothing even with its bits
        set, with PSLVERR under ``rst_n``.
        ``s_apb_presetn`` in the first and later cycles of chip, instance,
@@ -1031,9 +1041,19 @@ fails when either count is zero.
        macro shape.
    * - ``tm_distributor``
      - ``brm_tm_distributor``
-     - Event starts, steered words, time-multiplex errors and discarded words
-       per case, with slot lock, relock, corrupt and jumping ids and stray
-       words.
+     - Event starts, steered words and discarded words per cycle and
+       time-multiplex errors per case, with slot lock, relock, corrupt and
+       jumping ids and stray words. Directed cases of the header rules on
+       several lanes and links, which also check each time-multiplex error
+       pulse by cycle: a packet without TLAST or with TLAST low on its
+       trailer, a packet cut by its frame with a word carrying the marker in
+       frame cycle 31, a beat after a trailer, lone words before the first
+       event and before a locked slot's event, objects carrying the marker
+       inside packets, and ``rst_n`` in mid-packet. The lock before the header
+       window after a first event without its earliest header (also after an
+       unlock), a header at grid + 52 (an error) and at + 53 and + 59, one on
+       a lane that carries another slot's event, two lanes in one cycle, and
+       a slot locked by a stray header.
    * - ``tm_collector``
      - ``brm_tm_collector``
      - Every output beat, substitutions and order errors per case, with
@@ -1175,6 +1195,35 @@ and flagged events count like any other.
        write during a pending COMMIT, TAU_OVERFLOW next to its landings and
        CNT_CLEAR bit 8, ``rst_n`` at a tau beat, a soft reset, and the event
        of review finding J4 for taus
+   * - ``chip_tm_packet``
+     - Lane 0 carries slot 2, with link 3 its only link at offset 0, the
+       other object links at 1 to 4 and the vertex word at 6. Link 3's next
+       header must be found after a packet left without its trailer and
+       after a beat sent behind a trailer (each in an event of slot 1 moved
+       to lane 0, 40 cycles before), and after a lone word with TLAST low 20
+       cycles before, once before the slot's first lock and once with the
+       slot locked. Each event of slot 2 must leave whole at its grid point
+       + 300, and the two events of slot 1 flagged for framing.
+   * - ``chip_tm_relock``, ``chip_tm_relock_marker``
+     - On the lanes of ``chip_tm_packet``, slot 2's first event after
+       ``rst_n`` loses link 3's header, and so does its first event after
+       stray headers at three grid points have unlocked it. One header is
+       missing with its whole packet and the other carries marker ``0xA4``,
+       in the other order in the second test. Each such event leaves flagged
+       at grid point + 301, the next locks the slot again at its moved grid
+       point with no event start and nothing leaving for it, and the events
+       after it must leave whole.
+
+The ``chip_tm_*`` tests take their event starts from a model of the
+distributor rules in the chip testbench (``brm_tm_model``), not from the
+fixed lock of one slot per lane that the other chip tests use. The model
+follows the packets and frames of every object link, the lock, header
+window, relock and unlock of every slot and the 60-cycle start spacing of the
+instance, and it gives TM_ERRORS and DISCARDED. Each test also holds the
+starts of slot 2 to a list written from the interface's example, so a rule
+that the model and the design get wrong in the same way still fails it. A
+plusarg ``+tm_cases`` runs a subset of a test's cases (letters ``u``, ``c``,
+``a`` and ``b`` of ``chip_tm_packet``, ``i`` and ``u`` of the relock tests).
 
 Coverage
 --------

@@ -11,8 +11,9 @@ parts (``make gate``, ``make xstart``) and lay out every unit up to 40,000
 cells, and the larger ones through their parts (``make pnr``). None of these
 targets runs in CI. Each figure below names its tree where it is not this
 tree. ``make synth`` timed the units of release 1.0 on that tree, and the
-units that the jet finder and the tau builder added or changed again
-(Synthesis, Results).
+units that the jet finder and the tau builder added or changed, and the
+distributor with its lane and slot units, again on later trees (Synthesis,
+Results).
 
 Synthesis
 ---------
@@ -118,7 +119,9 @@ before the jet finder, with
 ``SYNTH_JOBS=2`` and ``SYNTH_TIMEOUT=7200``, beside a layout run and at a
 load of about 7 to 12 on eight cores. All 45 units passed with no negative
 slack, and the roll-up was complete. Slack is the worst setup slack at the
-slow corner.
+slow corner. The three rows marked this tree come from ``syn/synth.sh
+brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
+8 to 12, and replace the release 1.0 rows of the same units.
 
 .. list-table::
    :header-rows: 1
@@ -283,19 +286,19 @@ slow corner.
      - 110
      - 1553.8
      - ``s_events[3]`` to ``pending_reg[2]``
-   * - ``brm_tm_lane``
-     - 8,241
-     - 1876.4
-     - ``in_data_reg[48]`` to ``m_ids[65]``
-   * - ``brm_tm_slot``
-     - 1,237
-     - 1208.4
-     - ``s_request[1]`` to ``m_grant[5]``
-   * - ``brm_tm_distributor``
-     - 87,509
-     - 1564.6
-     - ``g_slot[0].u_slot.count_reg[4]`` to
-       ``u_tm_error_pulses.pending_reg[2]``
+   * - ``brm_tm_lane`` (this tree)
+     - 8,894
+     - 1874.6
+     - ``in_data_reg[377]`` to ``m_ids[161]``
+   * - ``brm_tm_slot`` (this tree)
+     - 1,560
+     - 1127.5
+     - ``s_lane_id[44]`` to ``m_grant[1]``
+   * - ``brm_tm_distributor`` (tree before the start hold of an early lock)
+     - 89,610
+     - 1383.4
+     - ``g_slot[1].u_slot.early_id_reg[24]`` to
+       ``u_tm_error_pulses.pending_reg[3]``
    * - ``brm_tm_collect_lane``
      - 5,546
      - 1492.3
@@ -314,9 +317,9 @@ no unit has a path under 200 ps. The script does not print peak memory.
 The largest peak we measured, in a full run on the tree before the register
 copies, was 0.83 GB (``brm_pu_weight``).
 
-The roll-up comes to 4,792,408 cells per instance, and the distributor,
-collector and CSR block add 121,943 at chip level, so the chip is
-6 x 4,792,408 + 121,943 = 28,876,391 cells. The three ``brm_region_out``
+The roll-up of the release 1.0 run comes to 4,792,408 cells per instance,
+and the distributor, collector and CSR block add 121,943 at chip level, so
+the chip is 6 x 4,792,408 + 121,943 = 28,876,391 cells. The three ``brm_region_out``
 variants are the largest share, at 1,688,922 cells (35% of an instance),
 followed by the weight engines at 1,167,936 cells (24%). The 18
 ``brm_ingress`` copies are counted with the defaults of link 0.
@@ -610,9 +613,9 @@ tree, and its row is that of release 1.0.
      - ``u_jet_cone/head_reg[446]`` to ``u_jet_cone/table_phi_reg[119]``
      - 0
      - 2.2 GB
-   * - ``brm_tm_distributor``
-     - 1052.7
-     - ``g_slot[0].u_slot/locked_reg`` to ``u_tm_error_pulses/m_pulse``
+   * - ``brm_tm_distributor`` (tree before the id check of early headers)
+     - 1105.3
+     - ``g_slot[0].u_slot/count_reg[3]`` to ``u_tm_error_pulses/m_pulse``
      - 0
      - 611 MB
    * - ``brm_tm_collector``
@@ -632,10 +635,14 @@ release 1.0 the instance with the regionizer as a black box had 991.0 ps,
 the distributor 957.1 ps, the collector 1570.5 ps and the register block
 1573.6 ps.
 
-The distributor has 511.9 ps less than its 1564.6 ps in ``make synth``. Its
-worst path runs from a slot's ``locked_reg`` through the slot's error logic
-into the error pulse counter, which is another module here, and the flat
-unit of ``make synth`` was optimized across that boundary.
+The distributor row comes from the tree before each slot checked the id of
+an early header, whose flat unit had 1568.3 ps in ``make synth``, 463.0 ps
+more than here. Its
+worst path runs from ``count_reg`` of slot 0 through that slot's
+``m_eligible``, the request chain of one lane across the six slots, the grant
+of slot 5 and the error test into the error pulse counter. The slots and the
+counter are modules of their own here, and the flat unit of ``make synth``
+was optimized across those boundaries.
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -1030,13 +1037,18 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - pass, 3,317 events in four parts, every one of 52,839 jet beats and
        26,485 tau beats matched against the bit-exact models
      - 5,475 s (6,943 MB in one process, 7,434 MB in all), 612 s
-   * - ``tm_collector``, ``tm_distributor`` and ``csr`` unit tests (``make
-       gate-units``)
-     - 33,526, 101,997 and 4,248 cells
-     - pass (7 cases and 385 events with 21 substituted, 9 cases and 436
-       event starts with 99,554 steered words, 9,236 transfers with
-       chip counter saturation skipped)
-     - 25 s, 186 s and 116 s, each run under 2 s
+   * - ``tm_collector`` and ``csr`` unit tests (``make gate-units``)
+     - 33,526 and 4,248 cells
+     - pass (7 cases and 385 events with 21 substituted, 9,236 transfers
+       with chip counter saturation skipped)
+     - 25 s and 116 s, each run under 2 s
+   * - ``tm_distributor`` unit test (``make gate-units
+       GATE_UNITS=tm_distributor``)
+     - ``brm_tm_distributor``, 89,610 cells, the flat netlist of ``make
+       synth`` on the tree before the start hold of an early lock
+       (``CHIP_NETLIST``)
+     - pass, 20 cases and 582 event starts with 132,528 steered words
+     - 766 s (2,514 MB in one process, 2,532 MB in all), under 1 s
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
      - ``brm_region_pipe`` (sector 0), 449,877 cells
      - pass, 300 events, every word matched, every event 60 cycles after the
@@ -1050,9 +1062,11 @@ processes of the build, with ``GATE_JOBS`` at 2.
        the one before it, latency 295 cycles for every event
      - 689 s (2,318 MB in all), 84 s and 81 s
    * - ``chip_units`` reset from X (``make xstart``)
-     - distributor, collector and CSR from the ``top`` part
+     - distributor from ``make synth`` on the tree before the start hold of
+       an early lock, collector and CSR from
+       the ``top`` part of ``make synth-full``, whose RTL is unchanged
      - pass, 865 control bits known
-     - 30 s and 4,284 MB, 19 s and 548 MB
+     - 21 s and 1,458 MB, 27 s and 520 MB
    * - ``inst_units`` reset from X (``make xstart``)
      - both receivers, event sequencer, spy and instance registers, 135,820
        cells
@@ -1511,7 +1525,7 @@ is deterministic, so its passes repeat those of the stopped run.
 ``PNR_RESUME=1 syn/pnr.sh UNIT`` keeps its build folder and goes on from the
 last stage that finished there, through sign-off. We use the pair to hold a
 large detailed router until the machine has room for it. ``syn/pnr.sh
---report`` prints the row of a resumed unit like any other. The rows of ``brm_tm_lane``, ``brm_pf_builder.small``,
+--report`` prints the row of a resumed unit like any other. The rows of ``brm_pf_builder.small``,
 ``brm_pu_back`` and ``brm_region_out.mu`` come from
 detailed routing resumed in this way, so the whole flow of these units has not
 been shown to finish within its limit in one run. ``brm_sort_layer`` and
@@ -1639,13 +1653,13 @@ reads the new bits.
      - 1,440
      - 0
      - pass
-   * - ``brm_tm_slot``
-     - 1,426
-     - 422.2
-     - 44%
-     - 1202.3 / 1365.7
-     - 75.2 / 37.2
-     - 1,614
+   * - ``brm_tm_slot`` (this tree)
+     - 1,706
+     - 558.1
+     - 43%
+     - 1040.5 / 1291.5
+     - 59.8 / 34.9
+     - 1,899
      - 0
      - pass
    * - ``brm_csr``
@@ -1747,13 +1761,13 @@ reads the new bits.
      - 7,917
      - 0
      - pass
-   * - ``brm_tm_lane``
-     - 11,593
-     - 9042.9
+   * - ``brm_tm_lane`` (this tree)
+     - 12,235
+     - 9311.9
      - 22%
-     - 1449.7 / 1814.2
-     - 13.7 / 10.8
-     - 12,821
+     - 1388.8 / 1769.5
+     - 14.2 / 12.3
+     - 13,472
      - 0
      - pass
    * - ``brm_pf_builder.small``
@@ -1890,8 +1904,9 @@ else of more than a few GB beside it. At 7% with spread pins its core is
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
-corner, against 314.6 ps after synthesis. The worst hold slack is 10.8 ps on
-``brm_tm_lane`` at the fast corner. No unit that reached routing had an
+corner, against 314.6 ps after synthesis. The worst hold slack is 12.3 ps on
+``brm_tm_lane`` at the fast corner. ``brm_tm_lane`` and ``brm_tm_slot`` were
+laid out on this tree, the lane in one run of 60 minutes with five threads. No unit that reached routing had an
 unrouted net.
 
 The spread of the clock leaves within a unit is within the 16 ps that the

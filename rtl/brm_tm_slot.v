@@ -4,12 +4,18 @@
 // header naming it once it has been quiet for a while and then runs a 60-cycle
 // grid, on which the lowest requesting lane in the header window claims the
 // slot and stays steered to the instance until the end of the event window.
-// The expected id advances by 6 at every grid point and is reloaded from a
-// mismatching header only when the next event continues from it.
+// A header up to 7 cycles before the window that carries the next expected id
+// locks the slot again there, and so does the second of two claims in a row
+// at the same offset after the grid point. A grid taken from a late or stray
+// header thus moves back to the events' earliest link. The expected id
+// advances by 6 at every grid point and is reloaded from a mismatching header
+// only when the next event continues from it. A lock before the window that
+// comes under 60 cycles after the grid point of the last start steers its lane
+// but starts no event, because the instance and the object lane need 60.
 module brm_tm_slot (
     input  wire                              clk,
     input  wire                              rst_n,
-    output wire                              m_eligible,
+    output wire [          `BRM_N_LANES-1:0] m_eligible,
     input  wire [          `BRM_N_LANES-1:0] s_request,
     input  wire [`BRM_N_LANES*`BRM_ID_W-1:0] s_lane_id,
     input  wire                              s_primed,
@@ -31,12 +37,17 @@ module brm_tm_slot (
   localparam [COUNT_W-1:0] PERIOD = `BRM_EVENT_PERIOD;
   localparam [COUNT_W-1:0] LAST_COUNT = `BRM_EVENT_PERIOD - 1;
   localparam [COUNT_W-1:0] HDR_WINDOW = `BRM_HDR_WINDOW;
+  localparam [COUNT_W-1:0] EARLY_FIRST = `BRM_EVENT_PERIOD - `BRM_HDR_WINDOW + 1;
+  localparam [COUNT_W-1:0] EARLY_ID_LOAD = `BRM_EVENT_PERIOD - `BRM_HDR_WINDOW;
   localparam [COUNT_W-1:0] EVT_LAST = `BRM_EVT_WINDOW - 1;
   localparam [QUIET_W-1:0] QUIET_MIN = `BRM_HDR_WINDOW;
   localparam [PERIODS_W-1:0] UNLOCK_PERIODS = 2'd3;
   localparam [ID_W-1:0] ID_STEP = `BRM_N_SLOTS;
 
   reg                  locked_reg;
+  reg                  late_reg;
+  reg  [ OFFSET_W-1:0] late_offset_reg;
+  reg  [     ID_W-1:0] early_id_reg;
   reg  [  COUNT_W-1:0] count_reg;
   reg                  claimed_reg;
   reg  [  N_LANES-1:0] owner_reg;
@@ -45,6 +56,7 @@ module brm_tm_slot (
   reg                  resync_valid_reg;
   reg  [  QUIET_W-1:0] quiet_reg;
   reg  [  COUNT_W-1:0] since_reg;
+  reg  [  COUNT_W-1:0] gap_reg;
   reg  [PERIODS_W-1:0] empty_periods_reg;
   reg                  offgrid_reg;
   reg                  check_reg;
@@ -56,10 +68,22 @@ module brm_tm_slot (
   // Windows
   wire                 in_window = locked_reg & (count_reg < HDR_WINDOW) & ~claimed_reg;
   wire                 can_lock = ~locked_reg & (quiet_reg >= QUIET_MIN) & (since_reg >= PERIOD);
+  wire                 early = locked_reg & (count_reg >= EARLY_FIRST);
   wire                 grid_end = locked_reg & (count_reg == LAST_COUNT);
   wire                 off_window = locked_reg & (count_reg >= HDR_WINDOW);
 
-  assign m_eligible = in_window | can_lock;
+  // Early headers must carry the id of the next grid point
+  reg [N_LANES-1:0] eligible;
+
+  always @(*) begin : p_eligible
+    integer lane;
+    for (lane = 0; lane < N_LANES; lane = lane + 1) begin
+      eligible[lane] = in_window | can_lock |
+          (early & (s_lane_id[lane*ID_W+:ID_W] == early_id_reg));
+    end
+  end
+
+  assign m_eligible = eligible;
 
   // Lowest requesting lane wins
   reg [N_LANES-1:0] grant;
@@ -72,7 +96,7 @@ module brm_tm_slot (
     grant_id = {ID_W{1'b0}};
     lower    = 1'b0;
     for (lane = 0; lane < N_LANES; lane = lane + 1) begin
-      grant[lane] = s_request[lane] & m_eligible & ~lower;
+      grant[lane] = s_request[lane] & eligible[lane] & ~lower;
       lower = lower | s_request[lane];
       if (grant[lane]) begin
         grant_id = grant_id | s_lane_id[lane*ID_W+:ID_W];
@@ -81,7 +105,10 @@ module brm_tm_slot (
   end
 
   wire claim = |grant;
-  wire lock = claim & ~locked_reg;
+  wire late_claim = claim & in_window & (count_reg != {COUNT_W{1'b0}});
+  wire late_again = late_claim & late_reg & (count_reg[OFFSET_W-1:0] == late_offset_reg);
+  wire lock = claim & (~locked_reg | early | late_again);
+  wire start = claim & ~(early & (gap_reg < PERIOD));
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
   wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
 
@@ -89,6 +116,7 @@ module brm_tm_slot (
   always @(posedge clk) begin
     if (!rst_n) begin
       locked_reg        <= 1'b0;
+      late_reg          <= 1'b0;
       count_reg         <= {COUNT_W{1'b0}};
       claimed_reg       <= 1'b0;
       empty_periods_reg <= {PERIODS_W{1'b0}};
@@ -112,6 +140,12 @@ module brm_tm_slot (
         claimed_reg <= 1'b0;
       end
 
+      if (claim) begin
+        late_reg <= late_claim & ~lock;
+      end else if (unlock) begin
+        late_reg <= 1'b0;
+      end
+
       if (lock || (grid_end && !empty_period)) begin
         empty_periods_reg <= {PERIODS_W{1'b0}};
       end else if (grid_end) begin
@@ -131,6 +165,7 @@ module brm_tm_slot (
     if (!rst_n) begin
       quiet_reg <= {QUIET_W{1'b0}};
       since_reg <= PERIOD;
+      gap_reg   <= PERIOD;
     end else begin
       if (locked_reg || s_named || !s_primed) begin
         quiet_reg <= {QUIET_W{1'b0}};
@@ -142,6 +177,14 @@ module brm_tm_slot (
         since_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       end else if (since_reg != PERIOD) begin
         since_reg <= since_reg + 1'b1;
+      end
+
+      // Cycles since the grid point of the last start
+      if (start) begin
+        gap_reg <= lock ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
+            {{(COUNT_W - OFFSET_W) {1'b0}}, count_reg[OFFSET_W-1:0]} + 1'b1;
+      end else if (gap_reg != PERIOD) begin
+        gap_reg <= gap_reg + 1'b1;
       end
     end
   end
@@ -164,7 +207,7 @@ module brm_tm_slot (
       check_reg        <= 1'b0;
       resync_valid_reg <= 1'b0;
     end else begin
-      check_reg <= claim & locked_reg;
+      check_reg <= claim & ~lock;
 
       if (lock || unlock || (grid_end && !claimed_reg)) begin
         resync_valid_reg <= 1'b0;
@@ -190,6 +233,14 @@ module brm_tm_slot (
     if (check_reg) begin
       resync_id_reg <= check_id_reg + ID_STEP;
     end
+
+    if (claim) begin
+      late_offset_reg <= count_reg[OFFSET_W-1:0];
+    end
+
+    if (count_reg == EARLY_ID_LOAD) begin
+      early_id_reg <= expect_reg + ID_STEP;
+    end
   end
 
   // Event start, registered with the steered beat
@@ -197,14 +248,14 @@ module brm_tm_slot (
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= claim;
+      evt_valid_reg <= start;
     end
   end
 
   always @(posedge clk) begin
     if (claim) begin
-      evt_id_reg     <= locked_reg ? expect_reg : grant_id;
-      evt_offset_reg <= locked_reg ? count_reg[OFFSET_W-1:0] : {OFFSET_W{1'b0}};
+      evt_id_reg     <= lock ? grant_id : expect_reg;
+      evt_offset_reg <= lock ? {OFFSET_W{1'b0}} : count_reg[OFFSET_W-1:0];
     end
   end
 
