@@ -4,7 +4,8 @@
 // and detect headers, six slots run their event grids and claim lanes, and a
 // crossbar steers each claimed lane to the instance of its slot for the event
 // window. Words of a lane that no slot holds are discarded and counted, and a
-// header on such a lane that cannot claim its slot is a time-multiplex error.
+// header on such a lane that cannot claim its slot is a time-multiplex error
+// and opens no packet.
 module brm_tm_distributor (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -18,6 +19,7 @@ module brm_tm_distributor (
     output wire [                         `BRM_N_SLOTS-1:0] m_evt_valid,
     output wire [               `BRM_N_SLOTS*`BRM_ID_W-1:0] m_evt_id,
     output wire [           `BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_evt_offset,
+    output wire [           `BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_evt_advance,
     output wire [                         `BRM_N_SLOTS-1:0] m_sched_valid,
     output wire [               `BRM_N_SLOTS*`BRM_ID_W-1:0] m_sched_id,
     output wire [           `BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_sched_offset,
@@ -46,7 +48,9 @@ module brm_tm_distributor (
   wire [N_LANES*N_LINKS-1:0] lane_last;
   wire [N_LANES*N_SLOTS-1:0] lane_names;
   wire [N_LANES*N_SLOTS*ID_W-1:0] lane_ids;
+  wire [N_LANES*N_SLOTS-1:0] lane_news;
   wire [N_LANES-1:0] lane_any_header;
+  wire [N_LANES-1:0] lane_drop;
 
   genvar l;
   genvar s;
@@ -58,11 +62,13 @@ module brm_tm_distributor (
           .s_tdata     (s_axis_link_tdata[l*LANE_W+:LANE_W]),
           .s_tvalid    (s_axis_link_tvalid[l*N_LINKS+:N_LINKS]),
           .s_tlast     (s_axis_link_tlast[l*N_LINKS+:N_LINKS]),
+          .s_drop      (lane_drop[l]),
           .m_tdata     (lane_data[l*LANE_W+:LANE_W]),
           .m_tvalid    (lane_valid[l*N_LINKS+:N_LINKS]),
           .m_tlast     (lane_last[l*N_LINKS+:N_LINKS]),
           .m_names     (lane_names[l*N_SLOTS+:N_SLOTS]),
           .m_ids       (lane_ids[l*N_SLOTS*ID_W+:N_SLOTS*ID_W]),
+          .m_news      (lane_news[l*N_SLOTS+:N_SLOTS]),
           .m_any_header(lane_any_header[l])
       );
     end
@@ -76,6 +82,7 @@ module brm_tm_distributor (
   reg [N_LANES-1:0] granted;
   reg [N_SLOTS*N_LANES-1:0] request;
   reg [N_SLOTS*N_LANES*ID_W-1:0] slot_lane_id;
+  reg [N_SLOTS*N_LANES-1:0] slot_lane_new;
   reg [N_SLOTS-1:0] named;
   reg [N_SLOTS-1:0] offgrid;
 
@@ -93,6 +100,10 @@ module brm_tm_distributor (
     end
   end
 
+  // Headers on a lane that neither carries an event nor claims a slot are
+  // discarded, and their lane takes back the packets they opened
+  assign lane_drop = ~busy & ~granted;
+
   // A lane that names two claimable slots in one cycle asks only for the lower
   always @(*) begin : p_request
     integer lane;
@@ -106,6 +117,7 @@ module brm_tm_distributor (
             eligible[slot*N_LANES+lane] & ~lower;
         lower = lower | (lane_names[lane*N_SLOTS+slot] & eligible[slot*N_LANES+lane]);
         slot_lane_id[(slot*N_LANES+lane)*ID_W+:ID_W] = lane_ids[(lane*N_SLOTS+slot)*ID_W+:ID_W];
+        slot_lane_new[slot*N_LANES+lane] = lane_news[lane*N_SLOTS+slot];
         named[slot] = named[slot] | lane_names[lane*N_SLOTS+slot];
       end
     end
@@ -140,23 +152,26 @@ module brm_tm_distributor (
   wire [N_SLOTS-1:0] evt_valid;
   wire [N_SLOTS*ID_W-1:0] evt_id;
   wire [N_SLOTS*`BRM_OFFSET_W-1:0] evt_offset;
+  wire [N_SLOTS*`BRM_OFFSET_W-1:0] evt_advance;
 
   generate
     for (s = 0; s < N_SLOTS; s = s + 1) begin : g_slot
       brm_tm_slot u_slot (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .m_eligible  (eligible[s*N_LANES+:N_LANES]),
-          .s_request   (request[s*N_LANES+:N_LANES]),
-          .s_lane_id   (slot_lane_id[s*N_LANES*ID_W+:N_LANES*ID_W]),
-          .s_primed    (primed_reg[1]),
-          .s_named     (named[s]),
-          .s_offgrid   (offgrid[s]),
-          .m_grant     (grant[s*N_LANES+:N_LANES]),
-          .m_owner     (owner[s*N_LANES+:N_LANES]),
-          .m_evt_valid (evt_valid[s]),
-          .m_evt_id    (evt_id[s*ID_W+:ID_W]),
-          .m_evt_offset(evt_offset[s*`BRM_OFFSET_W+:`BRM_OFFSET_W])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .m_eligible   (eligible[s*N_LANES+:N_LANES]),
+          .s_request    (request[s*N_LANES+:N_LANES]),
+          .s_lane_id    (slot_lane_id[s*N_LANES*ID_W+:N_LANES*ID_W]),
+          .s_lane_new   (slot_lane_new[s*N_LANES+:N_LANES]),
+          .s_primed     (primed_reg[1]),
+          .s_named      (named[s]),
+          .s_offgrid    (offgrid[s]),
+          .m_grant      (grant[s*N_LANES+:N_LANES]),
+          .m_owner      (owner[s*N_LANES+:N_LANES]),
+          .m_evt_valid  (evt_valid[s]),
+          .m_evt_id     (evt_id[s*ID_W+:ID_W]),
+          .m_evt_offset (evt_offset[s*`BRM_OFFSET_W+:`BRM_OFFSET_W]),
+          .m_evt_advance(evt_advance[s*`BRM_OFFSET_W+:`BRM_OFFSET_W])
       );
     end
   endgenerate
@@ -167,6 +182,7 @@ module brm_tm_distributor (
   assign m_sched_valid  = evt_valid;
   assign m_sched_id     = evt_id;
   assign m_sched_offset = evt_offset;
+  assign m_evt_advance  = evt_advance;
 
   // Steering crossbar
   reg [ N_SLOTS*LANE_W-1:0] out_data_next;

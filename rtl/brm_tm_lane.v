@@ -6,20 +6,24 @@
 // starts from flops. A header is a beat with the marker on a link outside a
 // packet. Its packet ends with TLAST or with the lane's 32-cycle frame, which
 // starts at the first header the lane shows outside a frame, so a packet cut
-// short or a word after a trailer cannot hide the link's next header. For
-// every slot we also keep the id of the lowest object link whose header names
-// that slot.
+// short or a word after a trailer cannot hide the link's next header. Headers
+// that the distributor discards a cycle later open no packet and start no
+// frame. For every slot we also keep the id of the lowest object link whose
+// header names that slot, and whether a link naming it is one that sent no
+// header in the lane's last frame, which the early lock of a slot requires.
 module brm_tm_lane (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire [`BRM_N_LINKS*`BRM_DATA_W-1:0] s_tdata,
     input  wire [            `BRM_N_LINKS-1:0] s_tvalid,
     input  wire [            `BRM_N_LINKS-1:0] s_tlast,
+    input  wire                                s_drop,
     output wire [`BRM_N_LINKS*`BRM_DATA_W-1:0] m_tdata,
     output wire [            `BRM_N_LINKS-1:0] m_tvalid,
     output wire [            `BRM_N_LINKS-1:0] m_tlast,
     output wire [            `BRM_N_SLOTS-1:0] m_names,
     output wire [  `BRM_N_SLOTS*`BRM_ID_W-1:0] m_ids,
+    output wire [            `BRM_N_SLOTS-1:0] m_news,
     output wire                                m_any_header
 );
 
@@ -41,6 +45,8 @@ module brm_tm_lane (
   reg [         N_OBJ-1:0] open_reg;
   reg                      frame_reg;
   reg [       FRAME_W-1:0] frame_count_reg;
+  reg [         N_OBJ-1:0] header_reg;
+  reg                      frame_new_reg;
 
   always @(posedge clk) begin
     in_data_reg <= s_tdata;
@@ -56,12 +62,17 @@ module brm_tm_lane (
     end
   end
 
-  // Headers and packets
+  // Headers and packets. The beat a stage ahead of us is the one the slots
+  // judge in this cycle, and when its lane is discarded (s_drop) we take back
+  // the packets and the frame that its headers opened. The bypass lets the
+  // link's next marker word, even in this cycle, be a header again.
+  wire [N_OBJ-1:0] open_now = open_reg & ~(header_reg &{N_OBJ{s_drop}});
+  wire frame_now = frame_reg & ~(frame_new_reg & s_drop);
+  wire frame_end = frame_now & (frame_count_reg == FRAME_LAST);
   wire [N_OBJ-1:0] open_next;
   wire [N_OBJ-1:0] header;
   wire [N_OBJ*SLOT_W-1:0] header_slot;
   wire [N_OBJ*ID_W-1:0] header_id;
-  wire frame_end = frame_reg & (frame_count_reg == FRAME_LAST);
 
   genvar k;
   generate
@@ -70,8 +81,8 @@ module brm_tm_lane (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [DATA_W-1:0] word = in_data_reg[k*DATA_W+:DATA_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign header[k] = in_valid_reg[k] & ~open_reg[k] & (word[`BRM_HDR_MARK] == HDR_MARKER);
-      assign open_next[k] = (open_reg[k] | header[k]) & ~frame_end & ~(in_valid_reg[k] & in_last_reg[k]);
+      assign header[k] = in_valid_reg[k] & ~open_now[k] & (word[`BRM_HDR_MARK] == HDR_MARKER);
+      assign open_next[k] = (open_now[k] | header[k]) & ~frame_end & ~(in_valid_reg[k] & in_last_reg[k]);
       assign header_slot[k*SLOT_W+:SLOT_W] = word[`BRM_HDR_SLOT];
       assign header_id[k*ID_W+:ID_W] = word[`BRM_HDR_ID];
     end
@@ -80,18 +91,24 @@ module brm_tm_lane (
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg        <= {N_OBJ{1'b0}};
+      header_reg      <= {N_OBJ{1'b0}};
       frame_reg       <= 1'b0;
+      frame_new_reg   <= 1'b0;
       frame_count_reg <= {FRAME_W{1'b0}};
     end else begin
-      open_reg <= open_next;
+      open_reg      <= open_next;
+      header_reg    <= header;
+      frame_new_reg <= ~frame_now & (|header);
       if (frame_end) begin
         frame_reg       <= 1'b0;
         frame_count_reg <= {FRAME_W{1'b0}};
-      end else if (frame_reg) begin
+      end else if (frame_now) begin
         frame_count_reg <= frame_count_reg + 1'b1;
       end else if (|header) begin
         frame_reg       <= 1'b1;
         frame_count_reg <= {{(FRAME_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        frame_reg <= 1'b0;
       end
     end
   end
@@ -99,6 +116,9 @@ module brm_tm_lane (
   // Headers per slot, lowest link first
   reg [N_SLOTS-1:0] names_next;
   reg [N_SLOTS*ID_W-1:0] ids_next;
+  reg [N_SLOTS-1:0] news_next;
+  reg [N_OBJ-1:0] frame_links_reg;
+  reg [N_SLOTS-1:0] frame_names_reg;
 
   always @(*) begin : p_names
     integer             slot;
@@ -107,6 +127,7 @@ module brm_tm_lane (
     reg                 lower;
     names_next = {N_SLOTS{1'b0}};
     ids_next   = {N_SLOTS * ID_W{1'b0}};
+    news_next  = {N_SLOTS{1'b0}};
     for (slot = 0; slot < N_SLOTS; slot = slot + 1) begin
       for (link = 0; link < N_OBJ; link = link + 1) begin
         hit[link] = header[link] & (header_slot[link*SLOT_W+:SLOT_W] == slot[SLOT_W-1:0]);
@@ -119,6 +140,7 @@ module brm_tm_lane (
         lower = lower | hit[link];
       end
       names_next[slot] = lower;
+      news_next[slot]  = |(hit & ~(frame_links_reg &{N_OBJ{frame_names_reg[slot]}}));
     end
   end
 
@@ -128,6 +150,7 @@ module brm_tm_lane (
   reg [       N_LINKS-1:0] last_reg;
   reg [       N_SLOTS-1:0] names_reg;
   reg [  N_SLOTS*ID_W-1:0] ids_reg;
+  reg [       N_SLOTS-1:0] news_reg;
   reg                      any_header_reg;
 
   always @(posedge clk) begin
@@ -140,12 +163,31 @@ module brm_tm_lane (
       valid_reg      <= {N_LINKS{1'b0}};
       last_reg       <= {N_LINKS{1'b0}};
       names_reg      <= {N_SLOTS{1'b0}};
+      news_reg       <= {N_SLOTS{1'b0}};
       any_header_reg <= 1'b0;
     end else begin
       valid_reg      <= in_valid_reg;
       last_reg       <= in_last_reg;
       names_reg      <= names_next;
+      news_reg       <= news_next;
       any_header_reg <= |header;
+    end
+  end
+
+  // Links and slots of the last frame, from the headers that were kept. A
+  // beat kept while it starts a frame begins a new record.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_links_reg <= {N_OBJ{1'b0}};
+      frame_names_reg <= {N_SLOTS{1'b0}};
+    end else if (!s_drop) begin
+      if (frame_new_reg) begin
+        frame_links_reg <= header_reg;
+        frame_names_reg <= names_reg;
+      end else begin
+        frame_links_reg <= frame_links_reg | header_reg;
+        frame_names_reg <= frame_names_reg | names_reg;
+      end
     end
   end
 
@@ -154,6 +196,7 @@ module brm_tm_lane (
   assign m_tlast      = last_reg;
   assign m_names      = names_reg;
   assign m_ids        = ids_reg;
+  assign m_news       = news_reg;
   assign m_any_header = any_header_reg;
 
 endmodule

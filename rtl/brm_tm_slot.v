@@ -5,19 +5,20 @@
 // grid, on which the lowest requesting lane in the header window claims the
 // slot and stays steered to the instance until the end of the event window.
 // A header up to 7 cycles before the window that carries the next expected id
-// locks the slot again there, and so does the second of two claims in a row
-// at the same offset after the grid point. A grid taken from a late or stray
-// header thus moves back to the events' earliest link. The expected id
-// advances by 6 at every grid point and is reloaded from a mismatching header
-// only when the next event continues from it. A lock before the window that
-// comes under 60 cycles after the grid point of the last start steers its lane
-// but starts no event, because the instance and the object lane need 60.
+// locks the slot again there, and its start carries the cycles gained, so
+// the instance and the collector can move the events before it back to keep
+// 60 cycles between events. The first claim after a lock that comes after the
+// grid point locks the slot again too, so a grid taken from a stray or early
+// header returns to the events' earliest link. The expected id advances by 6
+// at every grid point and is reloaded from a mismatching header only when the
+// next event continues from it.
 module brm_tm_slot (
     input  wire                              clk,
     input  wire                              rst_n,
     output wire [          `BRM_N_LANES-1:0] m_eligible,
     input  wire [          `BRM_N_LANES-1:0] s_request,
     input  wire [`BRM_N_LANES*`BRM_ID_W-1:0] s_lane_id,
+    input  wire [          `BRM_N_LANES-1:0] s_lane_new,
     input  wire                              s_primed,
     input  wire                              s_named,
     input  wire                              s_offgrid,
@@ -25,7 +26,8 @@ module brm_tm_slot (
     output wire [          `BRM_N_LANES-1:0] m_owner,
     output wire                              m_evt_valid,
     output wire [             `BRM_ID_W-1:0] m_evt_id,
-    output wire [         `BRM_OFFSET_W-1:0] m_evt_offset
+    output wire [         `BRM_OFFSET_W-1:0] m_evt_offset,
+    output wire [         `BRM_OFFSET_W-1:0] m_evt_advance
 );
 
   localparam N_LANES = `BRM_N_LANES;
@@ -45,8 +47,7 @@ module brm_tm_slot (
   localparam [ID_W-1:0] ID_STEP = `BRM_N_SLOTS;
 
   reg                  locked_reg;
-  reg                  late_reg;
-  reg  [ OFFSET_W-1:0] late_offset_reg;
+  reg                  fresh_reg;
   reg  [     ID_W-1:0] early_id_reg;
   reg  [  COUNT_W-1:0] count_reg;
   reg                  claimed_reg;
@@ -56,7 +57,6 @@ module brm_tm_slot (
   reg                  resync_valid_reg;
   reg  [  QUIET_W-1:0] quiet_reg;
   reg  [  COUNT_W-1:0] since_reg;
-  reg  [  COUNT_W-1:0] gap_reg;
   reg  [PERIODS_W-1:0] empty_periods_reg;
   reg                  offgrid_reg;
   reg                  check_reg;
@@ -64,6 +64,7 @@ module brm_tm_slot (
   reg                  evt_valid_reg;
   reg  [     ID_W-1:0] evt_id_reg;
   reg  [ OFFSET_W-1:0] evt_offset_reg;
+  reg  [ OFFSET_W-1:0] evt_advance_reg;
 
   // Windows
   wire                 in_window = locked_reg & (count_reg < HDR_WINDOW) & ~claimed_reg;
@@ -72,14 +73,17 @@ module brm_tm_slot (
   wire                 grid_end = locked_reg & (count_reg == LAST_COUNT);
   wire                 off_window = locked_reg & (count_reg >= HDR_WINDOW);
 
-  // Early headers must carry the id of the next grid point
-  reg [N_LANES-1:0] eligible;
+  // An early header must carry the id of the next grid point and come from a
+  // link that sent the slot no header in its lane's last frame, so a copy of
+  // a header that came on time is no early lock.
+  reg  [  N_LANES-1:0] eligible;
 
   always @(*) begin : p_eligible
     integer lane;
     for (lane = 0; lane < N_LANES; lane = lane + 1) begin
       eligible[lane] = in_window | can_lock |
-          (early & (s_lane_id[lane*ID_W+:ID_W] == early_id_reg));
+          (early & s_lane_new[lane] &
+           (s_lane_id[lane*ID_W+:ID_W] == early_id_reg));
     end
   end
 
@@ -106,17 +110,17 @@ module brm_tm_slot (
 
   wire claim = |grant;
   wire late_claim = claim & in_window & (count_reg != {COUNT_W{1'b0}});
-  wire late_again = late_claim & late_reg & (count_reg[OFFSET_W-1:0] == late_offset_reg);
-  wire lock = claim & (~locked_reg | early | late_again);
-  wire start = claim & ~(early & (gap_reg < PERIOD));
+  wire lock = claim & (~locked_reg | early | (late_claim & fresh_reg));
   wire empty_period = ~claimed_reg & (offgrid_reg | (s_offgrid & off_window));
   wire unlock = grid_end & empty_period & (empty_periods_reg == UNLOCK_PERIODS - 2'd1);
+  // An early lock gains 1 to 7 cycles, so three bits of the difference do
+  wire [OFFSET_W-1:0] early_move = PERIOD[OFFSET_W-1:0] - count_reg[OFFSET_W-1:0];
 
   // Grid and lock state
   always @(posedge clk) begin
     if (!rst_n) begin
       locked_reg        <= 1'b0;
-      late_reg          <= 1'b0;
+      fresh_reg         <= 1'b0;
       count_reg         <= {COUNT_W{1'b0}};
       claimed_reg       <= 1'b0;
       empty_periods_reg <= {PERIODS_W{1'b0}};
@@ -140,10 +144,10 @@ module brm_tm_slot (
         claimed_reg <= 1'b0;
       end
 
-      if (claim) begin
-        late_reg <= late_claim & ~lock;
-      end else if (unlock) begin
-        late_reg <= 1'b0;
+      if (lock) begin
+        fresh_reg <= 1'b1;
+      end else if (claim) begin
+        fresh_reg <= 1'b0;
       end
 
       if (lock || (grid_end && !empty_period)) begin
@@ -165,7 +169,6 @@ module brm_tm_slot (
     if (!rst_n) begin
       quiet_reg <= {QUIET_W{1'b0}};
       since_reg <= PERIOD;
-      gap_reg   <= PERIOD;
     end else begin
       if (locked_reg || s_named || !s_primed) begin
         quiet_reg <= {QUIET_W{1'b0}};
@@ -177,14 +180,6 @@ module brm_tm_slot (
         since_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       end else if (since_reg != PERIOD) begin
         since_reg <= since_reg + 1'b1;
-      end
-
-      // Cycles since the grid point of the last start
-      if (start) begin
-        gap_reg <= lock ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
-            {{(COUNT_W - OFFSET_W) {1'b0}}, count_reg[OFFSET_W-1:0]} + 1'b1;
-      end else if (gap_reg != PERIOD) begin
-        gap_reg <= gap_reg + 1'b1;
       end
     end
   end
@@ -234,10 +229,6 @@ module brm_tm_slot (
       resync_id_reg <= check_id_reg + ID_STEP;
     end
 
-    if (claim) begin
-      late_offset_reg <= count_reg[OFFSET_W-1:0];
-    end
-
     if (count_reg == EARLY_ID_LOAD) begin
       early_id_reg <= expect_reg + ID_STEP;
     end
@@ -248,21 +239,23 @@ module brm_tm_slot (
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= start;
+      evt_valid_reg <= claim;
     end
   end
 
   always @(posedge clk) begin
     if (claim) begin
-      evt_id_reg     <= lock ? grant_id : expect_reg;
-      evt_offset_reg <= lock ? {OFFSET_W{1'b0}} : count_reg[OFFSET_W-1:0];
+      evt_id_reg      <= lock ? grant_id : expect_reg;
+      evt_offset_reg  <= lock ? {OFFSET_W{1'b0}} : count_reg[OFFSET_W-1:0];
+      evt_advance_reg <= early ? early_move : {OFFSET_W{1'b0}};
     end
   end
 
-  assign m_grant      = grant;
-  assign m_owner      = owner_reg;
-  assign m_evt_valid  = evt_valid_reg;
-  assign m_evt_id     = evt_id_reg;
-  assign m_evt_offset = evt_offset_reg;
+  assign m_grant       = grant;
+  assign m_owner       = owner_reg;
+  assign m_evt_valid   = evt_valid_reg;
+  assign m_evt_id      = evt_id_reg;
+  assign m_evt_offset  = evt_offset_reg;
+  assign m_evt_advance = evt_advance_reg;
 
 endmodule

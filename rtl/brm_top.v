@@ -64,6 +64,7 @@ module brm_top (
   wire [                  N_INST-1:0] evt_valid;
   wire [        N_INST*`BRM_ID_W-1:0] evt_id;
   wire [    N_INST*`BRM_OFFSET_W-1:0] evt_offset;
+  wire [    N_INST*`BRM_OFFSET_W-1:0] evt_advance;
   wire [                  N_INST-1:0] sched_valid;
   wire [        N_INST*`BRM_ID_W-1:0] sched_id;
   wire [    N_INST*`BRM_OFFSET_W-1:0] sched_offset;
@@ -127,6 +128,7 @@ module brm_top (
       .m_evt_valid       (evt_valid),
       .m_evt_id          (evt_id),
       .m_evt_offset      (evt_offset),
+      .m_evt_advance     (evt_advance),
       .m_sched_valid     (sched_valid),
       .m_sched_id        (sched_id),
       .m_sched_offset    (sched_offset),
@@ -151,6 +153,7 @@ module brm_top (
           .s_evt_id          (evt_id[inst*`BRM_ID_W+:`BRM_ID_W]),
           .s_evt_slot        (SLOT),
           .s_evt_offset      (evt_offset[inst*`BRM_OFFSET_W+:`BRM_OFFSET_W]),
+          .s_evt_advance     (evt_advance[inst*`BRM_OFFSET_W+:`BRM_OFFSET_W]),
           .s_axis_obj_tdata  (link_tdata[LINK_BASE*DATA_W+:N_OBJ*DATA_W]),
           .s_axis_obj_tvalid (link_tvalid[LINK_BASE+:N_OBJ]),
           .s_axis_obj_tlast  (link_tlast[LINK_BASE+:N_OBJ]),

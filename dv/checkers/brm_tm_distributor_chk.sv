@@ -10,6 +10,7 @@ module brm_tm_distributor_chk (
     input wire [              `BRM_N_SLOTS-1:0] m_evt_valid,
     input wire [    `BRM_N_SLOTS*`BRM_ID_W-1:0] m_evt_id,
     input wire [`BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_evt_offset,
+    input wire [`BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_evt_advance,
     input wire [              `BRM_N_SLOTS-1:0] m_sched_valid,
     input wire [    `BRM_N_SLOTS*`BRM_ID_W-1:0] m_sched_id,
     input wire [`BRM_N_SLOTS*`BRM_OFFSET_W-1:0] m_sched_offset,
@@ -23,7 +24,8 @@ module brm_tm_distributor_chk (
 
   localparam int N_LANES = `BRM_N_LANES;
   localparam int N_SLOTS = `BRM_N_SLOTS;
-  localparam int PERIOD = `BRM_EVENT_PERIOD;
+  localparam longint PERIOD = `BRM_EVENT_PERIOD;
+  localparam longint EARLIEST = `BRM_EVENT_PERIOD - `BRM_HDR_WINDOW + 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -48,6 +50,12 @@ module brm_tm_distributor_chk (
                              (m_evt_valid == '0 ||
                               (m_sched_id == m_evt_id && m_sched_offset == m_evt_offset)));
 
+  longint cycle;
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
   // Cover points
   // The pending count only moves when two lanes err in one cycle, so we cover
   // the counted pulse itself
@@ -62,25 +70,37 @@ module brm_tm_distributor_chk (
   generate
     for (s = 0; s < N_SLOTS; s = s + 1) begin : g_slot
       wire [`BRM_OFFSET_W-1:0] offset = m_evt_offset[s*`BRM_OFFSET_W+:`BRM_OFFSET_W];
-      int since;
-      int last_offset;
+      wire [`BRM_OFFSET_W-1:0] advance = m_evt_advance[s*`BRM_OFFSET_W+:`BRM_OFFSET_W];
+
+      // Grid point (start minus offset) of the last start
+      longint last_point;
+      bit started;
+      longint point;
+      longint distance;
+      always_comb begin
+        point = cycle - longint'(offset);
+        distance = point - last_point;
+      end
+
       always @(posedge clk) begin
         if (!rst_n) begin
-          since <= PERIOD;
-          last_offset <= 0;
+          started <= 1'b0;
         end else if (m_evt_valid[s]) begin
-          since <= 1;
-          last_offset <= int'(offset);
-        end else if (since < 2 * PERIOD) begin
-          since <= since + 1;
+          started <= 1'b1;
+          last_point <= point;
         end
       end
 
-      // Grid points of one slot (start minus offset) are a period apart, and
-      // offsets stay within the header window
+      // Grid points of consecutive starts are at least a period apart. An
+      // early lock starts 53 to 59 cycles after a grid point of the running
+      // grid, and its advance brings that to a whole number of periods.
       a_spacing :
       assert property (disable iff (!rst_n)
-          m_evt_valid[s] |-> since - int'(offset) + last_offset >= PERIOD);
+          m_evt_valid[s] && started |-> (advance == '0) ? distance >= PERIOD :
+              distance >= EARLIEST && (distance + longint'(advance)) % PERIOD == 0);
+
+      a_advance_offset :
+      assert property (disable iff (!rst_n) m_evt_valid[s] && advance != '0 |-> offset == '0);
 
       a_offset :
       assert property (disable iff (!rst_n)
@@ -98,6 +118,37 @@ module brm_tm_distributor_chk (
 
       c_tm_start_late_header :
       cover property (disable iff (!rst_n) m_evt_valid[s] && offset != '0);
+
+      c_tm_early_lock :
+      cover property (disable iff (!rst_n) m_evt_valid[s] && advance != '0);
+
+      // Lane moves of the slot and early-lock starts each stay marked for a
+      // few cycles, because the lane is taken before the start leaves
+      wire [N_LANES-1:0] holder = owner[s*N_LANES+:N_LANES] | grant[s*N_LANES+:N_LANES];
+      int last_lane;
+      int moved_left;
+      int early_left;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          last_lane  <= -1;
+          moved_left <= 0;
+          early_left <= 0;
+        end else begin
+          moved_left <= (moved_left > 0) ? moved_left - 1 : 0;
+          early_left <= (early_left > 0) ? early_left - 1 : 0;
+          for (int i = 0; i < N_LANES; i++) begin
+            if (holder[i] && i != last_lane) begin
+              last_lane <= i;
+              if (last_lane >= 0) moved_left <= `BRM_HDR_WINDOW;
+            end
+          end
+          if (m_evt_valid[s] && advance != '0) early_left <= `BRM_HDR_WINDOW;
+        end
+      end
+
+      c_tm_early_lock_other_lane :
+      cover property (disable iff (!rst_n) moved_left > 0 && early_left > 0);
+
 
       c_tm_slot_unlock :
       cover property (disable iff (!rst_n) locked[s] ##1 !locked[s]);
@@ -136,6 +187,7 @@ bind brm_tm_distributor brm_tm_distributor_chk u_tm_distributor_chk (
     .m_evt_valid(m_evt_valid),
     .m_evt_id(m_evt_id),
     .m_evt_offset(m_evt_offset),
+    .m_evt_advance(m_evt_advance),
     .m_sched_valid(m_sched_valid),
     .m_sched_id(m_sched_id),
     .m_sched_offset(m_sched_offset),

@@ -12,7 +12,8 @@ module tb_tm_distributor;
   localparam int PERIOD = `BRM_EVENT_PERIOD;
   localparam int EVT_LAST = `BRM_EVT_WINDOW - 1;
   localparam int D_IN = `BRM_D_IN;
-  localparam int MAX_CYCLES = 1600;
+  localparam int HDR_LAST = `BRM_HDR_WINDOW - 1;
+  localparam int MAX_CYCLES = 2000;
   localparam int WATCHDOG = 200000;
 
   // Pulse delays at the distributor ports, one cycle before the chip counters
@@ -33,6 +34,7 @@ module tb_tm_distributor;
   wire [N_SLOTS-1:0] m_evt_valid;
   wire [N_SLOTS*32-1:0] m_evt_id;
   wire [N_SLOTS*3-1:0] m_evt_offset;
+  wire [N_SLOTS*3-1:0] m_evt_advance;
   wire [N_SLOTS-1:0] m_sched_valid;
   wire [N_SLOTS*32-1:0] m_sched_id;
   wire [N_SLOTS*3-1:0] m_sched_offset;
@@ -52,6 +54,7 @@ module tb_tm_distributor;
       .m_evt_valid       (m_evt_valid),
       .m_evt_id          (m_evt_id),
       .m_evt_offset      (m_evt_offset),
+      .m_evt_advance     (m_evt_advance),
       .m_sched_valid     (m_sched_valid),
       .m_sched_id        (m_sched_id),
       .m_sched_offset    (m_sched_offset),
@@ -86,9 +89,20 @@ module tb_tm_distributor;
     int last;
     int id;
     int offset;
-    bit started;
+    int advance;
   } exp_event_t;
   exp_event_t expected[$];
+
+  // Events of steady traffic, turned into expected starts by the slot model.
+  // links_at[o] holds the links whose header names the slot at offset o.
+  typedef struct {
+    int slot;
+    int lane;
+    int grid;
+    int id;
+    logic [7:0][N_OBJ-1:0] links_at;
+  } planned_t;
+  planned_t planned[$];
 
   // Header cycles of expected time-multiplex errors, when a case gives them
   int tm_headers[$];
@@ -118,6 +132,7 @@ module tb_tm_distributor;
       end
     end
     expected.delete();
+    planned.delete();
     tm_headers.delete();
   endfunction
 
@@ -222,7 +237,7 @@ module tb_tm_distributor;
   // names the slot.
   function automatic int add_event(int lane, int slot, int grid, int id, int bad_slot_link = -1,
                                    int bad_slot = 0, int bad_id_link = -1, int bad_id = 0,
-                                   int max_obj = 20);
+                                   int max_obj = 20, int vertex_offset = -1);
     int first = 99;
     int n_obj;
     int last_offset = (max_obj < `BRM_MAX_OBJ) ? 15 : EVT_LAST;
@@ -237,7 +252,8 @@ module tb_tm_distributor;
       if (hdr_slot == slot && lane_offset[lane][k] < first) first = lane_offset[lane][k];
     end
     vertex[`BRM_VTX_ID] = id[7:0];
-    put(grid + $urandom_range(first, last_offset), lane * N_LINKS + `BRM_VTX_LINK, vertex, 1'b1);
+    if (vertex_offset < 0) vertex_offset = $urandom_range(first, last_offset);
+    put(grid + vertex_offset, lane * N_LINKS + `BRM_VTX_LINK, vertex, 1'b1);
     return first;
   endfunction
 
@@ -250,20 +266,19 @@ module tb_tm_distributor;
     e.last = (grid + EVT_LAST < cut) ? grid + EVT_LAST : cut - 1;
     e.id = id;
     e.offset = offset;
-    e.started = 1'b1;
+    e.advance = 0;
     expected.push_back(e);
   endfunction
 
-  // A lock before the window under 60 cycles after the grid point of the
-  // slot's last start steers its lane but starts no event
-  function automatic void expect_held(int slot, int lane, int grid);
-    expect_event(slot, lane, grid, 0, 0);
-    expected[$].started = 1'b0;
+  // A lock before the window starts its event at the header with the advance
+  function automatic void expect_early(int slot, int lane, int header, int id, int advance);
+    expect_event(slot, lane, header, 0, id);
+    expected[$].advance = advance;
   endfunction
 
-  function automatic void held_on_grid(int lane, int slot, int grid, int id);
-    void'(add_event(lane, slot, grid, id));
-    expect_held(slot, lane, grid);
+  function automatic void early_on_grid(int lane, int slot, int header, int id, int advance);
+    void'(add_event(lane, slot, header, id));
+    expect_early(slot, lane, header, id, advance);
   endfunction
 
   // Per-link offsets 0..7 with the earliest link of every lane at 0
@@ -283,8 +298,132 @@ module tb_tm_distributor;
     lane_offset[lane][(link+1)%N_OBJ] = 1;
   endfunction
 
+  // One link of the lane at offset 0 and link k at 1 + k mod 4
+  function automatic void spaced_offsets(int lane, int link);
+    for (int k = 0; k < N_OBJ; k++) lane_offset[lane][k] = 1 + k % 4;
+    lane_offset[lane][link] = 0;
+  endfunction
+
+  function automatic void lose_packet(int lane, int link, int grid);
+    clear_link(lane, link, grid, grid + EVT_LAST);
+  endfunction
+
+  // The header keeps its place but carries marker 0xA4
+  function automatic void spoil_header(int lane, int link, int grid);
+    stim_data[grid+lane_offset[lane][link]][lane*N_LINKS+link][`BRM_HDR_MARK] = 8'hA4;
+  endfunction
+
+  function automatic void event_with_vertex(int lane, int slot, int grid, int id, int vertex);
+    void'(add_event(lane, slot, grid, id, -1, 0, -1, 0, 20, vertex));
+  endfunction
+
   function automatic void expect_tm(int header_cycle);
     tm_headers.push_back(header_cycle);
+  endfunction
+
+  // Planned events take their headers from the finished stimulus
+  function automatic void plan_event(int lane, int slot, int grid, int id);
+    planned_t p;
+    p.slot = slot;
+    p.lane = lane;
+    p.grid = grid;
+    p.id = id;
+    p.links_at = '0;
+    for (int o = 0; o <= HDR_LAST; o++) begin
+      for (int k = 0; k < N_OBJ; k++) begin
+        logic [63:0] word = stim_data[grid+o][lane*N_LINKS+k];
+        if (stim_valid[grid+o][lane*N_LINKS+k] && word[`BRM_HDR_MARK] == `BRM_HDR_MARKER &&
+            word[`BRM_HDR_SLOT] == slot[2:0])
+          p.links_at[o][k] = 1'b1;
+      end
+    end
+    planned.push_back(p);
+  endfunction
+
+  // Slot model for traffic without strays, with right ids, and with lanes
+  // that never carry two events within a period. Every slot locks on its
+  // first event.
+  function automatic void model_plan();
+    bit locked[N_SLOTS];
+    bit fresh[N_SLOTS];
+    int grid[N_SLOTS];
+    int grid_id[N_SLOTS];
+    logic [N_OBJ-1:0] frame_links[N_LANES];
+    logic [N_SLOTS-1:0] frame_slots[N_LANES];
+    int last_counted[N_LANES];
+    foreach (locked[s]) locked[s] = 1'b0;
+    foreach (frame_slots[l]) begin
+      frame_links[l] = '0;
+      frame_slots[l] = '0;
+      last_counted[l] = -100;
+    end
+    planned.sort() with (item.grid);
+
+    foreach (planned[i]) begin
+      int s = planned[i].slot;
+      int lane = planned[i].lane;
+      int start = -1;
+      for (int o = 0; o <= HDR_LAST && start < 0; o++) begin
+        int header = planned[i].grid + o;
+        int point;
+        int point_id;
+        int delta;
+        if (planned[i].links_at[o] == '0) continue;
+
+        // Lock
+        if (!locked[s]) begin
+          expect_event(s, lane, header, 0, planned[i].id);
+          locked[s] = 1'b1;
+          fresh[s] = 1'b1;
+          grid[s] = header;
+          grid_id[s] = planned[i].id;
+          start = o;
+          continue;
+        end
+
+        // Nearest grid point of the running grid
+        point = grid[s] + PERIOD * ((header - grid[s] + HDR_LAST) / PERIOD);
+        point_id = grid_id[s] + 6 * ((point - grid[s]) / PERIOD);
+        delta = header - point;
+        if (delta < -HDR_LAST || delta > HDR_LAST || point == grid[s])
+          $fatal(1, "%s: planned header of slot %0d at %0d is off its grid", case_name, s, header);
+        if (planned[i].id != point_id)
+          $fatal(1, "%s: planned id %0d of slot %0d, expected %0d", case_name, planned[i].id, s,
+                 point_id);
+
+        // An early header needs a link that was missing from its lane's last
+        // frame when that frame named the slot
+        if (delta < 0) begin
+          if (!frame_slots[lane][s] || (planned[i].links_at[o] & ~frame_links[lane]) != '0) begin
+            expect_early(s, lane, header, point_id, -delta);
+            fresh[s] = 1'b1;
+            grid[s] = header;
+            start = o;
+          end else if (header > last_counted[lane] + HDR_LAST) begin
+            expect_tm(header);
+            last_counted[lane] = header;
+          end
+        end else if (fresh[s] && delta > 0) begin
+          expect_event(s, lane, header, 0, point_id);
+          grid[s] = header;
+          start = o;
+        end else begin
+          expect_event(s, lane, point, delta, point_id);
+          fresh[s] = 1'b0;
+          grid[s] = point;
+          start = o;
+        end
+        if (start >= 0) grid_id[s] = point_id;
+      end
+
+      // The started event makes the lane's frame from its kept headers
+      if (start >= 0) begin
+        frame_slots[lane] = '0;
+        frame_slots[lane][s] = 1'b1;
+        frame_links[lane] = '0;
+        for (int o = start; o <= HDR_LAST; o++) frame_links[lane] |= planned[i].links_at[o];
+      end
+    end
   endfunction
 
   // Expected state seen at the outputs
@@ -313,7 +452,6 @@ module tb_tm_distributor;
 
   // Run one case and compare every cycle
   task automatic run_case(int n_cycles, int exp_tm_errors, int exp_discards = -1);
-    int n_started;
     int tm_errors = 0;
     int discards = 0;
     int model_discards = 0;
@@ -373,6 +511,7 @@ module tb_tm_distributor;
           bit exp_start = 1'b0;
           int exp_id = 0;
           int exp_offset = 0;
+          int exp_advance = 0;
           bit start_differs;
           bit schedule_differs;
           for (int k = 0; k < N_LINKS; k++) begin
@@ -396,21 +535,23 @@ module tb_tm_distributor;
           if (ok) begin
             foreach (expected[i]) begin
               if (expected[i].slot == s && expected[i].claim == t) begin
-                exp_start = expected[i].started;
+                exp_start = 1'b1;
                 exp_id = expected[i].id;
                 exp_offset = expected[i].offset;
+                exp_advance = expected[i].advance;
               end
             end
           end
 
           start_differs = exp_start && (m_evt_id[s*32+:32] !== exp_id[31:0] ||
-                                        m_evt_offset[s*3+:3] !== exp_offset[2:0]);
+                                        m_evt_offset[s*3+:3] !== exp_offset[2:0] ||
+                                        m_evt_advance[s*3+:3] !== exp_advance[2:0]);
           if (m_evt_valid[s] !== exp_start || start_differs) begin
             $sformat(
                 message,
-                "cycle %0d slot %0d: expected start %0b id %0d offset %0d, got start %0b id %0d offset %0d",
-                c, s, exp_start, exp_id, exp_offset, m_evt_valid[s], m_evt_id[s*32+:32],
-                m_evt_offset[s*3+:3]);
+                "cycle %0d slot %0d: expected start %0b id %0d offset %0d advance %0d, got start %0b id %0d offset %0d advance %0d",
+                c, s, exp_start, exp_id, exp_offset, exp_advance, m_evt_valid[s],
+                m_evt_id[s*32+:32], m_evt_offset[s*3+:3], m_evt_advance[s*3+:3]);
             fail(message);
           end
           schedule_differs = m_evt_valid[s] && (m_sched_id[s*32+:32] !== m_evt_id[s*32+:32] ||
@@ -441,10 +582,8 @@ module tb_tm_distributor;
       $fatal(1, "%s: testbench gives %0d tm errors and %0d header cycles", case_name,
              exp_tm_errors, tm_headers.size());
     end
-    n_started = 0;
-    foreach (expected[i]) n_started += int'(expected[i].started);
-    if (starts != n_started) begin
-      fail($sformatf("%0d of %0d expected event starts seen", starts, n_started));
+    if (starts != expected.size()) begin
+      fail($sformatf("%0d of %0d expected event starts seen", starts, expected.size()));
     end
     if (tm_errors != exp_tm_errors) begin
       fail($sformatf("expected %0d time-multiplex errors, got %0d", exp_tm_errors, tm_errors));
@@ -494,17 +633,20 @@ module tb_tm_distributor;
     reset_cycles(0, 4);
     random_offsets(min_offset);
 
-    // Slot 3 starts one period late so that no slot locks on the skewed lane 3
+    // Slot 3 starts one period late so that no slot locks on the skewed lane
+    // 3. Slot 2 still meets lane 3 right after its lock and locks again there,
+    // 2 cycles late. Lane 4 last carried slot 3, so the earliest link of slot 2
+    // there locks it early by 2 at its next event.
     for (int n = 0; n < 20; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
         int lane = (s + n) % N_LANES;
-        int first;
         if (s == 3 && n == 0) continue;
-        first = add_event(lane, s, grid_of(s, n), 7000 + s + 6 * n);
-        expect_event(s, lane, grid_of(s, n), first, 7000 + s + 6 * n);
+        void'(add_event(lane, s, grid_of(s, n), 7000 + s + 6 * n));
+        plan_event(lane, s, grid_of(s, n), 7000 + s + 6 * n);
       end
     end
-    run_case(grid_of(5, 20) + 40, 0, 0);
+    model_plan();
+    run_case(grid_of(5, 20) + 40, tm_headers.size());
   endtask
 
   task automatic case_reset_in_window();
@@ -804,8 +946,9 @@ module tb_tm_distributor;
     for (int n = 0; n < 3; n++) event_on_grid(1, 1, marked_cycle + 3 + PERIOD * n, 701 + 6 * n);
 
     // A stray packet of slot 3 on idle lane 4 carries words with the marker 5
-    // and 9 cycles after its header. A header 20 cycles after the first counts
-    // again.
+    // and 9 cycles after its header. The discarded header opens no packet, so
+    // both words are headers as well, and the one 9 cycles after the first
+    // counts again. So does a header 20 cycles after the first.
     for (int n = 0; n < 4; n++) event_on_grid(3, 3, 50 + PERIOD * n, 803 + 6 * n);
     objects.delete();
     for (int i = 0; i < 10; i++) objects.push_back(object_word());
@@ -813,10 +956,11 @@ module tb_tm_distributor;
     objects[8] = marked_object(3, 815);
     add_short_packet(4, 10, 125, header_word(3, 815), objects);
     expect_tm(125);
+    expect_tm(134);
     objects = '{object_word()};
     add_short_packet(4, 10, 145, header_word(3, 815), objects);
     expect_tm(145);
-    run_case(300, 2);
+    run_case(300, 3);
   endtask
 
   task automatic case_reset_cut();
@@ -872,18 +1016,18 @@ module tb_tm_distributor;
     reset_cycles(0, 4);
 
     // Slot 2 on lane 0 loses the packet of link 3 in its first event. It
-    // locks a cycle late and locks again at the next header of link 3.
+    // locks a cycle late and locks early at the next header of link 3.
     void'(add_event(0, 2, 40, 200));
     clear_link(0, 3, 40, 40 + EVT_LAST);
     expect_event(2, 0, 41, 0, 200);
-    held_on_grid(0, 2, 100, 206);
+    early_on_grid(0, 2, 100, 206, 1);
     for (int n = 2; n < 5; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
 
     // Slot 4 on lane 3: the header of link 17 has marker 0xA4
     void'(add_event(3, 4, 55, 400));
     stim_data[55][3*N_LINKS+17][`BRM_HDR_MARK] = 8'hA4;
     expect_event(4, 3, 56, 0, 400);
-    held_on_grid(3, 4, 115, 406);
+    early_on_grid(3, 4, 115, 406, 1);
     for (int n = 2; n < 5; n++) event_on_grid(3, 4, 55 + PERIOD * n, 400 + 6 * n);
     run_case(340, 0);
   endtask
@@ -905,7 +1049,7 @@ module tb_tm_distributor;
     void'(add_event(5, 5, 410, 536));
     clear_link(5, 8, 410, 410 + EVT_LAST);
     expect_event(5, 5, 411, 0, 536);
-    held_on_grid(5, 5, 470, 542);
+    early_on_grid(5, 5, 470, 542, 1);
     for (int n = 8; n < 10; n++) event_on_grid(5, 5, 50 + PERIOD * n, 500 + 6 * n);
 
     // Slot 1 runs steadily on lane 1 alongside
@@ -919,26 +1063,31 @@ module tb_tm_distributor;
     case_name = "headers before the window";
     clear_case();
     zero_offsets();
+    early_link(5, 5);
+    early_link(4, 8);
     reset_cycles(0, 4);
 
-    // Slot 0: a lone header at grid + 52 on idle lane 5 is an error, and the
-    // event at grid + 53 on lane 5 locks the slot again
+    // Slot 0: a lone header at grid + 52 on idle lane 5 is an error. The whole
+    // event at grid + 53 on lane 5 locks the slot early by 7, although the
+    // slot ran on lane 0, and the event on lane 0 at the old grid point locks
+    // it back 7 cycles into its window.
     event_on_grid(0, 0, 30, 1000);
     event_on_grid(0, 0, 90, 1006);
     objects = '{object_word()};
     add_short_packet(5, 5, 142, header_word(0, 1012), objects);
     expect_tm(142);
     event_on_grid(0, 0, 150, 1012);
-    held_on_grid(5, 0, 203, 1018);
-    event_on_grid(0, 0, 263, 1024);
-    event_on_grid(0, 0, 323, 1030);
+    early_on_grid(5, 0, 203, 1018, 7);
+    event_on_grid(0, 0, 270, 1024);
+    event_on_grid(0, 0, 330, 1030);
 
-    // Slot 1: the event at grid + 59 on idle lane 4 locks the slot again
+    // Slot 1: link 8 of the event on lane 4 at grid + 59 locks the slot early
+    // by 1, and the next event on lane 4 locks it back a cycle late
     event_on_grid(1, 1, 40, 1101);
     event_on_grid(1, 1, 100, 1107);
-    held_on_grid(4, 1, 159, 1113);
-    event_on_grid(1, 1, 219, 1119);
-    event_on_grid(4, 1, 279, 1125);
+    early_on_grid(4, 1, 159, 1113, 1);
+    event_on_grid(4, 1, 220, 1119);
+    event_on_grid(4, 1, 280, 1125);
 
     // Slot 2 on lane 2 has a header naming slot 3 at offset 4, which is
     // grid + 55 of slot 3 on a lane that carries an event
@@ -960,64 +1109,69 @@ module tb_tm_distributor;
     case_name = "two lanes before the window";
     clear_case();
     zero_offsets();
+    early_link(4, 6);
+    early_link(1, 2);
+    early_link(0, 9);
+    early_link(5, 12);
     reset_cycles(0, 4);
 
-    // Slot 4 arrives on lanes 1 and 3 at grid + 56, and lane 1 wins
-    event_on_grid(4, 4, 30, 404);
-    event_on_grid(4, 4, 90, 410);
-    held_on_grid(1, 4, 146, 416);
-    void'(add_event(3, 4, 146, 416, -1, 0, -1, 0, 4));
-    expect_tm(146);
-    event_on_grid(1, 4, 206, 422);
-    event_on_grid(4, 4, 266, 428);
+    // Slot 4 locks a cycle late on lane 4 without link 6. At the next event
+    // link 6 of lane 4 and link 2 of a copy on idle lane 1 could both lock it
+    // early in the same cycle, and the lower lane 1 wins.
+    void'(add_event(4, 4, 30, 404));
+    lose_packet(4, 6, 30);
+    expect_event(4, 4, 31, 0, 404);
+    void'(add_event(4, 4, 90, 410));
+    expect_tm(90);
+    void'(add_event(1, 4, 90, 410, -1, 0, -1, 0, 4));
+    expect_early(4, 1, 90, 410, 1);
+    event_on_grid(4, 4, 150, 416);
+    event_on_grid(4, 4, 210, 422);
 
-    // Slot 5 arrives on lanes 5 and 0 at grid + 54, and lane 0 wins
-    event_on_grid(2, 5, 40, 505);
-    event_on_grid(2, 5, 100, 511);
-    held_on_grid(0, 5, 154, 517);
-    void'(add_event(5, 5, 154, 517));
-    expect_tm(154);
-    event_on_grid(0, 5, 214, 523);
-    event_on_grid(2, 5, 274, 529);
-    run_case(340, 2);
+    // Slot 5 does the same on lane 0, with its copy on lane 5
+    void'(add_event(0, 5, 40, 505));
+    lose_packet(0, 9, 40);
+    expect_event(5, 0, 41, 0, 505);
+    early_on_grid(0, 5, 100, 511, 1);
+    void'(add_event(5, 5, 100, 511, -1, 0, -1, 0, 4));
+    expect_tm(100);
+    event_on_grid(0, 5, 160, 517);
+    event_on_grid(0, 5, 220, 523);
+    run_case(300, 2);
   endtask
 
   task automatic case_lock_back();
-    case_name = "headers before the window and the lock back";
+    case_name = "copied headers before the window";
     clear_case();
     zero_offsets();
     reset_cycles(0, 4);
 
-    // Slot 2: a lone header at grid - 3 on idle lane 4 with a wrong id is an
-    // error. One with the next id locks the slot there, and the event on lane
-    // 2 at the old grid point is an error. The next two events are claimed 3
-    // cycles into their windows, and the second locks the slot back.
+    // Slot 2 runs on lane 2. A lone header with a wrong id on idle lane 4 at
+    // grid - 3 is an error. One with the next id there a period later locks
+    // the slot early by 3, since lane 4 has kept no header yet. The event on
+    // lane 2 then names a slot claimed in its window, and the next one locks
+    // the slot back 3 cycles late.
     event_on_grid(2, 2, 30, 202);
     event_on_grid(2, 2, 90, 208);
     put(147, 4 * N_LINKS + 6, header_word(2, 2222), 1'b1);
     expect_tm(147);
     event_on_grid(2, 2, 150, 214);
     put(207, 4 * N_LINKS + 6, header_word(2, 220), 1'b1);
-    expect_held(2, 4, 207);
+    expect_early(2, 4, 207, 220, 3);
     void'(add_event(2, 2, 210, 220));
     expect_tm(210);
-    void'(add_event(2, 2, 270, 226));
-    expect_event(2, 2, 267, 3, 226);
-    event_on_grid(2, 2, 330, 232);
-    event_on_grid(2, 2, 390, 238);
+    for (int n = 4; n < 7; n++) event_on_grid(2, 2, 30 + PERIOD * n, 202 + 6 * n);
 
-    // Slot 3: the lone header with the next id at grid - 5 is on the slot's
-    // own lane, so the event at the old grid point goes to its event
+    // Slot 3: a lone header with the next id at grid - 5 on its own lane comes
+    // from link 11, which sent a header in the last event, so it is an error
     event_on_grid(3, 3, 40, 303);
     event_on_grid(3, 3, 100, 309);
     put(155, 3 * N_LINKS + 11, header_word(3, 315), 1'b1);
-    expect_held(3, 3, 155);
-    void'(add_event(3, 3, 160, 315, -1, 0, -1, 0, 4));
-    void'(add_event(3, 3, 220, 321));
-    expect_event(3, 3, 215, 5, 321);
+    expect_tm(155);
+    event_on_grid(3, 3, 160, 315, 4);
+    event_on_grid(3, 3, 220, 321);
     event_on_grid(3, 3, 280, 327);
-    event_on_grid(3, 3, 340, 333);
-    run_case(460, 2);
+    run_case(460, 3);
   endtask
 
   task automatic case_stray_marker();
@@ -1037,25 +1191,23 @@ module tb_tm_distributor;
     expect_tm(141);
 
     // A single-beat header locks the unlocked slot 4 on lane 5 three cycles
-    // before its first event, which is an error. The next event is claimed at
-    // offset 3 with the expected id, and the one after it locks the slot back.
+    // before its first event, which is an error. The next event comes 3 cycles
+    // into its window and locks the slot back with its own id.
     put(124, 5 * N_LINKS + 1, header_word(4, 4444), 1'b1);
     expect_event(4, 5, 124, 0, 4444);
     void'(add_event(4, 4, 127, 904));
     expect_tm(127);
-    void'(add_event(4, 4, 187, 910));
-    expect_event(4, 4, 184, 3, 4450);
+    event_on_grid(4, 4, 187, 910);
     event_on_grid(4, 4, 247, 916);
 
-    // A stray header of slot 2 with TLAST low on link 3 of lane 1 opens a
-    // packet to the end of its frame, so link 3 of the slot 1 event 20 cycles
-    // later is no header and the lane is claimed at offset 1
+    // A stray header of slot 2 with TLAST low on link 3 of lane 1 is
+    // discarded and opens no packet, so link 3 of the slot 1 event 20 cycles
+    // later is a header and claims the lane at offset 0
     event_on_grid(1, 1, 50, 301);
     event_on_grid(1, 1, 110, 307);
     put(150, 1 * N_LINKS + 3, header_word(2, 226), 1'b0);
     expect_tm(150);
-    void'(add_event(1, 1, 170, 313));
-    expect_event(1, 1, 170, 1, 313);
+    event_on_grid(1, 1, 170, 313);
     event_on_grid(1, 1, 230, 319);
     run_case(300, 4);
   endtask
@@ -1092,6 +1244,414 @@ module tb_tm_distributor;
     n_cases++;
   endtask
 
+  task automatic case_stray_idle_lane();
+    case_name = "stray header on the idle lane of the slot";
+    clear_case();
+    zero_offsets();
+    spaced_offsets(0, 3);
+    reset_cycles(0, 4);
+
+    // Slot 2 runs on lane 0 with link 3 first. Words with the marker and TLAST
+    // low on link 3 name slot 2 with an old id at grid + 40, + 55 and + 59.
+    for (int n = 0; n < 5; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
+    put(80, 0 * N_LINKS + 3, header_word(2, 200), 1'b0);
+    put(155, 0 * N_LINKS + 3, header_word(2, 200), 1'b0);
+    put(219, 0 * N_LINKS + 3, header_word(2, 200), 1'b0);
+    expect_tm(80);
+    expect_tm(155);
+    expect_tm(219);
+    run_case(360, 3);
+  endtask
+
+  task automatic case_stray_other_lane();
+    case_name = "stray header on another lane or of another slot";
+    clear_case();
+    zero_offsets();
+    spaced_offsets(1, 12);
+    spaced_offsets(3, 7);
+    reset_cycles(0, 4);
+
+    // Slot 1 alternates between lanes 1 and 3, and slot 5 runs on lane 5
+    for (int n = 0; n < 6; n++) begin
+      event_on_grid((n % 2 == 1) ? 3 : 1, 1, 30 + PERIOD * n, 100 + 6 * n);
+      event_on_grid(5, 5, 55 + PERIOD * n, 505 + 6 * n);
+    end
+
+    // Strays on the first link of the lane that slot 1 takes next. Those of
+    // slot 5 lie outside its window and the 7 cycles before it.
+    put(85, 3 * N_LINKS + 7, header_word(1, 100), 1'b0);
+    put(145, 1 * N_LINKS + 12, header_word(5, 511), 1'b0);
+    put(205, 3 * N_LINKS + 7, header_word(1, 9999), 1'b0);
+    put(329, 3 * N_LINKS + 7, header_word(5, 535), 1'b0);
+    expect_tm(85);
+    expect_tm(145);
+    expect_tm(205);
+    expect_tm(329);
+    run_case(440, 4);
+  endtask
+
+  task automatic case_early_after_late_lock();
+    case_name = "late first lock and the earliest link back";
+    clear_case();
+    zero_offsets();
+    spaced_offsets(0, 3);
+    reset_cycles(0, 4);
+
+    // Slot 2 on lane 0 without link 3 in its first event, vertex word at 6
+    event_with_vertex(0, 2, 40, 200, 6);
+    lose_packet(0, 3, 40);
+    expect_event(2, 0, 41, 0, 200);
+    event_with_vertex(0, 2, 100, 206, 6);
+    expect_early(2, 0, 100, 206, 1);
+    for (int n = 2; n < 6; n++) begin
+      event_with_vertex(0, 2, 40 + PERIOD * n, 200 + 6 * n, 6);
+      expect_event(2, 0, 40 + PERIOD * n, 0, 200 + 6 * n);
+    end
+
+    // Slot 5 on lane 5 with link 8 at 0 and every other link at 7 locks 7
+    // cycles late and then 7 cycles early
+    for (int k = 0; k < N_OBJ; k++) lane_offset[5][k] = 7;
+    lane_offset[5][8] = 0;
+    void'(add_event(5, 5, 45, 500));
+    lose_packet(5, 8, 45);
+    expect_event(5, 5, 52, 0, 500);
+    early_on_grid(5, 5, 105, 506, 7);
+    for (int n = 2; n < 6; n++) event_on_grid(5, 5, 45 + PERIOD * n, 500 + 6 * n);
+    run_case(420, 0);
+  endtask
+
+  task automatic case_early_after_unlock();
+    case_name = "late lock after an unlock and the earliest link back";
+    clear_case();
+    zero_offsets();
+    spaced_offsets(0, 3);
+    spaced_offsets(3, 17);
+    reset_cycles(0, 4);
+
+    // Both slots run three events on the grid and three 20 cycles off it,
+    // which unlocks them, and go on 20 cycles off
+    for (int n = 0; n < 3; n++) begin
+      event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
+      event_on_grid(3, 4, 55 + PERIOD * n, 400 + 6 * n);
+    end
+    for (int n = 3; n < 6; n++) begin
+      void'(add_event(0, 2, 60 + PERIOD * n, 200 + 6 * n));
+      void'(add_event(3, 4, 75 + PERIOD * n, 400 + 6 * n));
+      expect_tm(60 + PERIOD * n);
+      expect_tm(75 + PERIOD * n);
+    end
+
+    // Slot 2: link 3 of the lock event has marker 0xA4
+    void'(add_event(0, 2, 420, 236));
+    spoil_header(0, 3, 420);
+    expect_event(2, 0, 421, 0, 236);
+    early_on_grid(0, 2, 480, 242, 1);
+    event_on_grid(0, 2, 540, 248);
+    event_on_grid(0, 2, 600, 254);
+
+    // Slot 4: link 17 is lost in the lock event and the next one
+    void'(add_event(3, 4, 435, 436));
+    lose_packet(3, 17, 435);
+    expect_event(4, 3, 436, 0, 436);
+    void'(add_event(3, 4, 495, 442));
+    lose_packet(3, 17, 495);
+    expect_event(4, 3, 496, 0, 442);
+    early_on_grid(3, 4, 555, 448, 1);
+    event_on_grid(3, 4, 615, 454);
+    run_case(690, 6);
+  endtask
+
+  task automatic case_lost_twice();
+    case_name = "earliest link lost for two events after a lock";
+    clear_case();
+    zero_offsets();
+    spaced_offsets(0, 3);
+    early_link(5, 8);
+    reset_cycles(0, 4);
+
+    // Slot 2 on lane 0: 206 is claimed on the late grid at offset 0, and
+    // link 3 of 212 locks early
+    event_with_vertex(0, 2, 40, 200, 6);
+    lose_packet(0, 3, 40);
+    expect_event(2, 0, 41, 0, 200);
+    event_with_vertex(0, 2, 100, 206, 6);
+    lose_packet(0, 3, 100);
+    expect_event(2, 0, 101, 0, 206);
+    event_with_vertex(0, 2, 160, 212, 6);
+    expect_early(2, 0, 160, 212, 1);
+    event_on_grid(0, 2, 220, 218);
+    event_on_grid(0, 2, 280, 224);
+
+    // Slot 5 on lane 5 sends nothing at the grid point after its late lock.
+    // The lane's last frame is still that of the lock event, without link 8.
+    void'(add_event(5, 5, 45, 500));
+    lose_packet(5, 8, 45);
+    expect_event(5, 5, 46, 0, 500);
+    early_on_grid(5, 5, 165, 512, 1);
+    event_on_grid(5, 5, 225, 518);
+    event_on_grid(5, 5, 285, 524);
+    run_case(360, 0);
+  endtask
+
+  task automatic case_late_claims();
+    case_name = "late claims in a row keep the grid";
+    clear_case();
+    zero_offsets();
+    spaced_offsets(0, 3);
+    spaced_offsets(3, 17);
+    reset_cycles(0, 4);
+
+    // Slot 2 on lane 0 loses link 3 in events 2 and 3, then in 5 to 7
+    for (int n = 0; n < 9; n++) begin
+      int grid = 40 + PERIOD * n;
+      void'(add_event(0, 2, grid, 200 + 6 * n));
+      if (n inside {2, 3, 5, 6, 7}) begin
+        lose_packet(0, 3, grid);
+        expect_event(2, 0, grid, 1, 200 + 6 * n);
+      end else begin
+        expect_event(2, 0, grid, 0, 200 + 6 * n);
+      end
+    end
+
+    // Slot 4 on lane 3 has marker 0xA4 on link 17 in events 2 to 4
+    for (int n = 0; n < 7; n++) begin
+      int grid = 55 + PERIOD * n;
+      void'(add_event(3, 4, grid, 400 + 6 * n));
+      if (n inside {[2 : 4]}) begin
+        spoil_header(3, 17, grid);
+        expect_event(4, 3, grid, 1, 400 + 6 * n);
+      end else begin
+        expect_event(4, 3, grid, 0, 400 + 6 * n);
+      end
+    end
+    run_case(600, 0);
+  endtask
+
+  task automatic case_stray_lock();
+    case_name = "stray lock before the first event";
+    clear_case();
+    zero_offsets();
+    early_link(5, 1);
+    early_link(1, 6);
+    reset_cycles(0, 4);
+
+    // Slot 4: a single-beat header on link 9 of lane 5 three cycles before the
+    // first event locks the slot. The event joins it, and the next one comes
+    // 3 cycles into its window and locks the slot there with its own id.
+    put(97, 5 * N_LINKS + 9, header_word(4, 4444), 1'b1);
+    expect_event(4, 5, 97, 0, 4444);
+    void'(add_event(5, 4, 100, 400));
+    for (int n = 1; n < 5; n++) event_on_grid(5, 4, 100 + PERIOD * n, 400 + 6 * n);
+
+    // Slot 1: the stray is on the first link of lane 1 with TLAST low, so it
+    // opens a packet and the first real header there is an object
+    put(67, 1 * N_LINKS + 6, header_word(1, 100), 1'b0);
+    expect_event(1, 1, 67, 0, 100);
+    void'(add_event(1, 1, 70, 100));
+    for (int n = 1; n < 5; n++) event_on_grid(1, 1, 70 + PERIOD * n, 100 + 6 * n);
+    run_case(420, 0);
+  endtask
+
+  task automatic case_late_after_early();
+    case_name = "late claim after an early lock";
+    clear_case();
+    zero_offsets();
+    early_link(2, 5);
+    early_link(4, 8);
+    reset_cycles(0, 4);
+
+    // Slot 0 runs on lane 2, whose link 11 sends nothing. A single-beat
+    // header with the next id on link 11 at grid + 57 locks the slot early.
+    // The event at the old grid point joins it, and the next one, 3 cycles
+    // into its window, locks the slot back.
+    for (int n = 0; n < 7; n++) begin
+      if (n != 3) event_on_grid(2, 0, 30 + PERIOD * n, 10 + 6 * n);
+      else void'(add_event(2, 0, 210, 28));
+      lose_packet(2, 11, 30 + PERIOD * n);
+    end
+    put(207, 2 * N_LINKS + 11, header_word(0, 28), 1'b1);
+    expect_early(0, 2, 207, 28, 3);
+
+    // Slot 3 on lane 4 loses link 8 in events 0 and 2. The second loss comes
+    // right after the early lock, so it locks the slot late again.
+    void'(add_event(4, 3, 45, 300));
+    lose_packet(4, 8, 45);
+    expect_event(3, 4, 46, 0, 300);
+    early_on_grid(4, 3, 105, 306, 1);
+    void'(add_event(4, 3, 165, 312));
+    lose_packet(4, 8, 165);
+    expect_event(3, 4, 166, 0, 312);
+    early_on_grid(4, 3, 225, 318, 1);
+    event_on_grid(4, 3, 285, 324);
+    event_on_grid(4, 3, 345, 330);
+    run_case(460, 0);
+  endtask
+
+  task automatic case_long_late_run();
+    case_name = "early lock after a long late run";
+    clear_case();
+    zero_offsets();
+    early_link(1, 2);
+    early_link(4, 6);
+    early_link(5, 13);
+    reset_cycles(0, 4);
+
+    // Slots 1, 4 and 5 lose their first link in the lock event and in the
+    // next 8, 5 and 6 events
+    for (int n = 0; n < 9; n++) begin
+      void'(add_event(1, 1, 30 + PERIOD * n, 100 + 6 * n));
+      lose_packet(1, 2, 30 + PERIOD * n);
+      expect_event(1, 1, 31 + PERIOD * n, 0, 100 + 6 * n);
+    end
+    early_on_grid(1, 1, 570, 154, 1);
+    event_on_grid(1, 1, 630, 160);
+    for (int n = 0; n < 6; n++) begin
+      void'(add_event(4, 4, 50 + PERIOD * n, 400 + 6 * n));
+      lose_packet(4, 6, 50 + PERIOD * n);
+      expect_event(4, 4, 51 + PERIOD * n, 0, 400 + 6 * n);
+    end
+    early_on_grid(4, 4, 410, 436, 1);
+    event_on_grid(4, 4, 470, 442);
+    for (int n = 0; n < 7; n++) begin
+      void'(add_event(5, 5, 65 + PERIOD * n, 500 + 6 * n));
+      lose_packet(5, 13, 65 + PERIOD * n);
+      expect_event(5, 5, 66 + PERIOD * n, 0, 500 + 6 * n);
+    end
+    early_on_grid(5, 5, 485, 542, 1);
+    event_on_grid(5, 5, 545, 548);
+    run_case(700, 0);
+  endtask
+
+  task automatic case_random_lost_headers();
+    int zero_link[N_LANES];
+    case_name = "random traffic with lost earliest headers";
+    clear_case();
+    reset_cycles(0, 4);
+    for (int l = 0; l < N_LANES; l++) begin
+      zero_link[l] = $urandom_range(0, N_OBJ - 1);
+      for (int k = 0; k < N_OBJ; k++) lane_offset[l][k] = $urandom_range(1, 7);
+      lane_offset[l][zero_link[l]] = 0;
+    end
+
+    // Each event is left out, loses the headers below a random offset or has
+    // its first header spoiled, so a slot runs up to 7 cycles late. Slots 0
+    // to 2 keep their lanes, and slots 3 to 5 take turns on lanes 3 to 5.
+    for (int n = 0; n < 30; n++) begin
+      for (int s = 0; s < N_SLOTS; s++) begin
+        int lane = (s < 3) ? s : 3 + (s + n) % 3;
+        int grid = grid_of(s, n);
+        int id = 9000 + s + 6 * n;
+        int draw = $urandom_range(0, 99);
+        int cut = $urandom_range(1, 7);
+        bit kept = 1'b0;
+        if (draw < 5) continue;
+        void'(add_event(lane, s, grid, id));
+        if (draw < 35) begin
+          for (int k = 0; k < N_OBJ; k++) begin
+            if (lane_offset[lane][k] < cut) lose_packet(lane, k, grid);
+            else kept = 1'b1;
+          end
+        end else begin
+          if (draw < 45) spoil_header(lane, zero_link[lane], grid);
+          kept = 1'b1;
+        end
+
+        // An event without headers is left out whole
+        if (!kept) begin
+          lose_packet(lane, `BRM_VTX_LINK, grid);
+          continue;
+        end
+        plan_event(lane, s, grid, id);
+      end
+    end
+    model_plan();
+    run_case(grid_of(5, 30) + 40, tm_headers.size());
+  endtask
+
+  // Slot 2 on lane 0 locks 5 cycles late, then early by 2 and by 3 at the
+  // next two events. Slot 4 on lane 3 locks 2 cycles late, locks again 2
+  // cycles later at a fresh late claim, and then early by 4.
+  task automatic case_early_twice();
+    case_name = "early lock after a late or early lock";
+    clear_case();
+    for (int k = 0; k < N_OBJ; k++) begin
+      lane_offset[0][k] = $urandom_range(6, 7);
+      lane_offset[3][k] = $urandom_range(5, 7);
+    end
+    lane_offset[0][3] = 0;
+    lane_offset[0][4] = 3;
+    lane_offset[0][5] = 5;
+    lane_offset[3][17] = 0;
+    lane_offset[3][18] = 2;
+    lane_offset[3][19] = 4;
+    reset_cycles(0, 4);
+
+    void'(add_event(0, 2, 40, 200));
+    lose_packet(0, 3, 40);
+    lose_packet(0, 4, 40);
+    expect_event(2, 0, 45, 0, 200);
+    void'(add_event(0, 2, 100, 206));
+    lose_packet(0, 3, 100);
+    expect_early(2, 0, 103, 206, 2);
+    early_on_grid(0, 2, 160, 212, 3);
+    event_on_grid(0, 2, 220, 218);
+
+    void'(add_event(3, 4, 55, 400));
+    lose_packet(3, 17, 55);
+    expect_event(4, 3, 57, 0, 400);
+    void'(add_event(3, 4, 115, 406));
+    lose_packet(3, 17, 115);
+    lose_packet(3, 18, 115);
+    expect_event(4, 3, 119, 0, 406);
+    early_on_grid(3, 4, 175, 412, 4);
+    event_on_grid(3, 4, 235, 418);
+    run_case(320, 0);
+  endtask
+
+  task automatic case_turns_on_lanes();
+    case_name = "earliest link back on another lane";
+    clear_case();
+    zero_offsets();
+    for (int l = 0; l < N_LANES; l++) spaced_offsets(l, 3);
+    reset_cycles(0, 4);
+
+    // Slot 2 takes lanes 0, 1, 2 and so on. Its first event comes without
+    // link 3 and locks a cycle late, and link 3 of the next one, on lane 1,
+    // locks it early by 1.
+    event_with_vertex(0, 2, 40, 200, 6);
+    lose_packet(0, 3, 40);
+    expect_event(2, 0, 41, 0, 200);
+    event_with_vertex(1, 2, 100, 206, 6);
+    expect_early(2, 1, 100, 206, 1);
+    for (int n = 2; n < 9; n++) event_on_grid(n % N_LANES, 2, 40 + PERIOD * n, 200 + 6 * n);
+    run_case(620, 0);
+  endtask
+
+  task automatic case_copy_refused();
+    int lanes[3] = '{2, 3, 5};
+    case_name = "copied on-time header on a lane the slot left";
+    clear_case();
+    zero_offsets();
+    for (int l = 1; l < N_LANES; l++) spaced_offsets(l, 3);
+    reset_cycles(0, 4);
+
+    // Slot 1 alternates between lanes 4 and 1. A copy of link 3's header with
+    // the next id comes at grid + 55 on lane 4, whose last frame had link 3
+    // for slot 1. It is an error and opens no packet, and the next event
+    // claims lane 4 on the grid.
+    for (int n = 0; n < 6; n++)
+      event_on_grid((n % 2 == 1) ? 4 : 1, 1, 30 + PERIOD * n, 101 + 6 * n);
+    put(205, 4 * N_LINKS + 3, header_word(1, 119), 1'b0);
+    expect_tm(205);
+
+    // Slot 5 takes lanes 2, 3 and 5 in turn. The copy comes at grid + 54 on
+    // lane 2, which slot 5 left one event before.
+    for (int n = 0; n < 6; n++) event_on_grid(lanes[n%3], 5, 55 + PERIOD * n, 505 + 6 * n);
+    put(349, 2 * N_LINKS + 3, header_word(5, 535), 1'b1);
+    expect_tm(349);
+    run_case(420, 2);
+  endtask
+
   initial begin
     #(WATCHDOG * 10);
     $fatal(1, "watchdog: test did not finish");
@@ -1121,6 +1681,19 @@ module tb_tm_distributor;
     case_early_two_lanes();
     case_stray_marker();
     case_lock_back();
+    case_stray_idle_lane();
+    case_stray_other_lane();
+    case_early_after_late_lock();
+    case_early_after_unlock();
+    case_lost_twice();
+    case_late_claims();
+    case_stray_lock();
+    case_late_after_early();
+    case_long_late_run();
+    case_random_lost_headers();
+    case_early_twice();
+    case_turns_on_lanes();
+    case_copy_refused();
     case_pulses();
     if (failed_cases.size() > 0) begin
       foreach (failed_cases[i]) $display("failed case: %s", failed_cases[i]);
