@@ -14,6 +14,7 @@ module brm_event_seq (
     input  wire [31:0] s_evt_id,
     input  wire [ 2:0] s_evt_slot,
     input  wire [ 2:0] s_evt_offset,
+    input  wire [ 2:0] s_evt_advance,
     input  wire        cfg_epoch,
     output wire        rx_start,
     output wire [31:0] rx_id,
@@ -47,6 +48,7 @@ module brm_event_seq (
     output wire [ 9:0] load_zpv,
     output wire        load_zpv_valid,
     output wire        out_start,
+    output wire        out_retire,
     output wire [ 2:0] out_ctx,
     output wire [31:0] out_id,
     output wire [15:0] out_flags,
@@ -65,6 +67,11 @@ module brm_event_seq (
   localparam AGE_W = 7;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [AGE_W-1:0] AGE_PERIOD = `BRM_EVENT_PERIOD;
+
+  // Spacing thresholds, one per value of offset minus advance
+  localparam [AGE_W-1:0] MAX_SHIFT = (1 << OFFSET_W) - 1;
+  localparam N_REACHED = (2 << OFFSET_W) - 1;
+  localparam [AGE_W-1:0] AGE_REACHED_LOW = AGE_PERIOD - MAX_SHIFT;
 
   // Receiver windows, in the time of the cycle that holds the registered beat
   localparam [AGE_W-1:0] AGE_HDR_LAST = `BRM_HDR_WINDOW;
@@ -90,6 +97,8 @@ module brm_event_seq (
   // Newest event
   reg  [        AGE_W-1:0] age_reg;
   reg  [        AGE_W-1:0] age_next;
+  reg  [    N_REACHED-1:0] age_reached_reg;
+  reg  [    N_REACHED-1:0] age_reached_next;
   reg  [        CTX_W-1:0] alloc_reg;
   reg  [         ID_W-1:0] rx_id_reg;
   reg  [       SLOT_W-1:0] rx_slot_reg;
@@ -138,6 +147,7 @@ module brm_event_seq (
   reg                      load_zpv_valid_reg;
   reg                      load_zpv_valid_next;
   reg                      out_reg;
+  reg                      retire_reg;
   reg  [        CTX_W-1:0] out_ctx_reg;
   reg  [        CTX_W-1:0] out_ctx_next;
   reg  [         ID_W-1:0] out_id_reg;
@@ -156,9 +166,12 @@ module brm_event_seq (
   reg  [        N_CTX-1:0] hit_out;
   wire [        N_CTX-1:0] hit_load = hit_load0 | hit_load1 | hit_load2;
 
-  // Start acceptance, by T0 spacing
-  wire [        AGE_W-1:0] accept_age = AGE_PERIOD + {{(AGE_W - OFFSET_W) {1'b0}}, s_evt_offset};
-  wire                     accept = s_evt_valid & (age_reg >= accept_age);
+  // Start acceptance, by T0 spacing. Bit j of age_reached_reg is set once the
+  // newest event's age has reached 53 + j, which turns the test of age plus
+  // advance against 60 plus offset into a select by the start's own fields.
+  wire [       OFFSET_W:0] reached_index = {1'b0, s_evt_offset} + {1'b0, ~s_evt_advance};
+  wire [      N_REACHED:0] reached_table = {1'b0, age_reached_reg};
+  wire                     accept = s_evt_valid & reached_table[reached_index];
   wire [      TIMER_W-1:0] start_time = {{(TIMER_W - OFFSET_W) {1'b0}}, s_evt_offset} + 1'b1;
 
   always @* begin
@@ -168,6 +181,40 @@ module brm_event_seq (
       age_next = age_reg + 1'b1;
     end else begin
       age_next = age_reg;
+    end
+  end
+
+  always @* begin
+    if (accept) begin
+      age_reached_next = {N_REACHED{1'b0}};
+    end else begin
+      age_reached_next = {age_reached_reg[N_REACHED-2:0], age_reg >= AGE_REACHED_LOW - 1'b1};
+    end
+  end
+
+  // Giving way. A start that only the advance of an early lock lets in comes
+  // under a period after the newest event, whose grid point was late. That
+  // event then loads no region and sends nothing, so the pipelines keep
+  // their 20-cycle slots, and the collector sends a flagged null event in its
+  // place. Its close, report and bank pops still run, so the stores rotate,
+  // and its retire strobe still pops the spy's playback flag.
+  wire [OFFSET_W:0] spaced_index = {1'b0, s_evt_offset} + MAX_SHIFT[OFFSET_W:0];
+  wire give_way = accept & ~age_reached_reg[spaced_index];
+  wire [CTX_W-1:0] newest = alloc_reg - 1'b1;
+  reg [N_CTX-1:0] void_reg;
+  reg [N_CTX-1:0] void_next;
+
+  always @* begin : give_way_mark
+    integer ctx;
+
+    void_next = void_reg;
+    for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
+      if (give_way && newest == ctx[CTX_W-1:0]) begin
+        void_next[ctx] = 1'b1;
+      end
+      if (accept && alloc_reg == ctx[CTX_W-1:0]) begin
+        void_next[ctx] = 1'b0;
+      end
     end
   end
 
@@ -305,8 +352,10 @@ module brm_event_seq (
   always @(posedge clk) begin
     if (!rst_n) begin
       age_reg           <= AGE_MAX;
+      age_reached_reg   <= {N_REACHED{1'b1}};
       alloc_reg         <= {CTX_W{1'b0}};
       active_reg        <= {N_CTX{1'b0}};
+      void_reg          <= {N_CTX{1'b0}};
       timer_reg         <= {N_CTX * TIMER_W{1'b0}};
       ctx_zpv_valid_reg <= {N_CTX{1'b0}};
       ctx_crc_reg       <= {N_CTX{1'b0}};
@@ -321,14 +370,17 @@ module brm_event_seq (
       load_reg          <= 1'b0;
       load_pop_reg      <= 3'b000;
       out_reg           <= 1'b0;
+      retire_reg        <= 1'b0;
       flagged_reg       <= 1'b0;
       out_ctx_reg       <= {CTX_W{1'b0}};
       out_id_reg        <= {ID_W{1'b0}};
       out_flags_reg     <= {FLAGS_W{1'b0}};
     end else begin
       age_reg           <= age_next;
+      age_reached_reg   <= age_reached_next;
       alloc_reg         <= accept ? alloc_reg + 1'b1 : alloc_reg;
       active_reg        <= active_next;
+      void_reg          <= void_next;
       timer_reg         <= timer_next;
       ctx_zpv_valid_reg <= ctx_zpv_valid_next;
       ctx_crc_reg       <= ctx_crc_next;
@@ -340,10 +392,11 @@ module brm_event_seq (
       ctx_epoch_reg     <= ctx_epoch_next;
       report_reg        <= rpt_valid;
       close_reg         <= |hit_close;
-      load_reg          <= |hit_load;
+      load_reg          <= |(hit_load & ~void_reg);
       load_pop_reg      <= load_pop_next;
-      out_reg           <= |hit_out;
-      flagged_reg       <= (|hit_out) & out_flags_next[`BRM_FLAG_ERROR];
+      out_reg           <= |(hit_out & ~void_reg);
+      retire_reg        <= |hit_out;
+      flagged_reg       <= (|(hit_out & ~void_reg)) & out_flags_next[`BRM_FLAG_ERROR];
       if (|hit_out) begin
         out_ctx_reg   <= out_ctx_next;
         out_id_reg    <= out_id_next;
@@ -369,13 +422,14 @@ module brm_event_seq (
 
   // Next-state strobes, registered by the copies at the receivers and at the
   // counters. The event id and slot are held for the whole event and go out
-  // as they are.
+  // as they are. The windows compare age_reg rather than age_next, since a
+  // start always opens both, which keeps accept to one gate before the ports.
   assign rx_start        = accept;
   assign rx_id           = rx_id_reg;
   assign rx_slot         = rx_slot_reg;
-  assign rx_win_hdr      = age_next <= AGE_HDR_LAST;
-  assign rx_win_evt      = age_next <= AGE_EVT_LAST;
-  assign rx_deadline     = age_next == AGE_DEADLINE;
+  assign rx_win_hdr      = accept | (age_reg < AGE_HDR_LAST);
+  assign rx_win_evt      = accept | (age_reg < AGE_EVT_LAST);
+  assign rx_deadline     = !accept & (age_reg == AGE_DEADLINE - 1'b1);
   assign ev_event        = accept;
   assign ev_link_valid   = |hit_flags;
   assign ev_link_crc     = {vtx_err_crc, rx_err_crc};
@@ -391,6 +445,7 @@ module brm_event_seq (
   assign load_zpv        = load_zpv_reg;
   assign load_zpv_valid  = load_zpv_valid_reg;
   assign out_start       = out_reg;
+  assign out_retire      = retire_reg;
   assign out_ctx         = out_ctx_reg;
   assign out_id          = out_id_reg;
   assign out_flags       = out_flags_reg;

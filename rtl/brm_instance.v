@@ -16,6 +16,7 @@ module brm_instance (
     input wire [    `BRM_ID_W-1:0] s_evt_id,
     input wire [  `BRM_SLOT_W-1:0] s_evt_slot,
     input wire [`BRM_OFFSET_W-1:0] s_evt_offset,
+    input wire [`BRM_OFFSET_W-1:0] s_evt_advance,
 
     // Object and vertex links
     input wire [`BRM_N_OBJ_LINKS*`BRM_DATA_W-1:0] s_axis_obj_tdata,
@@ -140,6 +141,7 @@ module brm_instance (
   wire [               `BRM_Z0_W-1:0] load_zpv;
   wire                                load_zpv_valid;
   wire                                out_start;
+  wire                                out_retire;
   wire [              `BRM_CTX_W-1:0] out_ctx;
   wire [               `BRM_ID_W-1:0] out_id;
   wire [            `BRM_FLAGS_W-1:0] out_flags;
@@ -209,6 +211,7 @@ module brm_instance (
       .s_evt_id       (s_evt_id),
       .s_evt_slot     (s_evt_slot),
       .s_evt_offset   (s_evt_offset),
+      .s_evt_advance  (s_evt_advance),
       .cfg_epoch      (cfg_epoch),
       .rx_start       (rx_start),
       .rx_id          (rx_id),
@@ -242,6 +245,7 @@ module brm_instance (
       .load_zpv       (load_zpv),
       .load_zpv_valid (load_zpv_valid),
       .out_start      (out_start),
+      .out_retire     (out_retire),
       .out_ctx        (out_ctx),
       .out_id         (out_id),
       .out_flags      (out_flags),
@@ -255,6 +259,7 @@ module brm_instance (
       .s_evt_valid      (s_evt_valid),
       .s_evt_id         (s_evt_id),
       .s_evt_offset     (s_evt_offset),
+      .s_evt_advance    (s_evt_advance),
       .s_axis_obj_tdata (s_axis_obj_tdata),
       .s_axis_obj_tvalid(s_axis_obj_tvalid),
       .s_axis_obj_tlast (s_axis_obj_tlast),
@@ -287,7 +292,7 @@ module brm_instance (
   ) u_spy_strobes (
       .clk   (clk),
       .rst_n (spy_rst_n),
-      .s_data(out_start),
+      .s_data(out_retire),
       .m_data(spy_out_start)
   );
 

@@ -18,6 +18,7 @@ module brm_spy #(
     input wire                     s_evt_valid,
     input wire [    `BRM_ID_W-1:0] s_evt_id,
     input wire [`BRM_OFFSET_W-1:0] s_evt_offset,
+    input wire [`BRM_OFFSET_W-1:0] s_evt_advance,
 
     // Live links
     input wire [(N_LINKS-1)*`BRM_DATA_W-1:0] s_axis_obj_tdata,
@@ -84,6 +85,9 @@ module brm_spy #(
   localparam AGE_W = 7;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [AGE_W-1:0] AGE_PERIOD = `BRM_EVENT_PERIOD;
+  localparam [AGE_W-1:0] MAX_SHIFT = (1 << OFFSET_W) - 1;
+  localparam N_REACHED = (2 << OFFSET_W) - 1;
+  localparam [AGE_W-1:0] AGE_REACHED_LOW = AGE_PERIOD - MAX_SHIFT;
 
   // States, also read back in SPY_STATUS
   localparam STATE_W = 3;
@@ -128,8 +132,11 @@ module brm_spy #(
   // Event starts
   reg  [         AGE_W-1:0] age_reg;
   reg  [         AGE_W-1:0] age_next;
-  wire [         AGE_W-1:0] accept_age = AGE_PERIOD + {{(AGE_W - OFFSET_W) {1'b0}}, s_evt_offset};
-  wire                      accept = s_evt_valid && (age_reg >= accept_age);
+  reg  [     N_REACHED-1:0] age_reached_reg;
+  reg  [     N_REACHED-1:0] age_reached_next;
+  wire [        OFFSET_W:0] reached_index = {1'b0, s_evt_offset} + {1'b0, ~s_evt_advance};
+  wire [       N_REACHED:0] reached_table = {1'b0, age_reached_reg};
+  wire                      accept = s_evt_valid && reached_table[reached_index];
 
   always @* begin
     if (accept) begin
@@ -138,6 +145,14 @@ module brm_spy #(
       age_next = age_reg + 1'b1;
     end else begin
       age_next = age_reg;
+    end
+  end
+
+  always @* begin
+    if (accept) begin
+      age_reached_next = {N_REACHED{1'b0}};
+    end else begin
+      age_reached_next = {age_reached_reg[N_REACHED-2:0], age_reg >= AGE_REACHED_LOW - 1'b1};
     end
   end
 
@@ -188,7 +203,7 @@ module brm_spy #(
   // Playback data path
   wire play_start = accept && (state_reg == ST_PLAY_ARMED);
   wire capture_start = accept && (state_reg == ST_CAP_ARMED);
-  wire replacing = play_start || (state_reg == ST_PLAY);
+  wire replacing = play_start || ((state_reg == ST_PLAY) && !accept);
   wire prep_last = (state_reg == ST_PLAY_PREP) && (fill_row_reg == {ROW_A{1'b0}});
 
   // Next state
@@ -223,8 +238,12 @@ module brm_spy #(
         end
       end
 
+      // An early start ends the capture, and its row is the first one emptied
       ST_CAPTURE: begin
-        if (age_reg[ROW_A-1:0] == LAST_ROW) begin
+        if (accept) begin
+          state_next    = ST_CAP_FILL;
+          fill_row_next = age_reg[ROW_A-1:0];
+        end else if (age_reg[ROW_A-1:0] == LAST_ROW) begin
           fill_row_next = {ROW_A{1'b0}};
           if (offset_reg == {OFFSET_W{1'b0}}) begin
             state_next = ST_IDLE;
@@ -235,10 +254,11 @@ module brm_spy #(
         end
       end
 
-      // Rows ahead of a late event start hold no beat
+      // Rows ahead of a late event start hold no beat, and after an early
+      // end the rows up to 59 do not either. Rows 60 to 63 stay software's.
       ST_CAP_FILL: begin
-        fill_row_next = fill_row_reg + 1'b1;
-        if (fill_row_next[OFFSET_W-1:0] == offset_reg) begin
+        fill_row_next = (fill_row_reg == LAST_ROW) ? {ROW_A{1'b0}} : fill_row_reg + 1'b1;
+        if (fill_row_next == {{(ROW_A - OFFSET_W) {1'b0}}, offset_reg}) begin
           state_next = ST_IDLE;
           done_next  = 1'b1;
         end
@@ -267,7 +287,10 @@ module brm_spy #(
         if (stop) begin
           left_next = {COUNT_W{1'b0}};
         end
-        if (age_reg[ROW_A-1:0] == LAST_ROW) begin
+        if (accept) begin
+          state_next = ST_IDLE;
+          done_next  = 1'b1;
+        end else if (age_reg[ROW_A-1:0] == LAST_ROW) begin
           if (left_next == {COUNT_W{1'b0}}) begin
             state_next = ST_IDLE;
             done_next  = 1'b1;
@@ -290,18 +313,20 @@ module brm_spy #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      age_reg      <= AGE_MAX;
-      state_reg    <= ST_IDLE;
-      left_reg     <= {COUNT_W{1'b0}};
-      done_reg     <= 1'b0;
-      fill_row_reg <= {ROW_A{1'b0}};
-      offset_reg   <= {OFFSET_W{1'b0}};
+      age_reg         <= AGE_MAX;
+      age_reached_reg <= {N_REACHED{1'b1}};
+      state_reg       <= ST_IDLE;
+      left_reg        <= {COUNT_W{1'b0}};
+      done_reg        <= 1'b0;
+      fill_row_reg    <= {ROW_A{1'b0}};
+      offset_reg      <= {OFFSET_W{1'b0}};
     end else begin
-      age_reg      <= age_next;
-      state_reg    <= state_next;
-      left_reg     <= left_next;
-      done_reg     <= done_next;
-      fill_row_reg <= fill_row_next;
+      age_reg         <= age_next;
+      age_reached_reg <= age_reached_next;
+      state_reg       <= state_next;
+      left_reg        <= left_next;
+      done_reg        <= done_next;
+      fill_row_reg    <= fill_row_next;
       if (capture_start) begin
         offset_reg <= s_evt_offset;
       end
@@ -342,7 +367,7 @@ module brm_spy #(
   wire [2:0] acc_lane = addr_word_reg[2:0];
   wire acc_read = (acc_reg == ACC_READ);
   wire acc_write = (acc_reg == ACC_MERGE) && acc_write_reg;
-  wire capture_write = capture_start || (state_reg == ST_CAPTURE);
+  wire capture_write = capture_start || ((state_reg == ST_CAPTURE) && !accept);
   wire zero_write = (state_reg == ST_CAP_FILL) || (state_reg == ST_CLEAR);
   wire play_read = play_start || (state_reg == ST_PLAY) || (state_reg == ST_PLAY_PREP);
   wire [ROW_A-1:0] play_row = play_start ? {3'd0, s_evt_offset} : age_reg[ROW_A-1:0];

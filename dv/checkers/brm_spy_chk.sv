@@ -2,38 +2,52 @@
 // Bound checker for brm_spy
 module brm_spy_chk #(
     parameter int Macros   = 6,
-    parameter int RowWords = 48
+    parameter int RowWords = 48,
+    parameter int NLinks   = 21
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              accept,
-    input logic [       2:0] s_evt_offset,
-    input logic [       2:0] state_reg,
-    input logic [       6:0] age_reg,
-    input logic [       7:0] left_reg,
-    input logic              play_start,
-    input logic              replacing,
-    input logic              capture_write,
-    input logic              zero_write,
-    input logic              play_read,
-    input logic              acc_read,
-    input logic              acc_write,
-    input logic [       1:0] acc_reg,
-    input logic              ram_we,
-    input logic [Macros-1:0] ram_ce,
-    input logic [       5:0] ram_addr,
-    input logic              s_evt_valid,
-    input logic [      11:0] s_reg_addr,
-    input logic [      31:0] s_reg_wdata,
-    input logic [       3:0] s_reg_strb,
-    input logic              m_reg_ready,
-    input logic              m_reg_error,
-    input logic              stop,
-    input logic              s_reg_wr,
-    input logic              s_reg_rd,
-    input logic              out_start,
-    input logic [       2:0] push_ptr_reg,
-    input logic [       2:0] pop_ptr_reg
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     accept,
+    input logic [              2:0] s_evt_offset,
+    input logic [              2:0] s_evt_advance,
+    input logic [(NLinks-1)*64-1:0] s_axis_obj_tdata,
+    input logic [       NLinks-2:0] s_axis_obj_tvalid,
+    input logic [       NLinks-2:0] s_axis_obj_tlast,
+    input logic [             63:0] s_axis_vtx_tdata,
+    input logic                     s_axis_vtx_tvalid,
+    input logic                     s_axis_vtx_tlast,
+    input logic [(NLinks-1)*64-1:0] m_axis_obj_tdata,
+    input logic [       NLinks-2:0] m_axis_obj_tvalid,
+    input logic [       NLinks-2:0] m_axis_obj_tlast,
+    input logic [             63:0] m_axis_vtx_tdata,
+    input logic                     m_axis_vtx_tvalid,
+    input logic                     m_axis_vtx_tlast,
+    input logic [              2:0] state_reg,
+    input logic [              6:0] age_reg,
+    input logic [              7:0] left_reg,
+    input logic                     play_start,
+    input logic                     replacing,
+    input logic                     capture_write,
+    input logic                     zero_write,
+    input logic                     play_read,
+    input logic                     acc_read,
+    input logic                     acc_write,
+    input logic [              1:0] acc_reg,
+    input logic                     ram_we,
+    input logic [       Macros-1:0] ram_ce,
+    input logic [              5:0] ram_addr,
+    input logic                     s_evt_valid,
+    input logic [             11:0] s_reg_addr,
+    input logic [             31:0] s_reg_wdata,
+    input logic [              3:0] s_reg_strb,
+    input logic                     m_reg_ready,
+    input logic                     m_reg_error,
+    input logic                     stop,
+    input logic                     s_reg_wr,
+    input logic                     s_reg_rd,
+    input logic                     out_start,
+    input logic [              2:0] push_ptr_reg,
+    input logic [              2:0] pop_ptr_reg
 );
 
   localparam logic [2:0] Idle = 3'd0;
@@ -45,6 +59,7 @@ module brm_spy_chk #(
   localparam logic [2:0] Play = 3'd6;
   localparam logic [2:0] Clear = 3'd7;
   localparam int LastRow = 59;
+  localparam int Period = 60;
   localparam int MaxInFlight = 5;
   localparam int PrepCycles = 8;
 
@@ -62,6 +77,54 @@ module brm_spy_chk #(
   end
 
   assign checking = rst_n && reset_seen;
+
+  // Start rule of the sequencer, kept from the ports: age of the newest
+  // accepted T0 plus the advance at least 60 plus the offset
+  int   start_age_reg;
+  logic start_rule;
+  logic cut_capture;
+  logic cut_play;
+  logic live_links;
+  logic live_after_cut_reg;
+  logic left_kept_reg;
+
+  assign start_rule = s_evt_valid &&
+      start_age_reg + int'(s_evt_advance) >= Period + int'(s_evt_offset);
+  assign cut_capture = accept && state_reg == Capture;
+  assign cut_play = accept && state_reg == Play;
+  assign live_links = m_axis_obj_tdata == s_axis_obj_tdata &&
+      m_axis_obj_tvalid == s_axis_obj_tvalid && m_axis_obj_tlast == s_axis_obj_tlast &&
+      m_axis_vtx_tdata == s_axis_vtx_tdata && m_axis_vtx_tvalid == s_axis_vtx_tvalid &&
+      m_axis_vtx_tlast == s_axis_vtx_tlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_age_reg      <= 1000;
+      live_after_cut_reg <= 1'b0;
+      left_kept_reg      <= 1'b0;
+    end else begin
+      if (start_rule) start_age_reg <= int'(s_evt_offset) + 1;
+      else if (start_age_reg < 1000) start_age_reg <= start_age_reg + 1;
+      live_after_cut_reg <= cut_play || (live_after_cut_reg && !accept);
+
+      // A playback ended by a start keeps its count of events not played
+      // until the next PLAY
+      if (cut_play) left_kept_reg <= 1'b1;
+      else if (state_reg == PlayPrep) left_kept_reg <= 1'b0;
+    end
+  end
+
+  a_start_rule :
+  assert property (@(posedge clk) disable iff (!checking) accept == start_rule)
+  else
+    $error(
+        "start accepted %0b, rule %0b (age %0d, advance %0d, offset %0d)",
+        accept,
+        start_rule,
+        start_age_reg,
+        s_evt_advance,
+        s_evt_offset
+    );
 
   // One user of the single port per cycle
   a_one_port_user :
@@ -207,8 +270,14 @@ module brm_spy_chk #(
   assert property (@(posedge clk) disable iff (!checking)
       state_reg == Capture |=> (state_reg == Capture) == ($past(
       age_reg
-  ) != LastRow))
-  else $error("capture window does not end at row %0d", LastRow);
+  ) != LastRow && !$past(
+      accept
+  )))
+  else $error("capture window does not end at row %0d or at a start", LastRow);
+
+  a_capture_cut :
+  assert property (@(posedge clk) disable iff (!checking) cut_capture |=> state_reg == CapFill)
+  else $error("capture ended by a start does not go on to clear its rows");
 
   a_from_fill :
   assert property (@(posedge clk) disable iff (!checking)
@@ -234,8 +303,27 @@ module brm_spy_chk #(
   assert property (@(posedge clk) disable iff (!checking)
       state_reg == Play |=> (state_reg == Play) == ($past(
       age_reg
-  ) != LastRow))
-  else $error("playback window does not end at row %0d", LastRow);
+  ) != LastRow && !$past(
+      accept
+  )))
+  else $error("playback window does not end at row %0d or at a start", LastRow);
+
+  a_play_cut :
+  assert property (@(posedge clk) disable iff (!checking) cut_play |=> state_reg == Idle)
+  else $error("playback ended by a start does not leave the spy idle");
+
+  a_play_cut_live :
+  assert property (@(posedge clk) disable iff (!checking) cut_play |-> live_links && !replacing)
+  else $error("live words replaced in the cycle of a start that ends a playback");
+
+  a_play_cut_stays_live :
+  assert property (@(posedge clk) disable iff (!checking)
+      live_after_cut_reg && !accept |-> live_links && !replacing)
+  else $error("live words replaced after a start that ended a playback");
+
+  a_play_cut_left :
+  assert property (@(posedge clk) disable iff (!checking) cut_play |=> left_reg == $past(left_reg))
+  else $error("playback count changed by a start that ends a playback");
 
   a_from_clear :
   assert property (@(posedge clk) disable iff (!checking)
@@ -244,13 +332,17 @@ module brm_spy_chk #(
 
   a_no_start_in_window :
   assert property (@(posedge clk) disable iff (!checking)
-      accept |-> !(state_reg inside {Capture, Play}))
-  else $error("event start inside a capture or playback window");
+      accept && state_reg inside {Capture, Play} |-> s_evt_advance != 3'd0)
+  else $error("event start without an advance inside a capture or playback window");
 
   a_replace_in_play :
   assert property (@(posedge clk) disable iff (!checking)
-      replacing |-> (state_reg == Play) || (state_reg == PlayArmed && accept))
+      replacing |-> (state_reg == Play && !accept) || (state_reg == PlayArmed && accept))
   else $error("live links replaced outside a playback");
+
+  a_live_unless_replacing :
+  assert property (@(posedge clk) disable iff (!checking) !replacing |-> live_links)
+  else $error("receivers do not see the live links outside a playback");
 
   // Playback counter
   a_left_armed :
@@ -260,7 +352,7 @@ module brm_spy_chk #(
 
   a_left_idle :
   assert property (@(posedge clk) disable iff (!checking)
-      !(state_reg inside {PlayPrep, PlayArmed, Play}) |-> left_reg == 8'd0)
+      !(state_reg inside {PlayPrep, PlayArmed, Play}) && !left_kept_reg |-> left_reg == 8'd0)
   else $error("playbacks left outside a playback");
 
   a_left_steps :
@@ -312,6 +404,12 @@ module brm_spy_chk #(
   c_spy_window_write :
   cover property (@(posedge clk) disable iff (!checking) acc_write);
 
+  c_spy_capture_cut :
+  cover property (@(posedge clk) disable iff (!checking) cut_capture);
+
+  c_spy_play_cut :
+  cover property (@(posedge clk) disable iff (!checking) cut_play && left_reg != 8'd0);
+
   c_spy_reset_in_window :
   cover property (@(posedge clk) reset_seen && !rst_n && state_reg inside {Capture, Play});
 
@@ -319,37 +417,51 @@ endmodule
 
 bind brm_spy brm_spy_chk #(
     .Macros  (N_MACROS),
-    .RowWords(MEM_WORDS)
+    .RowWords(MEM_WORDS),
+    .NLinks  (N_LINKS)
 ) u_spy_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .accept       (accept),
-    .s_evt_offset (s_evt_offset),
-    .state_reg    (state_reg),
-    .age_reg      (age_reg),
-    .left_reg     (left_reg),
-    .play_start   (play_start),
-    .replacing    (replacing),
-    .capture_write(capture_write),
-    .zero_write   (zero_write),
-    .play_read    (play_read),
-    .acc_read     (acc_read),
-    .acc_write    (acc_write),
-    .acc_reg      (acc_reg),
-    .ram_we       (ram_we),
-    .ram_ce       (ram_ce),
-    .ram_addr     (ram_addr),
-    .s_evt_valid  (s_evt_valid),
-    .s_reg_addr   (s_reg_addr),
-    .s_reg_wdata  (s_reg_wdata),
-    .s_reg_strb   (s_reg_strb),
-    .m_reg_ready  (m_reg_ready),
-    .m_reg_error  (m_reg_error),
-    .stop         (stop),
-    .s_reg_wr     (s_reg_wr),
-    .s_reg_rd     (s_reg_rd),
-    .out_start    (out_start),
-    .push_ptr_reg (push_ptr_reg),
-    .pop_ptr_reg  (pop_ptr_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .accept           (accept),
+    .s_evt_offset     (s_evt_offset),
+    .s_evt_advance    (s_evt_advance),
+    .s_axis_obj_tdata (s_axis_obj_tdata),
+    .s_axis_obj_tvalid(s_axis_obj_tvalid),
+    .s_axis_obj_tlast (s_axis_obj_tlast),
+    .s_axis_vtx_tdata (s_axis_vtx_tdata),
+    .s_axis_vtx_tvalid(s_axis_vtx_tvalid),
+    .s_axis_vtx_tlast (s_axis_vtx_tlast),
+    .m_axis_obj_tdata (m_axis_obj_tdata),
+    .m_axis_obj_tvalid(m_axis_obj_tvalid),
+    .m_axis_obj_tlast (m_axis_obj_tlast),
+    .m_axis_vtx_tdata (m_axis_vtx_tdata),
+    .m_axis_vtx_tvalid(m_axis_vtx_tvalid),
+    .m_axis_vtx_tlast (m_axis_vtx_tlast),
+    .state_reg        (state_reg),
+    .age_reg          (age_reg),
+    .left_reg         (left_reg),
+    .play_start       (play_start),
+    .replacing        (replacing),
+    .capture_write    (capture_write),
+    .zero_write       (zero_write),
+    .play_read        (play_read),
+    .acc_read         (acc_read),
+    .acc_write        (acc_write),
+    .acc_reg          (acc_reg),
+    .ram_we           (ram_we),
+    .ram_ce           (ram_ce),
+    .ram_addr         (ram_addr),
+    .s_evt_valid      (s_evt_valid),
+    .s_reg_addr       (s_reg_addr),
+    .s_reg_wdata      (s_reg_wdata),
+    .s_reg_strb       (s_reg_strb),
+    .m_reg_ready      (m_reg_ready),
+    .m_reg_error      (m_reg_error),
+    .stop             (stop),
+    .s_reg_wr         (s_reg_wr),
+    .s_reg_rd         (s_reg_rd),
+    .out_start        (out_start),
+    .push_ptr_reg     (push_ptr_reg),
+    .pop_ptr_reg      (pop_ptr_reg)
 );
 `default_nettype wire

@@ -8,6 +8,7 @@ module brm_spy_formal (
     input logic                                    s_evt_valid,
     input logic [                   `BRM_ID_W-1:0] s_evt_id,
     input logic [               `BRM_OFFSET_W-1:0] s_evt_offset,
+    input logic [               `BRM_OFFSET_W-1:0] s_evt_advance,
     input logic [`BRM_N_OBJ_LINKS*`BRM_DATA_W-1:0] s_axis_obj_tdata,
     input logic [            `BRM_N_OBJ_LINKS-1:0] s_axis_obj_tvalid,
     input logic [            `BRM_N_OBJ_LINKS-1:0] s_axis_obj_tlast,
@@ -55,6 +56,7 @@ module brm_spy_formal (
       .s_evt_valid      (s_evt_valid),
       .s_evt_id         (s_evt_id),
       .s_evt_offset     (s_evt_offset),
+      .s_evt_advance    (s_evt_advance),
       .s_axis_obj_tdata (s_axis_obj_tdata),
       .s_axis_obj_tvalid(s_axis_obj_tvalid),
       .s_axis_obj_tlast (s_axis_obj_tlast),
@@ -101,6 +103,36 @@ module brm_spy_formal (
 
   assign ram_read  = (ram_ce != '0) && !ram_we;
   assign ram_write = (ram_ce != '0) && ram_we;
+
+  // Starts that end a capture or a playback, and the live links after them.
+  // Only the valid bits are compared with the live ones, because the data
+  // bits take the proof from seconds to minutes, and the testbenches compare
+  // every bit in every cycle.
+  logic accept;
+  logic cut_capture;
+  logic cut_play;
+  logic cut_capture_reg;
+  logic cut_play_reg;
+  logic live_after_cut_reg;
+  logic live_valid;
+
+  assign accept = dut.accept;
+  assign cut_capture = accept && state == Capturing;
+  assign cut_play = accept && state == Playing;
+  assign live_valid = !dut.replacing && obj_tvalid == s_axis_obj_tvalid &&
+      vtx_tvalid == s_axis_vtx_tvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_capture_reg    <= 1'b0;
+      cut_play_reg       <= 1'b0;
+      live_after_cut_reg <= 1'b0;
+    end else begin
+      cut_capture_reg    <= cut_capture;
+      cut_play_reg       <= cut_play;
+      live_after_cut_reg <= cut_play || (live_after_cut_reg && !accept);
+    end
+  end
 
   // Register accesses, SPY_ADDR and the memory window
   logic       started = 1'b0;
@@ -155,8 +187,8 @@ module brm_spy_formal (
 
   // Environment. The first cycle is in reset. The instance sends the spy
   // only strobes of its own register group, one access at a time and none
-  // while it is in reset. Event starts, links, ids and the other inputs are
-  // free, which includes starts closer than 60 cycles.
+  // while it is in reset. Event starts, advances, links, ids and the other
+  // inputs are free, which includes starts closer than 60 cycles.
   always_comb begin
     if (!started) assume (!rst_n);
     assume (!(s_reg_wr && s_reg_rd));
@@ -196,6 +228,14 @@ module brm_spy_formal (
 
       // A window access outside idle is refused
       if (open_reg && refused_reg && reg_ready) assert (reg_error);
+
+      // A capture or playback never runs across an accepted start. A cut
+      // capture goes on to clear its rows, a cut playback leaves the spy idle,
+      // and from the start on every live word reaches the receivers until the
+      // next start.
+      if (cut_capture_reg) assert (state == CaptureFinishing);
+      if (cut_play_reg) assert (state == Idle);
+      if (cut_play || (live_after_cut_reg && !accept)) assert (live_valid);
     end
   end
 

@@ -155,6 +155,7 @@ module tb_header;
         .s_evt_valid      (evt_valid[i]),
         .s_evt_id         (evt_id),
         .s_evt_offset     (3'd0),
+        .s_evt_advance    ('0),
         .s_axis_obj_tdata (live_tdata[N_OBJ*DATA_W-1:0]),
         .s_axis_obj_tvalid({N_OBJ{1'b1}}),
         .s_axis_obj_tlast (live_tlast[N_OBJ-1:0]),

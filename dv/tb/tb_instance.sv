@@ -47,6 +47,7 @@ module tb_instance;
       .s_evt_id          (s_evt_id),
       .s_evt_slot        (s_evt_slot),
       .s_evt_offset      (s_evt_offset),
+      .s_evt_advance     ('0),
       .s_axis_obj_tdata  (s_axis_obj_tdata),
       .s_axis_obj_tvalid (s_axis_obj_tvalid),
       .s_axis_obj_tlast  (s_axis_obj_tlast),

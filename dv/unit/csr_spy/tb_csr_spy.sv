@@ -136,6 +136,7 @@ module tb_csr_spy;
       .s_evt_valid      (1'b0),
       .s_evt_id         (32'd0),
       .s_evt_offset     ('0),
+      .s_evt_advance    ('0),
       .s_axis_obj_tdata ('0),
       .s_axis_obj_tvalid('0),
       .s_axis_obj_tlast ('0),

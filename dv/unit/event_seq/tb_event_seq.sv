@@ -25,6 +25,15 @@ module tb_event_seq;
   localparam int Deadline = `BRM_T_DEADLINE;
   localparam int Retire = TOut + OutBeats + 8;
 
+  // One planned start. Spacing counts from the T0 of the previous planned
+  // start, and a stray start leaves that T0 where it was.
+  typedef struct {
+    int spacing;
+    int offset;
+    int advance;
+    bit stray;
+  } start_step;
+
   class event_rec;
     int        t0;
     int        start;
@@ -40,7 +49,14 @@ module tb_event_seq;
     bit        trunc;
     int        ctx           = -1;
     bit        loaded;
-    bit        out_seen;
+    bit        retired;
+    bit        give_way;
+    int        link_count;
+    int        close_count;
+    int        load_count;
+    int        pop_count;
+    int        out_count;
+    int        retire_count;
 
     function bit [15:0] flags();
       bit [15:0] f = '0;
@@ -64,6 +80,7 @@ module tb_event_seq;
   logic [31:0] s_evt_id;
   logic [ 2:0] s_evt_slot;
   logic [ 2:0] s_evt_offset;
+  logic [ 2:0] s_evt_advance;
   logic        cfg_epoch;
   logic        rx_start;
   logic [31:0] rx_id;
@@ -97,6 +114,7 @@ module tb_event_seq;
   logic [ 9:0] load_zpv;
   logic        load_zpv_valid;
   logic        out_start;
+  logic        out_retire;
   logic [ 2:0] out_ctx;
   logic [31:0] out_id;
   logic [15:0] out_flags;
@@ -109,6 +127,7 @@ module tb_event_seq;
       .s_evt_id       (s_evt_id),
       .s_evt_slot     (s_evt_slot),
       .s_evt_offset   (s_evt_offset),
+      .s_evt_advance  (s_evt_advance),
       .cfg_epoch      (cfg_epoch),
       .rx_start       (rx_start),
       .rx_id          (rx_id),
@@ -142,6 +161,7 @@ module tb_event_seq;
       .load_zpv       (load_zpv),
       .load_zpv_valid (load_zpv_valid),
       .out_start      (out_start),
+      .out_retire     (out_retire),
       .out_ctx        (out_ctx),
       .out_id         (out_id),
       .out_flags      (out_flags),
@@ -151,24 +171,36 @@ module tb_event_seq;
   always #5 clk = ~clk;
 
   // Model state
-  event_rec events              [$];
-  bit       rst_hist            [int];
-  int       cycle_count = 0;
-  int       last_t0 = -1;
-  int       next_t0 = 0;
-  int       next_start = -1;
-  int       next_offset = 0;
-  int       mode = 0;
-  int       reset_at = -1;
-  int       reset_len = 0;
-  bit       reset_random = 1'b0;
-  int       n_starts = 0;
-  int       n_accepted = 0;
-  int       n_ignored = 0;
-  int       n_outputs = 0;
-  int       n_flagged = 0;
-  int       n_resets = 0;
-  int       n_lost = 0;
+  event_rec  events              [$];
+  start_step plan                [$];
+  bit        rst_hist            [int];
+  int        cycle_count = 0;
+  int        last_t0 = -1;
+  int        last_start = -1;
+  int        last_out = -1;
+  int        grid_t0 = 0;
+  int        next_t0 = 0;
+  int        next_start = -1;
+  int        next_offset = 0;
+  int        next_advance = 0;
+  bit        next_stray = 1'b0;
+  int        mode = 0;
+  int        lock_shift = 0;
+  int        reset_at = -1;
+  int        reset_len = 0;
+  int        reset_advance = 0;
+  bit        reset_random = 1'b0;
+  int        n_starts = 0;
+  int        n_accepted = 0;
+  int        n_ignored = 0;
+  int        n_advanced = 0;
+  int        n_gave_way = 0;
+  int        n_strays = 0;
+  int        n_outputs = 0;
+  int        n_flagged = 0;
+  int        n_retired = 0;
+  int        n_resets = 0;
+  int        n_lost = 0;
 
   function automatic bit [31:0] sparse(int width, int odds);
     bit [31:0] v = '0;
@@ -176,18 +208,59 @@ module tb_event_seq;
     return v;
   endfunction
 
-  // Next start. Mode 0 keeps the 60-cycle grid, mode 1 adds gaps and mode 2
-  // also places starts closer than the period.
-  function automatic void plan_next();
-    int spacing;
+  // Random starts. Mode 0 keeps the 60-cycle grid, mode 1 adds gaps, mode 2
+  // also places starts closer than the period, and mode 3 moves the grid as
+  // the distributor's locks do.
+  function automatic start_step random_step();
+    start_step s;
+    int draw;
+    s.spacing = Period;
+    s.offset  = int'($urandom % 8);
+    s.advance = 0;
+    s.stray   = 1'b0;
     case (mode)
-      0: spacing = Period;
-      1: spacing = Period + int'($urandom % 40);
-      default: spacing = 20 + int'($urandom % 80);
+      0: ;
+      1: s.spacing = Period + int'($urandom % 40);
+      2: s.spacing = 20 + int'($urandom % 80);
+      default: begin
+        // A late lock puts the grid up to 7 cycles late, and an early lock
+        // takes that back one period or two after the newest event
+        draw = int'($urandom % 16);
+        if (draw < 2) begin
+          lock_shift = 1 + int'($urandom % 7);
+          s.spacing  = Period + lock_shift;
+          s.offset   = 0;
+        end else if (draw < 5 && lock_shift > 0) begin
+          s.advance  = 1 + int'($urandom % lock_shift);
+          s.spacing  = (($urandom % 4) == 0 ? 2 * Period : Period) - s.advance;
+          s.offset   = 0;
+          lock_shift = 0;
+        end else if (($urandom % 8) == 0) begin
+          s.spacing = 2 * Period;
+        end
+      end
     endcase
-    next_t0     = next_t0 + spacing;
-    next_offset = int'($urandom % 8);
-    next_start  = next_t0 + next_offset;
+    return s;
+  endfunction
+
+  function automatic void plan_next();
+    start_step s;
+    s            = (plan.size() != 0) ? plan.pop_front() : random_step();
+    next_t0      = grid_t0 + s.spacing;
+    next_offset  = s.offset;
+    next_start   = next_t0 + s.offset;
+    next_advance = s.advance;
+    next_stray   = s.stray;
+    if (!s.stray) grid_t0 = next_t0;
+  endfunction
+
+  function automatic void push_step(int spacing, int offset, int advance, bit stray);
+    start_step s;
+    s.spacing = spacing;
+    s.offset  = offset;
+    s.advance = advance;
+    s.stray   = stray;
+    plan.push_back(s);
   endfunction
 
   task automatic fail(string what, string detail);
@@ -202,14 +275,21 @@ module tb_event_seq;
     bit exp_close = 0;
     bit exp_overrun = 0;
     bit exp_load = 0;
+    bit [2:0] exp_pop = '0;
+    bit exp_retire = 0;
     bit exp_out = 0;
     event_rec latest = null;
     event_rec window_ev = null;
     event_rec link_ev = null;
+    event_rec close_ev = null;
     event_rec load_ev = null;
     event_rec out_ev = null;
     int load_index = 0;
     int beat_time;
+    int due_link = 0;
+    int due_close = 0;
+    int due_pop = 0;
+    int due_out = 0;
     bit exp_hdr = 0;
     bit exp_evt = 0;
     bit exp_deadline = 0;
@@ -223,21 +303,41 @@ module tb_event_seq;
       if (e.t0 + TLink == n) begin
         exp_link = 1;
         link_ev  = e;
+        due_link++;
       end
-      if (e.t0 + TClose == n) exp_close = 1;
+      if (e.t0 + TClose == n) begin
+        exp_close = 1;
+        close_ev  = e;
+        due_close++;
+      end
       if (e.t0 + TOverrun == n && e.overrun) exp_overrun = 1;
       for (int j = 0; j < 3; j++) begin
         if (e.t0 + TLoad + SlotPeriod * j == n) begin
-          exp_load   = 1;
+          exp_load   = !e.give_way;
+          exp_pop[j] = 1;
           load_ev    = e;
           load_index = j;
+          due_pop++;
         end
       end
       if (e.t0 + TOut == n) begin
-        exp_out = 1;
-        out_ev  = e;
+        exp_retire = 1;
+        exp_out    = !e.give_way;
+        out_ev     = e;
+        due_out++;
       end
     end
+
+    // Accepted T0s stay 53 or more cycles apart, so two events never share
+    // a strobe cycle, and one pulse always stands for one event
+    if (due_link > 1 || due_close > 1 || due_pop > 1 || due_out > 1)
+      fail("model", $sformatf(
+           "two events due in one cycle (link %0d close %0d load %0d out %0d)",
+           due_link,
+           due_close,
+           due_pop,
+           due_out
+           ));
 
     // The windows open with the start itself, and rx_id follows a cycle later
     if (window_ev != null) begin
@@ -285,15 +385,28 @@ module tb_event_seq;
            ev_link_framing,
            ev_link_id
            ));
+    if (exp_link) link_ev.link_count++;
 
-    if (rgn_close !== exp_close) fail("rgn_close", $sformatf("expected %0b", exp_close));
+    if (rgn_close !== exp_close)
+      fail("rgn_close", $sformatf(
+           "expected %0b%s", exp_close, exp_close ? $sformatf(" for T0 %0d", close_ev.t0) : ""));
+    if (exp_close) close_ev.close_count++;
     if (ev_overrun !== exp_overrun) fail("ev_overrun", $sformatf("expected %0b", exp_overrun));
 
-    if (load_start !== exp_load) fail("load_start", $sformatf("expected %0b", exp_load));
-    if (load_pop !== (exp_load ? 3'b001 << load_index : 3'b000))
-      fail("load_pop", $sformatf(
-           "expected %03b, observed %03b", exp_load ? 3'b001 << load_index : 3'b000, load_pop));
+    // An event that gave way keeps its bank pops and loads no region
+    if (load_start !== exp_load)
+      fail("load_start", $sformatf(
+           "expected %0b%s",
+           exp_load,
+           exp_pop != 0 ? $sformatf(
+               " for slot %0d of T0 %0d (gave way %0b)", load_index, load_ev.t0, load_ev.give_way
+           ) : ""
+           ));
+    if (load_pop !== exp_pop)
+      fail("load_pop", $sformatf("expected %03b, observed %03b", exp_pop, load_pop));
+    if (exp_pop != 0) load_ev.pop_count++;
     if (exp_load) begin
+      load_ev.load_count++;
       if (load_slot !== 2'(load_index) || load_epoch !== load_ev.epoch ||
           load_zpv_valid !== load_ev.zpv_valid || (load_ev.zpv_valid && load_zpv !== load_ev.zpv))
         fail("load fields", $sformatf(
@@ -327,11 +440,36 @@ module tb_event_seq;
       end
     end
 
-    // The pipelines copy the output fields with out_start, so they are
-    // checked in that cycle, and the context must be the one of the load
-    if (out_start !== exp_out) fail("out_start", $sformatf("expected %0b", exp_out));
+    // Every event retires at its output cycle, and one that gave way starts
+    // no output there. The pipelines copy the output fields with out_start,
+    // so they are checked in that cycle, and the context must be the one of
+    // the load.
+    if (out_retire !== exp_retire)
+      fail("out_retire", $sformatf(
+           "expected %0b%s",
+           exp_retire,
+           exp_retire ? $sformatf(
+               " for T0 %0d (gave way %0b)", out_ev.t0, out_ev.give_way
+           ) : ""
+           ));
+    if (exp_retire) begin
+      out_ev.retired = 1;
+      out_ev.retire_count++;
+      n_retired++;
+    end
+    if (out_start !== exp_out)
+      fail("out_start", $sformatf(
+           "expected %0b%s",
+           exp_out,
+           exp_retire ? $sformatf(
+               " for T0 %0d (gave way %0b)", out_ev.t0, out_ev.give_way
+           ) : ""
+           ));
+    if (out_start && last_out >= 0 && n - last_out < Period)
+      fail("out_start", $sformatf("%0d cycles after the previous one", n - last_out));
+    if (out_start) last_out = n;
     if (exp_out) begin
-      out_ev.out_seen = 1;
+      out_ev.out_count++;
       out_error = out_ev.flags();
       n_outputs++;
       if (out_error[`BRM_FLAG_ERROR]) n_flagged++;
@@ -370,8 +508,22 @@ module tb_event_seq;
       events.delete();
     end
     while (events.size() != 0 && events[0].t0 + Retire < n) begin
-      if (!events[0].out_seen)
-        fail("lost event", $sformatf("T0 %0d never reached out_start", events[0].t0));
+      event_rec e = events[0];
+      if (!e.retired) fail("lost event", $sformatf("T0 %0d never reached out_retire", e.t0));
+      if (e.link_count != 1 || e.close_count != 1 || e.pop_count != 3 ||
+          e.load_count != (e.give_way ? 0 : 3) || e.out_count != (e.give_way ? 0 : 1) ||
+          e.retire_count != 1)
+        fail("strobe count", $sformatf(
+             "T0 %0d (gave way %0b) had %0d flag samples, %0d closes, %0d pops, %0d loads, %0d output starts, %0d retires",
+             e.t0,
+             e.give_way,
+             e.link_count,
+             e.close_count,
+             e.pop_count,
+             e.load_count,
+             e.out_count,
+             e.retire_count
+             ));
       void'(events.pop_front());
     end
 
@@ -382,14 +534,23 @@ module tb_event_seq;
     end
     rst_now = !(reset_at >= 0 && n >= reset_at && n < reset_at + reset_len);
     if (reset_at >= 0 && n == reset_at + reset_len) begin
-      // First start in the first cycle after the reset
+      // First start in the first cycle after the reset. A start with an
+      // advance has offset 0.
       n_resets++;
-      reset_at    = -1;
-      next_offset = int'($urandom % 8);
-      next_start  = n;
-      next_t0     = n - next_offset;
+      reset_at      = -1;
+      next_offset   = int'($urandom % 8);
+      next_advance  = reset_advance;
+      reset_advance = 0;
+      if (next_advance != 0) next_offset = 0;
+      next_start = n;
+      next_t0    = n - next_offset;
+      next_stray = 1'b0;
+      grid_t0    = next_t0;
     end
-    if (!rst_now) last_t0 = -1;
+    if (!rst_now) begin
+      last_t0  = -1;
+      last_out = -1;
+    end
     rst_hist[n] = rst_now;
     rst_n <= rst_now;
 
@@ -438,21 +599,32 @@ module tb_event_seq;
     end
 
     // Event start, with random fields between starts
-    s_evt_valid  <= 1'b0;
-    s_evt_id     <= $urandom;
-    s_evt_slot   <= 3'($urandom);
-    s_evt_offset <= 3'($urandom);
+    s_evt_valid   <= 1'b0;
+    s_evt_id      <= $urandom;
+    s_evt_slot    <= 3'($urandom);
+    s_evt_offset  <= 3'($urandom);
+    s_evt_advance <= 3'($urandom);
     if (n == next_start) begin
       bit [31:0] id = $urandom;
       bit [2:0] slot = 3'($urandom % 6);
       int t0 = n - next_offset;
-      s_evt_valid  <= 1'b1;
-      s_evt_id     <= id;
-      s_evt_slot   <= slot;
-      s_evt_offset <= 3'(next_offset);
+      s_evt_valid   <= 1'b1;
+      s_evt_id      <= id;
+      s_evt_slot    <= slot;
+      s_evt_offset  <= 3'(next_offset);
+      s_evt_advance <= 3'(next_advance);
+      last_start = n;
       n_starts++;
-      if (rst_now && (last_t0 < 0 || t0 - last_t0 >= Period)) begin
+      if (rst_now && (last_t0 < 0 || n - last_t0 + next_advance >= Period + next_offset)) begin
         event_rec e = new();
+        if (next_stray) fail("stimulus", "a stray start meets the start rule");
+
+        // The newest event gives way to a start that only its advance lets in
+        if (next_advance != 0) n_advanced++;
+        if (last_t0 >= 0 && n - last_t0 < Period + next_offset) begin
+          events[events.size()-1].give_way = 1'b1;
+          n_gave_way++;
+        end
         e.t0    = t0;
         e.start = n;
         e.id    = id;
@@ -463,6 +635,7 @@ module tb_event_seq;
         n_accepted++;
       end else begin
         n_ignored++;
+        if (next_stray) n_strays++;
       end
       plan_next();
     end
@@ -479,6 +652,14 @@ module tb_event_seq;
 
   task automatic run_until(int accepted);
     while (n_accepted < accepted) step();
+  endtask
+
+  // Run the planned starts, up to the last of them
+  task automatic run_plan();
+    int last;
+    while (plan.size() != 0) step();
+    last = next_start;
+    while (cycle_count < last) step();
   endtask
 
   initial begin
@@ -507,23 +688,97 @@ module tb_event_seq;
     while (reset_at >= 0) step();
     reset_random = 1'b0;
 
-    // Starts closer than the period are ignored. The checker asserts that
+    // Early locks of every advance, one period after a late lock. The newest
+    // event gives way.
+    for (int advance = 1; advance <= 7; advance++) begin
+      push_step(Period, int'($urandom % 8), 0, 0);
+      push_step(Period + advance, 0, 0, 0);
+      push_step(Period - advance, 0, advance, 0);
+      push_step(Period, int'($urandom % 8), 0, 0);
+    end
+
+    // Runs of one to four events on the late grid, of which only the newest
+    // gives way
+    for (int run = 1; run <= 4; run++) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        int advance = pass == 0 ? 7 : 1 + run;
+        push_step(Period + advance, 0, 0, 0);
+        for (int i = 1; i < run; i++) push_step(Period, int'($urandom % 8), 0, 0);
+        push_step(Period - advance, 0, advance, 0);
+        push_step(Period, int'($urandom % 8), 0, 0);
+      end
+    end
+
+    // An early lock after an empty period comes at an age of 120 less its
+    // advance, so nothing gives way. Two early locks in a row each make the
+    // event before them give way.
+    push_step(Period + 3, 0, 0, 0);
+    push_step(2 * Period - 3, 0, 3, 0);
+    push_step(Period, int'($urandom % 8), 0, 0);
+    push_step(Period - 2, 0, 2, 0);
+    push_step(Period - 5, 0, 5, 0);
+    push_step(Period, int'($urandom % 8), 0, 0);
+    run_plan();
+
+    // Early locks after a reset: as the first start, where nothing gives
+    // way, and one event after it
+    for (int events_before = 0; events_before <= 1; events_before++) begin
+      step();
+      while (cycle_count != last_start) step();
+      if (events_before == 0) begin
+        reset_advance = 4;
+      end else begin
+        push_step(Period - 3, 0, 3, 0);
+      end
+      push_step(Period, int'($urandom % 8), 0, 0);
+      reset_at  = cycle_count + 3;
+      reset_len = 2;
+      while (reset_at >= 0) step();
+      run_plan();
+    end
+    repeat (Retire + 10) step();
+
+    // Grid moved by late and early locks
+    mode       = 3;
+    lock_shift = 0;
+    run_until(n_accepted + 800);
+
+    // Starts closer than the period are ignored, those with an advance too
+    // when age plus advance stays under the period. The checker asserts that
     // they never happen, so assertions are off for this phase.
+    mode = 0;
     $assertoff;
+    for (int advance = 1; advance <= 7; advance++) begin
+      push_step(Period + advance, 0, 0, 0);
+      push_step(Period - advance - 1, 0, advance, 1);
+      push_step(Period - advance, 0, advance, 0);
+      push_step(Period, int'($urandom % 8), 0, 0);
+    end
+    run_plan();
+    if (n_strays != 7) $fatal(1, "tb_event_seq: %0d of 7 stray starts ignored", n_strays);
     mode = 2;
     plan_next();
-    run_until(1700);
+    run_until(n_accepted + 300);
     mode = 0;
     plan_next();
     repeat (Period * 2) step();
     $asserton;
-    run_until(1800);
+    run_until(n_accepted + 100);
     repeat (Retire + 10) step();
 
-    if (n_ignored == 0 || n_resets == 0) $fatal(1, "tb_event_seq: %0d ignored starts and %0d resets, expected some of each", n_ignored, n_resets);
+    if (n_ignored == 0 || n_resets == 0 || n_advanced == 0 || n_gave_way == 0)
+      $fatal(
+          1,
+          "tb_event_seq: %0d ignored starts, %0d resets, %0d advanced starts and %0d events giving way, expected some of each",
+          n_ignored,
+          n_resets,
+          n_advanced,
+          n_gave_way
+      );
     $display(
-        "TEST PASSED %0d starts, %0d accepted, %0d ignored, %0d outputs (%0d flagged), %0d resets (%0d events lost), %0d cycles",
-        n_starts, n_accepted, n_ignored, n_outputs, n_flagged, n_resets, n_lost, cycle_count);
+        "TEST PASSED %0d starts, %0d accepted, %0d ignored, %0d advanced (%0d events gave way), %0d retired, %0d outputs (%0d flagged), %0d resets (%0d events lost), %0d cycles",
+        n_starts, n_accepted, n_ignored, n_advanced, n_gave_way, n_retired, n_outputs, n_flagged,
+        n_resets, n_lost, cycle_count);
     $finish;
   end
 

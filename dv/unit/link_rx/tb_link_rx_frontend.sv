@@ -101,6 +101,7 @@ module tb_link_rx_frontend (
       .s_evt_id       (s_evt_id),
       .s_evt_slot     (s_evt_slot),
       .s_evt_offset   (s_evt_offset),
+      .s_evt_advance  ('0),
       .cfg_epoch      (1'b0),
       .rx_start       (rx_start),
       .rx_id          (rx_id),

@@ -21,6 +21,7 @@ module tb_spy #(
   logic                 s_evt_valid;
   logic [         31:0] s_evt_id;
   logic [          2:0] s_evt_offset;
+  logic [          2:0] s_evt_advance;
   logic [NLinks*64-1:0] live_tdata;
   logic [   NLinks-1:0] live_tvalid;
   logic [   NLinks-1:0] live_tlast;
@@ -50,6 +51,7 @@ module tb_spy #(
       .s_evt_valid      (s_evt_valid),
       .s_evt_id         (s_evt_id),
       .s_evt_offset     (s_evt_offset),
+      .s_evt_advance    (s_evt_advance),
       .s_axis_obj_tdata (live_tdata[NObj*64-1:0]),
       .s_axis_obj_tvalid(live_tvalid[NObj-1:0]),
       .s_axis_obj_tlast (live_tlast[NObj-1:0]),
@@ -87,7 +89,7 @@ module tb_spy #(
   bit recording;
   bit playing;
   int record_next;
-  longint starts[$];
+  longint outs[$];
   bit played[$];
   int flagged;
   longint recorded_t0;
@@ -95,6 +97,14 @@ module tb_spy #(
   int discarded;
   int late_next;
   int late_queue[$];
+  int advance_next;
+  int advance_queue[$];
+  int stray_age;
+  int stray_advance;
+  int strays;
+  int left_kept;
+  bit newest_live;
+  longint last_start;
   int played_events;
   longint reset_clear_at;
   int start_offset;
@@ -119,8 +129,9 @@ module tb_spy #(
       discarded = 0;
       recorded_t0 = 0;
       foreach (played[i]) played_events -= played[i];
-      starts.delete();
+      outs.delete();
       played.delete();
+      newest_live = 0;
     end
 
     // Register bus
@@ -134,9 +145,23 @@ module tb_spy #(
 
     // Event start and output start
     out_start = 0;
-    s_evt_valid = (cycle - t0 == Period + late_next);
+    s_evt_valid = (cycle - t0 == Period - advance_next + late_next);
     s_evt_offset = 0;
+    s_evt_advance = 0;
     if (s_evt_valid) begin
+      bit cut;
+
+      // An advanced start inside a window ends its capture or playback
+      cut = (advance_next != 0) && (recording || playing) && (cycle - t0 < Period);
+      if (cut && recording) for (int r = int'(cycle - t0); r < Period; r++) rec_tvalid[r] = '0;
+      if (cut && playing) begin
+        left_kept = play_next;
+        play_next = 0;
+      end
+      if (advance_next != 0 && outs.size() != 0) outs[outs.size()-1] -= advance_next;
+      s_evt_advance = 3'(advance_next);
+      advance_next = (advance_queue.size() != 0) ? advance_queue.pop_front() : 0;
+
       t0 = cycle - late_next;
       start_offset = late_next;
       s_evt_offset = 3'(late_next);
@@ -149,15 +174,25 @@ module tb_spy #(
         recorded_t0 = t0;
         for (int r = 0; r < start_offset; r++) rec_tvalid[r] = '0;
       end
-      starts.push_back(cycle);
+      outs.push_back(t0 + `BRM_T_OUT_FIRST - 2);
       played.push_back(playing);
       played_events += playing;
+      newest_live = !playing;
+      last_start  = cycle;
     end else if (cycle - t0 >= Period) begin
       recording = 0;
       playing   = 0;
     end
+
+    // A stray start fails the start rule and changes nothing
+    if (!s_evt_valid && stray_age >= 0 && cycle - t0 == stray_age) begin
+      s_evt_valid = 1;
+      s_evt_advance = 3'(stray_advance);
+      stray_age = -1;
+      strays++;
+    end
     s_evt_id  = 32'(t0);
-    out_start = (starts.size() != 0 && starts[0] + `BRM_T_OUT_FIRST - 2 == cycle);
+    out_start = (outs.size() != 0 && outs[0] == cycle);
 
     // Live links
     for (int k = 0; k < NLinks; k++) begin
@@ -177,13 +212,15 @@ module tb_spy #(
     // Checks
     #1;
     if (out_start) begin
-      void'(starts.pop_front());
+      void'(outs.pop_front());
       if (out_playback !== played.pop_front())
         $fatal(1, "playback flag %0d at the output start of cycle %0d", out_playback, cycle);
       flagged += out_playback;
     end
     if (playing && rx_id_out !== 32'(recorded_t0) && cycle > t0 + start_offset)
       $fatal(1, "played event checked against id %08h", rx_id_out);
+    if (newest_live && cycle > last_start && cycle - t0 < Period && rx_id_out !== 32'h5555_0000)
+      $fatal(1, "live event checked against id %08h at row %0d", rx_id_out, cycle - t0);
 
     if (recording && cycle - t0 < Period) begin
       rec_tdata[cycle-t0]  = live_tdata;
@@ -279,6 +316,27 @@ module tb_spy #(
     repeat (2) tick();
   endtask
 
+  // Every word of a row that a capture writes, all zero
+  task automatic check_row_empty(int row);
+    for (int word = 0; word < MemWords; word++) begin
+      if (word < 4 || word >= ValidWord - 2) begin
+        expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(word)}, 0, 0);
+        expect_reg(0, 6, 0, 0, 0);
+      end
+    end
+  endtask
+
+  // SPY_STATUS must show idle with done within limit cycles
+  task automatic wait_done(int limit);
+    bit [31:0] value;
+    bit err;
+    longint from;
+    from = cycle;
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100 && cycle - from < limit);
+    if (value != 32'h100)
+      $fatal(1, "SPY_STATUS %08h, not idle with done %0d cycles after cycle %0d", value, limit, from);
+  endtask
+
   // TVALID, TLAST and the first data word of a row against the record
   task automatic check_row(int row);
     expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(ValidWord)}, 0, 0);
@@ -294,6 +352,7 @@ module tb_spy #(
     bit err;
     cycle = 0;
     t0 = 20;
+    stray_age = -1;
     rst_n = 0;
     repeat (5) tick();
     rst_n = 1;
@@ -461,6 +520,141 @@ module tb_spy #(
     while (cycle - t0 != Period - 1) tick();
     repeat (3) tick();
     expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
+    // Software rows 60 to 63 hold a pattern, which a cut capture leaves alone
+    while (cycle - t0 != 5) tick();
+    for (int row = Period; row < 64; row++) begin
+      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd0}, 0, 0);
+      expect_reg(1, 6, 32'hA5A5_0000 | row, 0, 0);
+      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(ValidWord)}, 0, 0);
+      expect_reg(1, 6, 32'h1, 0, 0);
+      expect_reg(0, 6, 0, 32'h1, 0);
+    end
+
+    // Capture of a start three cycles late, ended at its row 55 by a start
+    // with advance 5. Rows 55 to 59 and 0 to 2 are written empty.
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next   = 1;
+    late_next     = 3;
+    advance_queue = '{5};
+    do tick(); while (!s_evt_valid);
+    begin
+      longint captured_t0;
+      captured_t0 = t0;
+      do tick(); while (!s_evt_valid);
+      if (cycle - captured_t0 != 55) $fatal(1, "advanced start at row %0d", cycle - captured_t0);
+      wait_done(8 + 6);
+      expect_reg(0, 2, 0, 32'(captured_t0), 0);
+    end
+    for (int row = 0; row < 3; row++) check_row_empty(row);
+    for (int row = 3; row < 55; row += 9) check_row(row);
+    check_row(54);
+    for (int row = 55; row < Period; row++) check_row_empty(row);
+    for (int row = Period; row < 64; row++) begin
+      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'd0}, 0, 0);
+      expect_reg(0, 6, 0, 32'hA5A5_0000 | row, 0);
+      expect_reg(1, 5, {18'd0, 6'(row), 2'd0, 6'(ValidWord)}, 0, 0);
+      expect_reg(0, 6, 0, 32'h1, 0);
+    end
+
+    // Capture on the grid point, ended at row 59 by advance 1
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next   = 1;
+    advance_queue = '{1};
+    do tick(); while (!s_evt_valid);
+    do tick(); while (!s_evt_valid);
+    wait_done(1 + 6);
+    expect_reg(0, 2, 0, 32'(t0 - Period + 1), 0);
+    for (int row = 0; row < 59; row += 6) check_row(row);
+    check_row(58);
+    check_row_empty(59);
+
+    // Stray start during a capture: age 54 plus advance 5 is under the period
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next = 1;
+    do tick(); while (!s_evt_valid);
+    stray_age     = 54;
+    stray_advance = 5;
+    while (cycle - t0 != Period - 1) tick();
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
+    if (strays != 1) $fatal(1, "stray start not sent");
+    for (int row = 0; row < Period; row += 5) check_row(row);
+    check_row(59);
+
+    // Playback of three events. The third start has advance 4 and comes at
+    // row 56 of the second played event, which ends there, so it runs live
+    // and one playback stays left.
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h0003_0002, 0, 0);
+    play_next     = 3;
+    advance_queue = '{0, 4};
+    repeat (2) begin
+      do tick(); while (!s_evt_valid);
+    end
+    begin
+      longint played_t0;
+      played_t0 = t0;
+      do tick(); while (!s_evt_valid);
+      if (cycle - played_t0 != 56) $fatal(1, "advanced start at row %0d", cycle - played_t0);
+    end
+    wait_done(6);
+    expect_reg(0, 3, 0, 32'd1, 0);
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 3, 0, 32'd1, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
+    // A playback armed again from there plays the next two events whole
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h0002_0002, 0, 0);
+    expect_reg(0, 3, 0, 32'd2, 0);
+    play_next = 2;
+    repeat (2) begin
+      do tick(); while (!s_evt_valid);
+    end
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 3, 0, 32'd0, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
+    // A single playback ended at its row 59 by advance 1
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h0001_0002, 0, 0);
+    play_next     = 1;
+    advance_queue = '{1};
+    do tick(); while (!s_evt_valid);
+    do tick(); while (!s_evt_valid);
+    wait_done(6);
+    expect_reg(0, 3, 0, 32'd0, 0);
+    expect_reg(0, 4, 0, 32'(discarded), 0);
+
+    // Starts with an advance while a capture or a playback is armed are
+    // captured and played like any other
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h1, 0, 0);
+    record_next  = 1;
+    advance_next = 6;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    do access (0, 1, 0, 4'hF, value, err); while (value != 32'h100);
+    expect_reg(0, 2, 0, 32'(recorded_t0), 0);
+    for (int row = 0; row < Period; row += 7) check_row(row);
+    check_row(59);
+    while (cycle - t0 != 20) tick();
+    expect_reg(1, 0, 32'h0001_0002, 0, 0);
+    play_next    = 1;
+    advance_next = 2;
+    do tick(); while (!s_evt_valid);
+    while (cycle - t0 != Period - 1) tick();
+    repeat (3) tick();
+    expect_reg(0, 1, 0, 32'h100, 0);
+    expect_reg(0, 3, 0, 32'd0, 0);
     expect_reg(0, 4, 0, 32'(discarded), 0);
 
     repeat (5 * Period) tick();
