@@ -1,11 +1,14 @@
 `include "brm_defs.vh"
 
 // One output lane of the time-multiplex collector. Every started event of the
-// lane's slot is queued with the cycle its first beat is due from the instance.
-// At that cycle we forward the instance's 48 beats if all six streams show the
-// scheduled id, and send 48 flagged null beats otherwise. Every later beat is
-// checked again per stream, and a stream that stops or changes its id sends
-// flagged null beats to the end of the event.
+// lane's slot is queued with the cycle its first beat is due. A new event
+// moves the queued ones earlier where that keeps 60 cycles between events,
+// which an early lock of the slot needs. At the due
+// cycle we forward the instance's 48 beats if all six streams show the
+// scheduled id and send flagged null beats otherwise, and a stream that later
+// stops or changes its id sends null beats to the end of the event. An event
+// due under 60 cycles after the last beat 0 sends no beat and counts as
+// substituted.
 module brm_tm_collect_lane #(
     parameter TIME_W = 9
 ) (
@@ -37,11 +40,14 @@ module brm_tm_collect_lane #(
   localparam BEAT_W = 6;
   localparam [TIME_W-1:0] DUE_DELAY = `BRM_T_OUT_FIRST;
   localparam [BEAT_W-1:0] LAST_BEAT = `BRM_OUT_BEATS - 1;
+  localparam [BEAT_W-1:0] SPACED = `BRM_EVENT_PERIOD - 1;
+  localparam [TIME_W-1:0] PERIOD = `BRM_EVENT_PERIOD;
   localparam [FLAGS_W-1:0] SUBST_FLAGS = (1 << `BRM_FLAG_ERROR) | (1 << `BRM_FLAG_SUBST);
 
   // Schedule FIFO of (id, due cycle)
   reg [ID_W-1:0] fifo_id_reg[0:DEPTH-1];
   reg [TIME_W-1:0] fifo_due_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] fifo_moved_reg;
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [PTR_W:0] count_reg;
@@ -50,10 +56,56 @@ module brm_tm_collect_lane #(
   wire [ID_W-1:0] head_id = fifo_id_reg[rd_ptr_reg];
   wire due_now = (count_reg != {(PTR_W + 1) {1'b0}}) && (fifo_due_reg[rd_ptr_reg] == s_now);
 
+  // Entries written and moved by a push. The entry of rank r (1 for the
+  // newest queued one) goes to 60 r cycles before the new event when it lies
+  // closer. Only the start of an early lock finds any, at most its advance
+  // closer, and only the four newest can be. The head may be popped in the
+  // same cycle, and then its moved due is never read.
+  wire [DEPTH-1:0] written;
+  wire [DEPTH-1:0] moved;
+  wire [DEPTH*TIME_W-1:0] moved_due;
+
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      localparam [PTR_W-1:0] INDEX = e;
+      wire [ PTR_W-1:0] newer = wr_ptr_reg - INDEX - 1'b1;
+      wire [TIME_W-1:0] gap = push_due - fifo_due_reg[e];
+      reg  [TIME_W-1:0] least;
+
+      always @(*) begin
+        case (newer)
+          3'd0: least = PERIOD;
+          3'd1: least = 2 * PERIOD;
+          3'd2: least = 3 * PERIOD;
+          default: least = 4 * PERIOD;
+        endcase
+      end
+
+      assign written[e] = s_sched_valid & (wr_ptr_reg == INDEX);
+      assign moved[e] = s_sched_valid & ({1'b0, newer} < count_reg) & (newer < 3'd4) & (gap < least);
+      assign moved_due[e*TIME_W+:TIME_W] = push_due - least;
+    end
+  endgenerate
+
+  integer i;
   always @(posedge clk) begin
-    if (s_sched_valid) begin
-      fifo_id_reg[wr_ptr_reg]  <= s_sched_id;
-      fifo_due_reg[wr_ptr_reg] <= push_due;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (written[i]) begin
+        fifo_id_reg[i]  <= s_sched_id;
+        fifo_due_reg[i] <= push_due;
+      end else if (moved[i]) begin
+        fifo_due_reg[i] <= moved_due[i*TIME_W+:TIME_W];
+      end
+    end
+  end
+
+  // A moved event's instance beats come up to 7 cycles after its due cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_moved_reg <= {DEPTH{1'b0}};
+    end else begin
+      fifo_moved_reg <= (fifo_moved_reg | moved) & ~written;
     end
   end
 
@@ -82,12 +134,14 @@ module brm_tm_collect_lane #(
   reg  [       N_STREAMS-1:0] match_reg;
   reg  [       N_STREAMS-1:0] same_reg;
   reg                         due_reg;
+  reg                         skip_reg;
+  reg                         due_moved_reg;
   reg  [            ID_W-1:0] due_id_reg;
   reg                         any_valid_reg;
   reg                         settle_reg;
   reg  [            ID_W-1:0] id_reg;
 
-  wire                        start = due_reg;
+  wire                        start = due_reg & ~skip_reg;
   wire [            ID_W-1:0] event_id = start ? due_id_reg : id_reg;
   wire [       N_STREAMS-1:0] in_match;
   wire [       N_STREAMS-1:0] in_same;
@@ -145,26 +199,50 @@ module brm_tm_collect_lane #(
   wire [        N_STREAMS-1:0] stream_ok = forward & cand_valid_reg & {N_STREAMS{active}};
   wire                         drop = active & ~&stream_ok;
   wire                         rise = (|cand_valid_reg) & ~any_valid_reg;
+  reg  [                  2:0] excuse_reg;
+  wire                         excused = (due_reg & due_moved_reg) | (excuse_reg != 3'd0);
   wire [        N_STREAMS-1:0] changed = stream_ok_reg & cand_valid_reg & ~same_reg;
   wire                         id_change = busy_reg & (|changed);
+
+  // beat_reg counts on past the last beat and holds at 59, which gives the
+  // cycles since the last start. A due event is skipped when its start would
+  // come under 60 cycles after that one.
+  wire                         spaced = (beat_reg == SPACED) & ~start;
 
   // An event is counted once, at its first null beat, whether it is null from
   // beat 0 or cut short later. A stream that stops is not an order error,
   // because a reset of the instance stops it too. A stream that goes on with
-  // another id is one order error per event.
-  assign m_subst = drop & (start | &stream_ok_reg);
-  assign m_order_error = start ? ((|cand_valid_reg) & ~all_match) :
-      (rise | (id_change & ~order_seen_reg));
+  // another id is one order error per event. A skipped event counts in the
+  // cycle it would have started, and the instance burst that rises then is
+  // dropped without an order error. So is the late burst of a moved event,
+  // which the instance still sends on its old schedule.
+  assign m_subst = (drop & (start | &stream_ok_reg)) | skip_reg;
+  assign m_order_error = start ? ((|cand_valid_reg) & ~all_match & ~due_moved_reg) :
+      ((rise & ~skip_reg & ~excused) | (id_change & ~order_seen_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg       <= 1'b0;
-      beat_reg       <= {BEAT_W{1'b0}};
+      beat_reg       <= SPACED;
+      skip_reg       <= 1'b0;
+      due_moved_reg  <= 1'b0;
+      excuse_reg     <= 3'd0;
       stream_ok_reg  <= {N_STREAMS{1'b0}};
       order_seen_reg <= 1'b0;
     end else begin
-      busy_reg       <= active & (beat != LAST_BEAT);
-      beat_reg       <= active ? beat + 1'b1 : {BEAT_W{1'b0}};
+      busy_reg <= active & (beat != LAST_BEAT);
+      if (active) begin
+        beat_reg <= beat + 1'b1;
+      end else if (beat_reg != SPACED) begin
+        beat_reg <= beat_reg + 1'b1;
+      end
+      skip_reg      <= due_now & ~spaced;
+      due_moved_reg <= due_now & fifo_moved_reg[rd_ptr_reg];
+      if (due_reg && due_moved_reg) begin
+        excuse_reg <= 3'd7;
+      end else if (excuse_reg != 3'd0) begin
+        excuse_reg <= excuse_reg - 1'b1;
+      end
       stream_ok_reg  <= stream_ok;
       order_seen_reg <= ~start & (order_seen_reg | id_change);
     end

@@ -10,7 +10,9 @@ module tb_tm_collector;
   localparam int BEATS = `BRM_OUT_BEATS;
   localparam int DUE = `BRM_T_OUT_FIRST;
   localparam int D_OUT = `BRM_D_OUT;
-  localparam int MAX_CYCLES = 1400;
+  localparam int MAX_CYCLES = 4000;
+  localparam int PERIOD = `BRM_EVENT_PERIOD;
+  localparam int MOVE_MAX = 7;
   localparam int WATCHDOG = 100000;
   localparam logic [15:0] SUBST_FLAGS = (16'd1 << `BRM_FLAG_ERROR) | (16'd1 << `BRM_FLAG_SUBST);
 
@@ -63,6 +65,15 @@ module tb_tm_collector;
   bit exp_last[MAX_CYCLES][N_OUT];
   bit reset_low[MAX_CYCLES];
 
+  // Beat 0 cycles of the instance as the schedule gives them, for the
+  // order-error model
+  localparam int DUE_NONE = 0;
+  localparam int DUE_SENT = 1;
+  localparam int DUE_SKIPPED = 2;
+  localparam int DUE_MOVED = 3;
+  int due_mark[MAX_CYCLES][N_LANES];
+  int due_id[MAX_CYCLES][N_LANES];
+
   // Loop bounds held in variables so that Verilator keeps the loops rolled
   int lanes = N_LANES;
   int streams = N_STREAMS;
@@ -80,6 +91,8 @@ module tb_tm_collector;
   localparam int MODE_WRONG_ID = 2;
   localparam int MODE_DROP = 3;
   localparam int MODE_LATE = 4;
+  localparam int MODE_UNMOVED = 5;
+  localparam int MODE_CHANGE = 6;
 
   function automatic void clear_case();
     for (int c = 0; c < MAX_CYCLES; c++) begin
@@ -88,6 +101,8 @@ module tb_tm_collector;
         sched_valid[c][s] = 1'b0;
         sched_id[c][s] = 0;
         sched_offset[c][s] = 0;
+        due_mark[c][s] = DUE_NONE;
+        due_id[c][s] = 0;
       end
       for (int o = 0; o < outputs; o++) begin
         inst_valid[c][o] = 1'b0;
@@ -130,8 +145,9 @@ module tb_tm_collector;
   // Expected output of the event due at cycle due, from the instance beats
   // already written. Beat 0 decides for every stream, and from beat 1 on a
   // stream is cut at its first beat that is missing or shows another id.
-  function automatic void expect_event(int lane, int due, int id, int reset_at = MAX_CYCLES);
+  function automatic bit expect_event(int lane, int due, int id, int reset_at = MAX_CYCLES);
     bit start_ok = 1'b1;
+    bit whole = 1'b1;
     for (int q = 0; q < streams; q++) begin
       int stream_index = lane * N_STREAMS + q;
       start_ok &= inst_valid[due][stream_index] && inst_user[due][stream_index][31:0] == id[31:0];
@@ -147,12 +163,19 @@ module tb_tm_collector;
           forward   = 1'b0;
           cut_flags = inst_user[due+b-1][o][47:32];
         end
+        whole &= forward;
         exp_valid[c][o] = 1'b1;
         exp_last[c][o]  = (b == BEATS - 1);
         exp_data[c][o]  = forward ? inst_data[due+b][o] : 64'd0;
         exp_user[c][o]  = forward ? inst_user[due+b][o] : {cut_flags | SUBST_FLAGS, id[31:0]};
       end
     end
+    return whole;
+  endfunction
+
+  function automatic logic [15:0] event_flags();
+    return
+        16'(($urandom_range(0, 1) << `BRM_FLAG_EPOCH) | ($urandom_range(0, 1) << `BRM_FLAG_TRUNC));
   endfunction
 
   // One scheduled event: schedule, instance behaviour and the expected output
@@ -160,11 +183,7 @@ module tb_tm_collector;
   function automatic void add_event(int lane, int cycle, int id, int offset, int mode,
                                     int other = 0, int reset_at = MAX_CYCLES);
     int due = cycle - offset + DUE;
-    logic [15:0] flags = 16'(($urandom_range(
-        0, 1
-    ) << `BRM_FLAG_EPOCH) | ($urandom_range(
-        0, 1
-    ) << `BRM_FLAG_TRUNC));
+    logic [15:0] flags = event_flags();
     sched_valid[cycle][lane] = 1'b1;
     sched_id[cycle][lane] = id;
     sched_offset[cycle][lane] = offset;
@@ -175,7 +194,7 @@ module tb_tm_collector;
       MODE_LATE: instance_event(lane, due + other, id, flags);
       default: ;
     endcase
-    expect_event(lane, due, id, reset_at);
+    void'(expect_event(lane, due, id, reset_at));
   endfunction
 
   function automatic void reset_cycles(int first, int last);
@@ -390,7 +409,7 @@ module tb_tm_collector;
     change_id(4, 1, due[4], 12, BEATS - 1, 32'h0000_0777);
 
     // Lanes 0 to 4 expect the changed beats, lane 5 is delivered whole
-    for (int s = 0; s < lanes - 1; s++) expect_event(s, due[s], lane_id(s, 3));
+    for (int s = 0; s < lanes - 1; s++) void'(expect_event(s, due[s], lane_id(s, 3)));
     run_case(grid(5, 6) + DUE + 60, 5, 4);
   endtask
 
@@ -420,7 +439,7 @@ module tb_tm_collector;
     // whole and the correct ids of beats 1 to 47 change nothing
     change_id(5, N_STREAMS, due[5], 0, 0, lane_id(5, 2));
 
-    for (int s = 0; s < lanes; s++) expect_event(s, due[s], lane_id(s, 3));
+    for (int s = 0; s < lanes; s++) void'(expect_event(s, due[s], lane_id(s, 3)));
     run_case(grid(5, 6) + DUE + 60, 6, 6);
   endtask
 
@@ -474,6 +493,594 @@ module tb_tm_collector;
     run_case(grid(5, 14) + DUE + 60, 0, 0);
   endtask
 
+  // Events with grid moves. A push can move events scheduled before it, so
+  // the events of a case are collected first and settled lane by lane in
+  // push order.
+  typedef struct {
+    int lane;
+    int cycle;
+    int id;
+    int offset;
+    int mode;
+    int other;
+    int due;
+    bit moved;
+    bit skipped;
+    bit lost;
+  } planned_t;
+
+  planned_t plan[$];
+  int plan_reset_first;
+  int plan_reset_last;
+  int plan_subst;
+  int plan_moved;
+  int plan_skipped;
+
+  function automatic void plan_event(int lane, int cycle, int id, int offset,
+                                     int mode = MODE_DELIVER, int other = 0);
+    planned_t e;
+    e.lane = lane;
+    e.cycle = cycle;
+    e.id = id;
+    e.offset = offset;
+    e.mode = mode;
+    e.other = other;
+    e.due = cycle - offset + DUE;
+    e.moved = 1'b0;
+    e.skipped = 1'b0;
+    e.lost = 1'b0;
+    plan.push_back(e);
+  endfunction
+
+  // Final due cycles. At every push each still-queued event of rank r (1 for
+  // the newest) that falls due under 60 * r cycles before the new event is
+  // moved to exactly 60 * r cycles before it, and an event due under 60
+  // cycles after the last event sent on its lane is skipped.
+  function automatic void settle_moves(int lane);
+    int index[$];
+    bit any_sent = 1'b0;
+    int last_sent = 0;
+    int last_due = 0;
+
+    for (int i = 0; i < plan.size(); i++) if (plan[i].lane == lane) index.push_back(i);
+
+    for (int n = 0; n < index.size(); n++) begin
+      int t = plan[index[n]].cycle;
+      int due = plan[index[n]].due;
+      int rank = 0;
+      if (n > 0 && plan[index[n-1]].cycle >= t)
+        $fatal(1, "%s: lane %0d pushes out of order at cycle %0d", case_name, lane, t);
+      for (int m = n - 1; m >= 0; m--) begin
+        int i = index[m];
+        if (plan[i].due <= t || (t > plan_reset_last && plan[i].cycle < plan_reset_first)) break;
+        rank++;
+        if (due - plan[i].due < PERIOD * rank) begin
+          plan[i].due   = due - PERIOD * rank;
+          plan[i].moved = 1'b1;
+          if (plan[i].due < t + 8)
+            $fatal(
+                1,
+                "%s: lane %0d push at cycle %0d moves an event too close to its due",
+                case_name,
+                lane,
+                t
+            );
+        end
+      end
+    end
+
+    // The reset empties the queue and forgets the last beat 0. The cases
+    // place it where the lane sends nothing.
+    for (int n = 0; n < index.size(); n++) begin
+      int i = index[n];
+      if (plan[i].cycle < plan_reset_first && plan[i].due + D_OUT + BEATS > plan_reset_first) begin
+        if (plan[i].due + D_OUT <= plan_reset_first)
+          $fatal(1, "%s: lane %0d sends at the reset", case_name, lane);
+        plan[i].lost = 1'b1;
+        continue;
+      end
+      if (plan[i].cycle > plan_reset_last && any_sent && last_sent < plan_reset_first)
+        any_sent = 1'b0;
+
+      // The distributor moves the grid by at most 7 cycles and only once
+      // for an event, so due cycles stay at least 53 apart
+      if (n > 0 && plan[i].due - last_due < PERIOD - MOVE_MAX)
+        $fatal(
+            1,
+            "%s: lane %0d events at %0d and %0d are not what the distributor sends",
+            case_name,
+            lane,
+            last_due,
+            plan[i].due
+        );
+      last_due = plan[i].due;
+      if (any_sent && plan[i].due - last_sent < PERIOD) begin
+        plan[i].skipped = 1'b1;
+      end else begin
+        any_sent  = 1'b1;
+        last_sent = plan[i].due;
+      end
+    end
+  endfunction
+
+  // Schedule, instance beats and expected output of the settled events
+  function automatic void settle_plan();
+    plan_subst   = 0;
+    plan_moved   = 0;
+    plan_skipped = 0;
+    for (int s = 0; s < lanes; s++) settle_moves(s);
+
+    foreach (plan[i]) begin
+      int lane = plan[i].lane;
+      int due = plan[i].due;
+      int other = plan[i].other;
+      logic [15:0] flags = event_flags();
+      sched_valid[plan[i].cycle][lane] = 1'b1;
+      sched_id[plan[i].cycle][lane] = plan[i].id;
+      sched_offset[plan[i].cycle][lane] = plan[i].offset;
+      if (plan[i].lost) continue;
+      due_mark[due][lane] = plan[i].skipped ? DUE_SKIPPED : plan[i].moved ? DUE_MOVED : DUE_SENT;
+      due_id[due][lane]   = plan[i].id;
+      plan_moved += plan[i].moved;
+      plan_skipped += plan[i].skipped;
+      case (plan[i].mode)
+        MODE_DELIVER: instance_event(lane, due, plan[i].id, flags);
+        MODE_WRONG_ID: instance_event(lane, due, other, flags);
+        MODE_DROP: instance_event(lane, due, plan[i].id, flags, other % 8, other / 8);
+        MODE_LATE: instance_event(lane, due + other, plan[i].id, flags);
+        MODE_UNMOVED: instance_event(lane, plan[i].cycle - plan[i].offset + DUE, plan[i].id, flags);
+        MODE_CHANGE: begin
+          instance_event(lane, due, plan[i].id, flags);
+          change_id(lane, other % 8, due, other / 8, BEATS - 1, plan[i].id ^ 32'h0000_0100);
+        end
+        default: ;
+      endcase
+    end
+
+    // Expected output after every instance beat is in place
+    foreach (plan[i]) begin
+      if (plan[i].lost) continue;
+      if (plan[i].skipped) plan_subst++;
+      else if (!expect_event(plan[i].lane, plan[i].due, plan[i].id)) plan_subst++;
+    end
+  endfunction
+
+  // Order errors by the rules of the collector, from the instance beats and
+  // the beat 0 cycles of the schedule. The instance sends a moved or skipped
+  // event at its old time, up to 7 cycles after its moved due, so neither
+  // the beat 0 of such an event nor a rise in the 7 cycles after it counts.
+  function automatic int model_order(int n_cycles);
+    int count = 0;
+    for (int s = 0; s < lanes; s++) begin
+      int beat = -1;
+      int id = 0;
+      int quiet_end = -1;
+      bit seen = 1'b0;
+      bit forward[N_STREAMS];
+      for (int c = 1; c < n_cycles; c++) begin
+        bit any = 1'b0;
+        bit any_before = reset_low[c-1];
+        bit all_ok = 1'b1;
+        bit pulse;
+
+        if (reset_low[c]) begin
+          beat = -1;
+          continue;
+        end
+        if (beat >= 0) beat = (beat == BEATS - 1) ? -1 : beat + 1;
+        for (int p = 0; p < streams; p++) begin
+          any |= inst_valid[c][s*N_STREAMS+p];
+          any_before |= inst_valid[c-1][s*N_STREAMS+p];
+        end
+        pulse = any && !any_before && c > quiet_end;
+
+        if (due_mark[c][s] == DUE_SENT || due_mark[c][s] == DUE_MOVED) begin
+          beat = 0;
+          id   = due_id[c][s];
+          seen = 1'b0;
+          for (int p = 0; p < streams; p++)
+          all_ok &= inst_valid[c][s*N_STREAMS+p] && inst_user[c][s*N_STREAMS+p][31:0] == id[31:0];
+          for (int p = 0; p < streams; p++) forward[p] = all_ok;
+          pulse = any && !all_ok;
+          if (due_mark[c][s] == DUE_MOVED) begin
+            pulse = 1'b0;
+            quiet_end = c + MOVE_MAX;
+          end
+        end else if (due_mark[c][s] == DUE_SKIPPED) begin
+          pulse = 1'b0;
+          quiet_end = c + MOVE_MAX;
+        end else if (beat > 0) begin
+          bit change = 1'b0;
+          for (int p = 0; p < streams; p++) begin
+            int o = s * N_STREAMS + p;
+            if (forward[p] && !(inst_valid[c][o] && inst_user[c][o][31:0] == id[31:0])) begin
+              change |= inst_valid[c][o];
+              forward[p] = 1'b0;
+            end
+          end
+          if (change && !seen) pulse = 1'b1;
+          seen |= change;
+        end
+        count += pulse;
+      end
+    end
+    return count;
+  endfunction
+
+  // Settle the plan, check the counts that the case states against the
+  // model, and run it
+  task automatic run_plan(int n_cycles, int exp_subst = -1, int exp_order = -1);
+    int order;
+    settle_plan();
+    order = model_order(n_cycles);
+    if ((exp_subst >= 0 && exp_subst != plan_subst) || (exp_order >= 0 && exp_order != order))
+      $fatal(
+          1,
+          "%s: the case expects %0d substituted and %0d order errors, the model %0d and %0d",
+          case_name,
+          exp_subst,
+          exp_order,
+          plan_subst,
+          order
+      );
+    $display("%s: %0d events planned, %0d moved, %0d skipped", case_name, plan.size(), plan_moved,
+             plan_skipped);
+    run_case(n_cycles, plan_subst, order);
+  endtask
+
+  function automatic void start_plan(string name);
+    case_name = name;
+    clear_case();
+    plan.delete();
+    plan_reset_first = MAX_CYCLES;
+    plan_reset_last  = MAX_CYCLES;
+    reset_cycles(0, 4);
+  endfunction
+
+  // Each lane runs five rounds: an event on time, a late lock and up to
+  // three more events on the late grid, then an early lock 1 to 7 cycles
+  // before the late grid point. The early lock moves every late event still
+  // queued by that much. Every other moved event is sent by the instance at
+  // its old time, so it is substituted, and its late start is no order error.
+  task automatic case_grid_moves();
+    int unmoved = 0;
+    int last = 0;
+    start_plan("early locks 1 to 7 cycles early after 1 to 4 late events");
+    for (int s = 0; s < lanes; s++) begin
+      int t = 20 + 10 * s;
+      int id = 600 + s;
+      for (int r = 0; r < 5; r++) begin
+        int combo = (s * 5 + r) % 28;
+        int late = combo % 7 + 1;
+        int run = combo / 7 + 1;
+        int offset = r % 3;
+
+        // On time
+        plan_event(s, t + offset, id, offset);
+        id += 6;
+        t += PERIOD;
+
+        // Late lock and late run
+        for (int j = 0; j < run; j++) begin
+          int mode = ((j + r + s) % 2 == 1) ? MODE_UNMOVED : MODE_DELIVER;
+          int late_offset = (j == 0) ? 0 : (j + r) % 3;
+          plan_event(s, t + late + late_offset, id, late_offset, mode);
+          unmoved += (mode == MODE_UNMOVED);
+          id += 6;
+          t += PERIOD;
+        end
+
+        // Early lock
+        plan_event(s, t, id, 0);
+        id += 6;
+        t += PERIOD;
+      end
+      plan_event(s, t, id, 0);
+      last = (t > last) ? t : last;
+    end
+    run_plan(last + DUE + PERIOD, unmoved, 0);
+  endtask
+
+  // Only the queued events move, however many the late grid carried, and
+  // events before the late lock stay. Lane 0 moves one of two late events,
+  // lane 1 three of eight after two empty periods, lane 2 two of four. Lanes
+  // 3 to 5 stay on their late grid, and an event there that follows a
+  // normal one exactly 60 cycles later moves nothing.
+  task automatic case_long_late_runs();
+    int last = 0;
+    start_plan("late runs longer than the queue");
+    for (int s = 0; s < lanes; s++) begin
+      int t = 20 + 10 * s;
+      int id = 700 + s;
+      int late = s + 1;
+      bit run[];
+      case (s)
+        0: run = '{1, 0, 0, 0, 0, 1};
+        1: run = '{1, 1, 1, 1, 1, 0, 0, 1, 1, 1};
+        2: run = '{1, 1, 0, 0, 0, 0, 1, 1};
+        default: run = '{1, 1, 1};
+      endcase
+
+      plan_event(s, t, id, 0);
+      id += 6;
+      t += PERIOD;
+      foreach (run[j]) begin
+        if (run[j]) plan_event(s, t + late, id, 0);
+        id += 6;
+        t += PERIOD;
+      end
+      if (s < 3) begin
+        plan_event(s, t, id, 0);
+        id += 6;
+        t += PERIOD;
+        plan_event(s, t, id, 0);
+      end else begin
+        plan_event(s, t + late, id, 0);
+      end
+      last = (t > last) ? t : last;
+    end
+    run_plan(last + DUE + PERIOD, 0, 0);
+  endtask
+
+  // A late run of five or more events has four of them queued at the early
+  // lock, and the oldest of those falls under 60 cycles after the last event
+  // sent. Lanes 4 and 5 skip in the same cycle, and lane 5 skips twice. The
+  // instance sends the skipped event at its moved time, except on lane 2,
+  // which sends nothing, and lane 3, which sends it at its old time.
+  task automatic case_spacing();
+    int last = 0;
+    int skips = 0;
+    start_plan("moved event under 60 cycles after the last beat 0");
+    for (int s = 0; s < lanes; s++) begin
+      int run_events[6] = '{5, 5, 6, 7, 8, 8};
+      int lateness[6] = '{1, 7, 4, 2, 5, 5};
+      int t = (s < 5) ? 20 + 10 * s : 60;
+      int id = 800 + s;
+      for (int r = 0; r < ((s == 5) ? 2 : 1); r++) begin
+        plan_event(s, t, id, 0);
+        id += 6;
+        t += PERIOD;
+        for (int j = 0; j < run_events[s]; j++) begin
+          int skipped = (j == run_events[s] - 4);
+          int mode = (s == 2 && skipped) ? MODE_NONE : (s == 3 && skipped) ? MODE_UNMOVED :
+              MODE_DELIVER;
+          plan_event(s, t + lateness[s], id, 0, mode);
+          id += 6;
+          t += PERIOD;
+        end
+        plan_event(s, t, id, 0);
+        skips++;
+        id += 6;
+        t += PERIOD;
+        plan_event(s, t, id, 0);
+        id += 6;
+        t += PERIOD;
+      end
+      last = (t > last) ? t : last;
+    end
+    run_plan(last + DUE + PERIOD, skips, 0);
+  endtask
+
+  // An event on time, a late lock with a run of late events, an early lock
+  // that moves them back to the grid, and one more event on time
+  function automatic int plan_moved_run(int lane, int t, int id, int late, int modes[],
+                                        int others[]);
+    plan_event(lane, t, id, 0);
+    foreach (modes[j]) begin
+      t += PERIOD;
+      id += 6;
+      plan_event(lane, t + late, id, 0, modes[j], others[j]);
+    end
+    t += PERIOD;
+    id += 6;
+    plan_event(lane, t, id, 0);
+    t += PERIOD;
+    id += 6;
+    plan_event(lane, t, id, 0);
+    return t;
+  endfunction
+
+  // The instance beats of a moved or skipped event rise 8 or more cycles
+  // after its moved due, which is one order error each. Lanes 0 to 2 start
+  // 8, 9 and 12 cycles late. Lane 3 skips its second late event, whose beats
+  // rise 8 cycles after its due. Lane 4 delivers its moved event at the moved
+  // due, and stream 2 changes its id at beat 3, which counts as in any
+  // event. Lane 5 moves two events by 7, the older rising at 8 and the newer
+  // at its old time.
+  task automatic case_moved_rise_late();
+    int last = 0;
+    int t;
+    start_plan("moved events whose beats rise 8 or more cycles late");
+    t = plan_moved_run(0, 20, 1200, 3, '{MODE_LATE}, '{8});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(1, 30, 1201, 6, '{MODE_LATE}, '{9});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(2, 40, 1202, 1, '{MODE_LATE}, '{12});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(
+        3,
+        50,
+        1203,
+        1,
+        '{MODE_DELIVER, MODE_LATE, MODE_DELIVER, MODE_DELIVER, MODE_DELIVER},
+        '{0, 8, 0, 0, 0}
+    );
+    last = (t > last) ? t : last;
+    t = plan_moved_run(4, 60, 1204, 4, '{MODE_CHANGE}, '{3 * 8 + 2});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(5, 70, 1205, 7, '{MODE_LATE, MODE_UNMOVED}, '{8, 0});
+    last = (t > last) ? t : last;
+    run_plan(last + DUE + PERIOD, 7, 6);
+  endtask
+
+  // The instance beats of a moved event rise inside the 7 cycles after its
+  // moved due, or are wrong at that due, and no order error counts. Lanes 0
+  // and 1 send at the old time 1 and 7 cycles late, lane 2 three cycles
+  // after the moved due, lane 3 with another id at the moved due, lane 4 two
+  // moved events at their old times, and lane 5 at the moved due without
+  // stream 2.
+  task automatic case_moved_rise_quiet();
+    int last = 0;
+    int t;
+    start_plan("moved events whose beats rise inside 7 cycles");
+    t = plan_moved_run(0, 20, 1300, 1, '{MODE_UNMOVED}, '{0});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(1, 30, 1301, 7, '{MODE_UNMOVED}, '{0});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(2, 40, 1302, 5, '{MODE_LATE}, '{3});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(3, 50, 1303, 2, '{MODE_WRONG_ID}, '{32'h0000_0555});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(4, 60, 1304, 3, '{MODE_UNMOVED, MODE_UNMOVED}, '{0, 0});
+    last = (t > last) ? t : last;
+    t = plan_moved_run(5, 70, 1305, 4, '{MODE_DROP}, '{0 * 8 + 2});
+    last = (t > last) ? t : last;
+    run_plan(last + DUE + PERIOD, 7, 0);
+  endtask
+
+  // Quiet times of about 512 cycles and more, which the 9-bit time base
+  // wraps over. On the even lanes the event after the quiet time is then
+  // moved 2 cycles earlier, to 563, 510 and 1052 cycles after the first.
+  task automatic case_long_gaps();
+    int gaps[6] = '{565, 571, 512, 540, 480, 1054};
+    int last = 0;
+    start_plan("events after long quiet times");
+    for (int s = 0; s < lanes; s++) begin
+      int t = 20 + 10 * s;
+      plan_event(s, t, 900 + s, 0);
+      t += gaps[s];
+      plan_event(s, t + 3, 906 + s, 3);
+      t += PERIOD;
+      t -= (s % 2 == 0) ? 2 : 0;
+      plan_event(s, t, 912 + s, 0);
+      t += PERIOD;
+      plan_event(s, t, 918 + s, 0);
+      last = (t > last) ? t : last;
+    end
+    run_plan(last + DUE + PERIOD, 0, 0);
+  endtask
+
+  // A reset after an early lock, while the lane waits for an event that
+  // would be skipped, drops the moved events. A late run and an early lock
+  // after the reset work as before, with one skip per lane.
+  task automatic case_reset_after_move();
+    int t0 = 20;
+    int last = 0;
+    start_plan("reset with moved events queued");
+    plan_reset_first = t0 + 362;
+    plan_reset_last  = t0 + 364;
+    reset_cycles(plan_reset_first, plan_reset_last);
+    for (int s = 0; s < lanes; s++) begin
+      int late = s % 3 + 1;
+      int id = 1100 + s;
+      int t = t0;
+      for (int r = 0; r < 2; r++) begin
+        plan_event(s, t, id, 0);
+        id += 6;
+        t += PERIOD;
+        for (int j = 0; j < 5; j++) begin
+          plan_event(s, t + late, id, 0);
+          id += 6;
+          t += PERIOD;
+        end
+        plan_event(s, t, id, 0);
+        id += 6;
+        t += PERIOD;
+
+        // The slot locks again 8 cycles after the reset
+        if (r == 0) t = plan_reset_last + 9 + s;
+      end
+      plan_event(s, t, id, 0);
+      last = (t > last) ? t : last;
+    end
+    run_plan(last + DUE + PERIOD, lanes, 0);
+  endtask
+
+  // Instance behaviour of one random event
+  function automatic int random_mode(int id, output int other);
+    int draw = $urandom_range(0, 99);
+    other = 0;
+    if (draw < 82) return MODE_DELIVER;
+    if (draw < 85) return MODE_NONE;
+    if (draw < 88) begin
+      other = id ^ int'($urandom_range(1, 255));
+      return MODE_WRONG_ID;
+    end
+    if (draw < 91) begin
+      other = $urandom_range(1, BEATS - 1) * 8 + $urandom_range(0, N_STREAMS);
+      return MODE_DROP;
+    end
+    if (draw < 94) begin
+      other = $urandom_range(1, 3);
+      return MODE_LATE;
+    end
+    return MODE_UNMOVED;
+  endfunction
+
+  function automatic void plan_random(int lane, int cycle, int id, int offset);
+    int other;
+    int mode = random_mode(id, other);
+    plan_event(lane, cycle, id, offset, mode, other);
+  endfunction
+
+  // Random traffic per lane as the distributor sends it: events on time or
+  // claimed late, empty periods, late locks with runs of up to eight events,
+  // early locks back to the grid and relocks after quiet times
+  task automatic case_random(int round);
+    int limit = MAX_CYCLES - DUE - 2 * BEATS - 2 * PERIOD;
+    start_plan($sformatf("random traffic with grid moves, round %0d", round));
+    for (int s = 0; s < lanes; s++) begin
+      int t = 20 + $urandom_range(0, PERIOD - 1);
+      int id = $urandom_range(0, 1 << 30);
+      int late = 0;
+      int run_left = 0;
+
+      plan_random(s, t, id, 0);
+      forever begin
+        int draw = $urandom_range(0, 99);
+        int offset = (draw < 60) ? 0 : $urandom_range(0, 7);
+        id += 6;
+        t += PERIOD;
+        if (late == 0 && draw < 3) begin
+          t += PERIOD * $urandom_range(1, 9) + $urandom_range(0, PERIOD - 1);
+          if (t > limit) break;
+          plan_random(s, t, id, 0);
+        end else if (t + 2 * PERIOD > limit) begin
+          break;
+        end else if (late == 0) begin
+          if (draw < 13) begin
+            continue;
+          end else if (draw < 30) begin
+            late = $urandom_range(1, 7);
+            run_left = $urandom_range(0, 7);
+            plan_random(s, t + late, id, 0);
+          end else begin
+            plan_random(s, t + offset, id, offset);
+          end
+        end else if (run_left > 0) begin
+          run_left--;
+          if (draw < 8) continue;
+          plan_random(s, t + late + offset, id, offset);
+        end else begin
+          plan_random(s, t, id, 0);
+          late = 0;
+        end
+      end
+    end
+
+    // Settle the moves and spacing first, so that a skipped event gets an
+    // instance that sends it at its moved time, at its old time or not at all
+    for (int s = 0; s < lanes; s++) settle_moves(s);
+    foreach (plan[i]) begin
+      if (plan[i].skipped && plan[i].mode != MODE_NONE && plan[i].mode != MODE_UNMOVED)
+        plan[i].mode = MODE_DELIVER;
+      plan[i].due = plan[i].cycle - plan[i].offset + DUE;
+      plan[i].moved = 1'b0;
+      plan[i].skipped = 1'b0;
+    end
+    run_plan(MAX_CYCLES);
+  endtask
+
   initial begin
     #(WATCHDOG * 10);
     $fatal(1, "watchdog: test did not finish");
@@ -496,6 +1103,14 @@ module tb_tm_collector;
     case_id_all_streams();
     case_reset();
     case_short_reset();
+    case_grid_moves();
+    case_long_late_runs();
+    case_spacing();
+    case_long_gaps();
+    case_reset_after_move();
+    case_moved_rise_late();
+    case_moved_rise_quiet();
+    for (int round = 0; round < 4; round++) case_random(round);
     $display("TEST PASSED tm_collector: %0d cases, %0d events, %0d substituted", n_cases, n_events,
              n_subst);
     $finish;
