@@ -523,20 +523,20 @@ package brm_chip_pkg;
     endfunction
   endclass
 
-  // Event start of a slot as the distributor issues it
+  // Event start of a slot as the distributor issues it. Only a start from an
+  // early lock carries an advance.
   typedef struct {
     int slot;
     int lane;
     longint grid;
     int offset;
+    int advance;
     bit [31:0] id;
-    bit taken;
   } tm_claim_t;
 
   // Distributor rules at the input ports: headers and packets, lane frames,
-  // slot lock, window, relock and unlock, and the 60-cycle spacing of issued starts.
-  // It is stepped with the stimulus of every cycle and logs its TM_ERRORS
-  // and DISCARDED counts.
+  // slot lock, window, relock and unlock. It is stepped with the stimulus of
+  // every cycle and logs its TM_ERRORS and DISCARDED counts.
   class brm_tm_model;
     localparam int NSlots = `BRM_N_SLOTS;
     localparam int RelockLead = `BRM_HDR_WINDOW - 1;
@@ -555,16 +555,18 @@ package brm_chip_pkg;
     bit [31:0] expected_id[NSlots];
     longint quiet_from[NSlots];
     longint last_start[NSlots];
-    bit has_taken[NSlots];
-    longint taken_grid[NSlots];
     bit off_grid[NSlots];
     int misses[NSlots];
+
+    // A slot is fresh from a lock until its next claim
+    bit fresh[NSlots];
 
     tm_claim_t claims[$];
     tm_claim_t history[$];
     int tm_errors;
     int discarded;
-    int relocks;
+    int early_locks;
+    int late_locks;
     int unlocks;
 
     function new();
@@ -583,9 +585,9 @@ package brm_chip_pkg;
         claimed[s] = 0;
         quiet_from[s] = first;
         last_start[s] = Never;
-        has_taken[s] = 0;
         off_grid[s] = 0;
         misses[s] = 0;
+        fresh[s] = 0;
       end
       tm_landing = 0;
     endfunction
@@ -601,18 +603,14 @@ package brm_chip_pkg;
       tm_errors++;
     endfunction
 
-    local function void claim(int s, int lane, longint cycle, bit [31:0] id);
+    local function void start(int s, int lane, longint cycle, int advance);
       tm_claim_t c;
       c.slot = s;
       c.lane = lane;
       c.grid = grid[s];
       c.offset = int'(cycle - grid[s]);
       c.id = expected_id[s];
-      c.taken = !has_taken[s] || grid[s] - taken_grid[s] >= EventPeriod;
-      if (c.taken) begin
-        has_taken[s] = 1;
-        taken_grid[s] = grid[s];
-      end
+      c.advance = advance;
       claimed[s] = 1;
       last_start[s] = cycle;
       carry_last[lane] = grid[s] + EvtLast;
@@ -620,11 +618,54 @@ package brm_chip_pkg;
       history.push_back(c);
     endfunction
 
+    // Every lock starts its event with offset 0
+    local function void lock(int s, int lane, longint cycle, bit [31:0] id, int advance);
+      locked[s] = 1;
+      grid[s] = cycle;
+      expected_id[s] = id;
+      misses[s] = 0;
+      start(s, lane, cycle, advance);
+      fresh[s] = 1;
+    endfunction
+
+    local function void claim(int s, int lane, longint cycle);
+      start(s, lane, cycle, 0);
+      fresh[s] = 0;
+    endfunction
+
+    // Header naming a slot on a lane that carries no event. Returns 1 when it
+    // locks or claims the slot, and only then does it open a packet.
+    local function bit header(int s, int lane, longint cycle, bit [31:0] id, brm_count_log counts);
+      if (!locked[s]) begin
+        if (cycle - quiet_from[s] >= LockQuiet && cycle - last_start[s] >= EventPeriod) begin
+          lock(s, lane, cycle, id, 0);
+          return 1;
+        end
+      end else if (!claimed[s] && cycle >= grid[s] && cycle <= grid[s] + HdrLast) begin
+        if (fresh[s] && cycle > grid[s]) begin
+          lock(s, lane, cycle, id, 0);
+          late_locks++;
+        end else begin
+          claim(s, lane, cycle);
+        end
+        return 1;
+      end else if (cycle >= grid[s] - RelockLead && cycle < grid[s] && id == expected_id[s]) begin
+        lock(s, lane, cycle, id, int'(grid[s] - cycle));
+        early_locks++;
+        return 1;
+      end else if (cycle < grid[s] || cycle > grid[s] + HdrLast) begin
+        off_grid[s] = 1;
+      end
+      tm_error(lane, cycle, counts);
+      return 0;
+    endfunction
+
     function void step(longint cycle, bit rst_low, bit [LaneLinks*64-1:0] tdata, bit [LaneLinks-1:0] tvalid,
                        bit [LaneLinks-1:0] tlast, brm_count_log counts);
       bit [63:0] d;
       int s;
       int words;
+      bit opens;
       bit seen[NLanes];
       int named[$];
       claims.delete();
@@ -661,35 +702,13 @@ package brm_chip_pkg;
             continue;
           end
           if (d[`BRM_HDR_MARK] != `BRM_HDR_MARKER) continue;
-          in_packet[l][k] = !tlast[NLinks*l+k];
-          seen[l] = 1;
           s = int'(d[`BRM_HDR_SLOT]);
           named.push_back(s);
-          if (cycle <= carry_last[l] || s >= NSlots) continue;
-
-          if (!locked[s]) begin
-            if (cycle - quiet_from[s] >= LockQuiet && cycle - last_start[s] >= EventPeriod) begin
-              locked[s] = 1;
-              grid[s] = cycle;
-              expected_id[s] = d[`BRM_HDR_ID];
-              claimed[s] = 0;
-              misses[s] = 0;
-              claim(s, l, cycle, d[`BRM_HDR_ID]);
-            end else begin
-              tm_error(l, cycle, counts);
-            end
-          end else if (!claimed[s] && cycle >= grid[s] && cycle <= grid[s] + HdrLast) begin
-            claim(s, l, cycle, d[`BRM_HDR_ID]);
-          end else if (cycle >= grid[s] - RelockLead && cycle < grid[s]) begin
-            grid[s] = cycle;
-            expected_id[s] = d[`BRM_HDR_ID];
-            claimed[s] = 0;
-            claim(s, l, cycle, d[`BRM_HDR_ID]);
-            relocks++;
-          end else begin
-            if (cycle < grid[s] || cycle > grid[s] + HdrLast) off_grid[s] = 1;
-            tm_error(l, cycle, counts);
-          end
+          opens = (cycle <= carry_last[l]);
+          if (!opens && s < NSlots) opens = header(s, l, cycle, d[`BRM_HDR_ID], counts);
+          if (!opens) continue;
+          in_packet[l][k] = !tlast[NLinks*l+k];
+          seen[l] = 1;
         end
         if (seen[l] && cycle > frame_last[l]) frame_last[l] = cycle + EvtLast;
       end
@@ -920,14 +939,26 @@ package brm_chip_pkg;
     bit [NStreams-1:0] stream_cut_mask;
     int stream_cut_beat;
     bit delivered;
+    bit dropped;
     bit not_taken;
     bit [15:0] flags_seen;
     brm_event played;
+
+    // Grid point of the start, which the instance keeps, and at the inputs.
+    // The collector may move the event's due cycle earlier. An event that
+    // gave way to an early lock loads no region and starts no output, so it
+    // never counts in FLAGGED.
+    longint first_grid;
+    longint input_grid;
+    bit moved;
+    bit gave_way;
 
     function new(brm_event ev, int lane, longint grid);
       this.ev = ev;
       this.lane = lane;
       this.grid = grid;
+      first_grid = grid;
+      input_grid = grid;
       cut_cycle = -1;
       cut_beat = -1;
       stream_cut_cycle = -1;
@@ -986,6 +1017,8 @@ package brm_chip_pkg;
     int events_out;
     int events_flagged;
     int events_subst;
+    int events_dropped;
+    int events_moved;
     int events_trunc;
     int events_cut;
     int lane_out[NLanes];
@@ -996,6 +1029,11 @@ package brm_chip_pkg;
 
     int lane_flagged[NLanes];
     longint now;
+
+    // Beat 0 of the last event that left on each lane, and the newest event
+    // that each instance took
+    longint last_first_beat[NLanes];
+    brm_chip_expect newest[NLanes];
 
     // Grid points of the events that left, and the first low cycle of every rst_n
     longint out_grid[$];
@@ -1036,6 +1074,7 @@ package brm_chip_pkg;
       for (int s = 0; s < NLanes; s++) begin
         counts[s] = new();
         epochs[s] = new();
+        last_first_beat[s] = -EventPeriod;
       end
     endfunction
 
@@ -1062,11 +1101,16 @@ package brm_chip_pkg;
     endfunction
 
     // Stimulus hooks
-    function brm_chip_expect add(int lane, brm_event ev, longint cycle);
+    function brm_chip_expect add(int lane, brm_event ev, longint cycle, int advance = 0);
       brm_chip_expect x;
+      bit taken;
       x = new(ev, lane, cycle);
       ev.start_cycle = cycle;
-      x.must_subst = soft_active[lane];
+      compact(lane, cycle);
+      taken = accept(lane, cycle, advance);
+      x.must_subst = soft_active[lane] || !taken;
+      x.not_taken = !taken;
+      if (!soft_active[lane] && taken) newest[lane] = x;
       spy_mark(lane, x, cycle);
       queue[lane].push_back(x);
       if (clean_left[lane] > 0 && cycle >= clean_from[lane]) begin
@@ -1074,6 +1118,39 @@ package brm_chip_pkg;
         clean_left[lane]--;
       end
       return x;
+    endfunction
+
+    // Schedule push: a queued event of rank r (1 the newest) due under 60 r
+    // cycles before the new one moves to exactly 60 r before it. Its instance
+    // keeps the old T0, so the moved event is substituted. The collector
+    // counts no order error for a moved event, neither at its beat 0 nor for
+    // the instance beats that follow it.
+    local function void compact(int lane, longint grid);
+      int r;
+      r = 1;
+      for (int i = queue[lane].size() - 1; i >= 0; i--) begin
+        if (queue[lane][i].grid > grid - EventPeriod * r) begin
+          queue[lane][i].grid = grid - EventPeriod * r;
+          queue[lane][i].moved = 1;
+          queue[lane][i].must_subst = 1;
+          events_moved++;
+        end
+        r++;
+      end
+    endfunction
+
+    // Sequencer acceptance of a start with an advance. A start accepted only
+    // thanks to its advance makes the newest event give way.
+    local function bit accept(int lane, longint grid, int advance);
+      longint age;
+      if (newest[lane] == null) return 1;
+      age = grid - newest[lane].first_grid;
+      if (age >= EventPeriod) return 1;
+      if (age + advance < EventPeriod) return 0;
+      newest[lane].gave_way = 1;
+      $display("lane %0d event %08h gives way to the start at grid point %0d", lane,
+               newest[lane].ev.start_id, grid);
+      return 1;
     endfunction
 
     // The next count events of the lane from this grid point must leave unflagged
@@ -1273,6 +1350,8 @@ package brm_chip_pkg;
         if (!queue[s][i].not_taken) count_event(s, queue[s][i], predict_counts(s, queue[s][i]));
         queue[s].delete();
         current[s] = null;
+        last_first_beat[s] = -EventPeriod;
+        newest[s] = null;
       end
       subst_landing = 0;
       order_landing = 0;
@@ -1307,6 +1386,7 @@ package brm_chip_pkg;
       brm_chip_expect closest;
       null_from = cycle + 4;
       soft_active[lane] = 1;
+      newest[lane] = null;
       soft_set_lane.push_back(lane);
       soft_set_access.push_back(cycle - 1);
       epochs[lane].datapath_reset(1, cycle + 1);
@@ -1339,7 +1419,8 @@ package brm_chip_pkg;
       epochs[lane].datapath_reset(rst_active, cycle + 1);
       counts[lane].reset_end(SourceSoft, cycle + 1);
       foreach (queue[lane][i])
-      if (queue[lane][i].grid + queue[lane][i].ev.start_off >= cycle - 2) queue[lane][i].must_subst = 0;
+      if (queue[lane][i].first_grid + queue[lane][i].ev.start_off >= cycle - 2 && !queue[lane][i].moved)
+        queue[lane][i].must_subst = 0;
     endfunction
 
     function bit idle();
@@ -1386,6 +1467,7 @@ package brm_chip_pkg;
       x = queue[lane].pop_front();
       current[lane] = x;
       beat[lane] = 0;
+      last_first_beat[lane] = cycle;
       if (cycle != x.due())
         fail(lane, $sformatf("beat 0 at cycle %0d, expected at grid %0d + %0d = %0d", cycle,
                              x.grid, FirstBeat, x.due()));
@@ -1449,21 +1531,22 @@ package brm_chip_pkg;
     // be cut counts nothing.
     local function void count_event(int lane, brm_chip_expect x, brm_result res);
       longint start;
-      start = x.grid + x.ev.start_off + DistStages;
-      counts[lane].add(InstEvents, x.grid + x.ev.start_off + CountEventsAt, start, 1);
-      if (res.flags[`BRM_FLAG_ERROR]) counts[lane].add(InstFlagged, x.grid + CountFlaggedAt, start, 1);
+      start = x.first_grid + x.ev.start_off + DistStages;
+      counts[lane].add(InstEvents, x.first_grid + x.ev.start_off + CountEventsAt, start, 1);
+      if (res.flags[`BRM_FLAG_ERROR] && !x.gave_way)
+        counts[lane].add(InstFlagged, x.first_grid + CountFlaggedAt, start, 1);
       if (res.flags[`BRM_FLAG_OVERRUN])
-        counts[lane].add(InstOverruns, x.grid + CountOverrunsAt, start, 1);
-      x.counts_late = res.flags[`BRM_FLAG_ERROR];
+        counts[lane].add(InstOverruns, x.first_grid + CountOverrunsAt, start, 1);
+      x.counts_late = res.flags[`BRM_FLAG_ERROR] && !x.gave_way;
       for (int k = 0; k < NLinks; k++) begin
-        counts[lane].add(link_err_reg(k, ErrCrc), x.grid + CountLinkErrAt, start, res.link_crc[k]);
-        counts[lane].add(link_err_reg(k, ErrFraming), x.grid + CountLinkErrAt, start,
+        counts[lane].add(link_err_reg(k, ErrCrc), x.first_grid + CountLinkErrAt, start, res.link_crc[k]);
+        counts[lane].add(link_err_reg(k, ErrFraming), x.first_grid + CountLinkErrAt, start,
                          res.link_framing[k]);
-        counts[lane].add(link_err_reg(k, ErrId), x.grid + CountLinkErrAt, start, res.link_id[k]);
+        counts[lane].add(link_err_reg(k, ErrId), x.first_grid + CountLinkErrAt, start, res.link_id[k]);
       end
       for (int r = 0; r < NRegions; r++)
       for (int t = 0; t < 3; t++) begin
-        counts[lane].add(trunc_reg(r, t), x.grid + CountTruncAt, start, res.drops[r][t]);
+        counts[lane].add(trunc_reg(r, t), x.first_grid + CountTruncAt, start, res.drops[r][t]);
         if (res.drops[r][t] != 0) x.counts_late = 1;
       end
     endfunction
@@ -1508,6 +1591,9 @@ package brm_chip_pkg;
       end
 
       if (current[lane] == null) begin
+        while (queue[lane].size() != 0 && queue[lane][0].due() <= cycle &&
+               queue[lane][0].due() - last_first_beat[lane] < EventPeriod)
+          drop(lane);
         while (queue[lane].size() != 0 && queue[lane][0].optional && queue[lane][0].due() < cycle)
           void'(queue[lane].pop_front());
         if (tvalid == 0) begin
@@ -1566,6 +1652,19 @@ package brm_chip_pkg;
       end
       beat[lane]++;
       if (beat[lane] == OutBeats) end_event(lane, cycle);
+    endfunction
+
+    // An event due under 60 cycles after the lane's last beat 0 leaves no
+    // beat. Its instance runs it, and it counts once in SUBSTITUTED.
+    local function void drop(int lane);
+      brm_chip_expect x;
+      x = queue[lane].pop_front();
+      $display("lane %0d event %08h due at %0d, %0d cycles after the last beat 0, leaves no beat", lane,
+               x.ev.start_id, x.due(), x.due() - last_first_beat[lane]);
+      x.dropped = 1;
+      events_dropped++;
+      count_substituted(x.due());
+      if (!x.not_taken) count_event(lane, x, predict_counts(lane, x));
     endfunction
 
     // Remaining beats of an event whose instance was reset during its output:

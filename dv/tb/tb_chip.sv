@@ -85,7 +85,7 @@ module tb_chip;
   brm_jet_scoreboard  jets;
   brm_tau_scoreboard  taus;
   brm_tm_model        tm;
-  brm_chip_expect     tm_expect         [longint];
+  brm_chip_expect     tm_events         [$];
   string              tm_cases;
 
   bit                 stage_rst_n;
@@ -261,14 +261,8 @@ module tb_chip;
     int shift;
     foreach (tm.claims[i]) begin
       c = tm.claims[i];
-
-      // A lock before the window under 60 cycles after the last start only
-      // steers its lane, and no event leaves for it
-      if (!c.taken) begin
-        $display("cycle %0d: slot %0d locks again on lane %0d, grid point %0d, with no event start", cycle,
-                 c.slot, c.lane, c.grid);
-        continue;
-      end
+      if (c.advance != 0)
+        $display("cycle %0d: slot %0d locks early on lane %0d, advance %0d", cycle, c.slot, c.lane, c.advance);
       planned = null;
       while (lanes.sent[c.lane].size() != 0 && lanes.sent[c.lane][0].t0 < cycle - 2 * EventPeriod)
         void'(lanes.sent[c.lane].pop_front());
@@ -295,8 +289,9 @@ module tb_chip;
           ev.beats[k].push_back(b);
         end
       end
-      x = sb.add(c.slot, ev, c.grid);
-      tm_expect[c.grid] = x;
+      x = sb.add(c.slot, ev, c.grid, c.advance);
+      x.input_grid = planned.t0;
+      tm_events.push_back(x);
       ev.start_cycle = c.grid + c.offset;
       $display("cycle %0d: slot %0d starts on lane %0d, grid point %0d, offset %0d, id %08h", cycle, c.slot,
                c.lane, c.grid, c.offset, c.id);
@@ -2369,7 +2364,6 @@ module tb_chip;
     jets.print_configurations();
   endtask
 
-  // JET_OVERFLOW of every lane once the last jets have left
   // Lane 0 carries slot 2, with link 3 its only link at offset 0, the other
   // object links at offsets 1 to 4 and the vertex word at 6, and slot 0 moves
   // to lane 2. Slot 1 runs 40 cycles ahead of slot 2, so an event of slot 1
@@ -2380,6 +2374,29 @@ module tb_chip;
   localparam int TmOtherSlot = 1;
   localparam int TmLoneLead = 20;
   localparam int TmStrayAt = 30;
+  localparam bit [31:0] TmFirstId = 32'd200;
+
+  // A slot that ran this many events on a late grid has sent the oldest of
+  // them before the early lock, and the next one falls under 60 cycles after it
+  localparam int TmLongRun = 5;
+
+  typedef struct {
+    longint grid;
+    int offset;
+    int advance;
+  } tm_start_t;
+
+  // Starts and outcomes of slot 2 planned from its schedule
+  tm_start_t          tm_plan      [$];
+  longint             tm_whole     [$];
+  longint             tm_flagged   [$];
+  longint             tm_late      [$];
+  longint             tm_dropped   [$];
+  longint             tm_subst     [$];
+  int                 tm_plan_early;
+  int                 tm_plan_fresh;
+  int                 tm_plan_unlocks;
+  int                 tm_plan_gave_way;
 
   function automatic bit tm_case(string name);
     for (int i = 0; i < tm_cases.len(); i++) if (tm_cases.substr(i, i) == name) return 1;
@@ -2434,58 +2451,207 @@ module tb_chip;
     clean.push_back(tm_grid(TmSlot, index));
   endfunction
 
-  // How the events of given grid points left
-  function automatic void tm_check_events(longint grids[$], string outcome);
+  // Events of slot 2 from its grid point j on lose link 3
+  function automatic void tm_lose(int first, int count, string kind, ref int discarded);
+    for (int j = first; j < first + count; j++) begin
+      lanes.inject[TmSlot][j] = kind;
+      if (kind == "marker_a4") discarded++;
+    end
+  endfunction
+
+  // Grid points first to first + 3 of slot 2 carry no event, and stray
+  // headers after the first three unlock it
+  function automatic void tm_gap(int first);
+    for (int j = first; j <= first + 3; j++) lanes.route[TmSlot][j] = -1;
+  endfunction
+
+  task automatic tm_gap_strays(int first, ref int strays);
+    for (int j = first; j <= first + 2; j++) begin
+      tm_stray(tm_grid(TmSlot, j) + TmStrayAt);
+      strays++;
+    end
+  endtask
+
+  function automatic void tm_plan_start(longint grid, int offset, int advance);
+    tm_start_t p;
+    p.grid = grid;
+    p.offset = offset;
+    p.advance = advance;
+    tm_plan.push_back(p);
+  endfunction
+
+  // Events of a late grid at an early lock. The collector moves those still
+  // queued, up to four, back to their grid points and substitutes them,
+  // because their instance keeps the late T0. After a longer run, those sent
+  // already keep the late grid, and the oldest one that moves leaves no beat.
+  function automatic void tm_plan_run(longint run[$]);
+    int n;
+    n = run.size();
+    foreach (run[i]) begin
+      if (n < TmLongRun || i > n - TmLongRun + 1) tm_subst.push_back(run[i]);
+      else if (i == n - TmLongRun + 1) tm_dropped.push_back(run[i]);
+      else tm_late.push_back(run[i]);
+    end
+  endfunction
+
+  // Starts and outcomes of slot 2 by the distributor rules, for lane 0 where
+  // an event without link 3 shows its first header one cycle late. A gap in
+  // the schedule unlocks the slot when gaps_unlock is set.
+  function automatic void tm_plan_slot(bit gaps_unlock);
+    bit unlocked;
+    bit fresh;
+    bit late;
+    bit lost;
+    longint g;
+    longint run[$];
+    unlocked = 1;
+    fresh = 0;
+    late = 0;
+    for (int j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
+      g = tm_grid(TmSlot, j);
+      if (lanes.route[TmSlot].exists(j)) begin
+        if (gaps_unlock && !unlocked) begin
+          tm_plan_unlocks++;
+          unlocked = 1;
+          late = 0;
+          foreach (run[i]) tm_late.push_back(run[i]);
+          run.delete();
+        end
+        continue;
+      end
+      lost = lanes.inject[TmSlot].exists(j);
+
+      // Locks: after rst_n or an unlock, early, or late while fresh
+      if (unlocked || (!lost && late) || (lost && fresh && !late)) begin
+        if (!lost && late) begin
+          tm_plan_start(g, 0, 1);
+          tm_plan_early++;
+          if (run.size() != 0) tm_plan_gave_way++;
+          tm_plan_run(run);
+          run.delete();
+        end else begin
+          tm_plan_start(lost ? g + 1 : g, 0, 0);
+          if (lost && !unlocked) tm_plan_fresh++;
+        end
+        unlocked = 0;
+        fresh = 1;
+        late = lost;
+
+      // Claims: on the late grid at offset 0, or one cycle late on the grid
+      end else begin
+        if (lost && late) tm_plan_start(g + 1, 0, 0);
+        else tm_plan_start(g, lost ? 1 : 0, 0);
+        fresh = 0;
+      end
+
+      if (lost && late) run.push_back(g);
+      else if (lost) tm_flagged.push_back(g);
+      else tm_whole.push_back(g);
+    end
+    foreach (run[i]) tm_late.push_back(run[i]);
+  endfunction
+
+  function automatic brm_chip_expect tm_event(longint grid);
+    foreach (tm_events[i]) if (tm_events[i].input_grid == grid) return tm_events[i];
+    return null;
+  endfunction
+
+  // How the events of given grid points at the inputs left, and that beat 47
+  // of each left late cycles after its grid point + 300
+  function automatic void tm_check_events(longint grids[$], string outcome, int late = 0);
     brm_chip_expect x;
     bit ok;
     foreach (grids[i]) begin
-      if (!tm_expect.exists(grids[i])) begin
-        finding($sformatf("no event start at grid point %0d, expected a %s event", grids[i], outcome));
+      x = tm_event(grids[i]);
+      if (x == null) begin
+        finding($sformatf("no event start for grid point %0d, expected a %s event", grids[i], outcome));
         continue;
       end
-      x = tm_expect[grids[i]];
       case (outcome)
         "whole": ok = x.delivered && !x.flags_seen[`BRM_FLAG_ERROR];
         "flagged": ok = x.delivered && x.flags_seen[`BRM_FLAG_ERROR] && x.flags_seen[`BRM_FLAG_FRAMING];
+        "dropped": ok = x.dropped && !x.delivered;
         default: ok = !x.delivered && x.flags_seen[`BRM_FLAG_SUBST];
       endcase
       if (!ok)
         finding($sformatf("event of slot %0d at grid point %0d left %s with flags %04h, expected %s",
-                          x.lane, grids[i], x.delivered ? "from the instance" : "substituted",
+                          x.lane, grids[i], x.dropped ? "no beat" : x.delivered ? "from the instance" : "substituted",
                           x.flags_seen, outcome));
-      $display("slot %0d grid point %0d: %s, TUSER flags %04h, beat 47 in cycle %0d", x.lane, grids[i], outcome,
-               x.flags_seen, x.grid + Latency);
+      if (outcome == "dropped") begin
+        $display("slot %0d grid point %0d: no beat, due at %0d", x.lane, grids[i], x.due());
+        continue;
+      end
+      if (x.grid != grids[i] + late)
+        finding($sformatf("event of slot %0d at grid point %0d left at grid point + %0d, expected + %0d",
+                          x.lane, grids[i], x.grid - grids[i] + Latency, late + Latency));
+      $display("slot %0d grid point %0d: %s, TUSER %04h_%08h, beat 0 in cycle %0d, beat 47 in cycle %0d", x.lane,
+               grids[i], outcome, x.flags_seen, x.ev.start_id, x.due(), x.grid + Latency);
     end
   endfunction
 
-  // Starts of slot 2 issued by the distributor model against the expected list
-  function automatic void tm_check_starts(longint grids[$], int offsets[$], bit taken[$]);
+  // Starts of slot 2 issued by the distributor model against the plan
+  function automatic void tm_check_starts();
+    tm_start_t p;
     int n;
     n = 0;
     foreach (tm.history[i]) begin
       if (tm.history[i].slot != TmSlot) continue;
-      if (n >= grids.size() || tm.history[i].grid != grids[n] || tm.history[i].offset != offsets[n] ||
-          tm.history[i].taken != taken[n])
-        finding($sformatf("start %0d of slot %0d: grid point %0d offset %0d taken %0d, expected %0d %0d %0d", n,
-                          TmSlot, tm.history[i].grid, tm.history[i].offset, tm.history[i].taken,
-                          (n < grids.size()) ? grids[n] : -1, (n < grids.size()) ? offsets[n] : -1,
-                          (n < grids.size()) ? taken[n] : 0));
+      if (n < tm_plan.size()) p = tm_plan[n];
+      if (n >= tm_plan.size() || tm.history[i].grid != p.grid || tm.history[i].offset != p.offset ||
+          tm.history[i].advance != p.advance)
+        finding($sformatf("start %0d of slot %0d: grid point %0d offset %0d advance %0d, expected %0d %0d %0d",
+                          n, TmSlot, tm.history[i].grid, tm.history[i].offset, tm.history[i].advance,
+                          (n < tm_plan.size()) ? p.grid : -1, (n < tm_plan.size()) ? p.offset : -1,
+                          (n < tm_plan.size()) ? p.advance : -1));
       n++;
     end
-    if (n != grids.size()) finding($sformatf("%0d starts of slot %0d, expected %0d", n, TmSlot, grids.size()));
+    if (n != tm_plan.size()) finding($sformatf("%0d starts of slot %0d, expected %0d", n, TmSlot, tm_plan.size()));
   endfunction
 
-  task automatic tm_check_counters(int tm_errors, int discarded, int substituted);
-    if (tm.tm_errors != tm_errors || tm.discarded != discarded || sb.events_subst != substituted)
-      finding($sformatf("distributor model: %0d time-multiplex errors, %0d discarded words, %0d substituted events, planned %0d, %0d and %0d",
-                        tm.tm_errors, tm.discarded, sb.events_subst, tm_errors, discarded, substituted));
+  // Locks of the distributor model against the plan, then every outcome
+  function automatic void tm_check_plan();
+    tm_check_starts();
+    if (tm.early_locks != tm_plan_early || tm.late_locks != tm_plan_fresh || tm.unlocks != tm_plan_unlocks)
+      finding($sformatf("distributor model: %0d early locks, %0d late locks, %0d unlocks, planned %0d, %0d and %0d",
+                        tm.early_locks, tm.late_locks, tm.unlocks, tm_plan_early, tm_plan_fresh, tm_plan_unlocks));
+    tm_check_events(tm_flagged, "flagged");
+    tm_check_events(tm_late, "flagged", 1);
+    tm_check_events(tm_subst, "substituted");
+    tm_check_events(tm_dropped, "dropped");
+    tm_check_events(tm_whole, "whole");
+    $display("slot %0d: %0d starts, %0d early locks, %0d late locks, %0d unlocks, %0d events moved", TmSlot,
+             tm_plan.size(), tm_plan_early, tm_plan_fresh, tm_plan_unlocks, sb.events_moved);
+  endfunction
+
+  // Counts of the models against the plan, then the registers against the
+  // models. Every substituted event of slot 2 is one that the collector moved
+  // or left without a beat, and none of them is an order error. With
+  // plan_flagged set, every event of slot 2 that lost link 3 counts in
+  // FLAGGED of its instance, except the ones that gave way.
+  task automatic tm_check_counters(int tm_errors, int discarded, bit plan_flagged = 0);
+    int substituted;
+    int flagged;
+    substituted = tm_subst.size() + tm_dropped.size();
+    flagged = tm_flagged.size() + tm_late.size() + tm_subst.size() + tm_dropped.size() - tm_plan_gave_way;
+    if (tm.tm_errors != tm_errors || tm.discarded != discarded || sb.events_subst + sb.events_dropped != substituted ||
+        sb.chip_counter(RegOrderErrors) != 0)
+      finding($sformatf("models: %0d time-multiplex errors, %0d discarded words, %0d substituted events, %0d order errors, planned %0d, %0d, %0d and 0",
+                        tm.tm_errors, tm.discarded, sb.events_subst + sb.events_dropped,
+                        sb.chip_counter(RegOrderErrors), tm_errors, discarded, substituted));
+    if (plan_flagged && (sb.counter_value(TmSlot, InstEvents) != tm_plan.size() ||
+                         sb.counter_value(TmSlot, InstFlagged) != flagged))
+      finding($sformatf("model of instance %0d: EVENTS %0d, FLAGGED %0d, planned %0d and %0d (%0d gave way)", TmSlot,
+                        sb.counter_value(TmSlot, InstEvents), sb.counter_value(TmSlot, InstFlagged),
+                        tm_plan.size(), flagged, tm_plan_gave_way));
     check_chip_counter(RegTmErrors, "TM_ERRORS");
     check_chip_counter(RegDiscarded, "DISCARDED");
     check_chip_counter(RegSubstituted, "SUBSTITUTED");
-    apb_check(RegOrderErrors, 0, '1, "ORDER_ERRORS");
+    check_chip_counter(RegOrderErrors, "ORDER_ERRORS");
     check_instance_counters(1);
-    $display("DISCARDED reads %0d, TM_ERRORS %0d, SUBSTITUTED %0d", sb.chip_counter(RegDiscarded),
-             sb.chip_counter(RegTmErrors), sb.chip_counter(RegSubstituted));
+    $display("DISCARDED reads %0d, TM_ERRORS %0d, SUBSTITUTED %0d, ORDER_ERRORS %0d", sb.chip_counter(RegDiscarded),
+             sb.chip_counter(RegTmErrors), sb.chip_counter(RegSubstituted), sb.chip_counter(RegOrderErrors));
+    $display("instance %0d reads EVENTS %0d, FLAGGED %0d, with %0d events that gave way", TmSlot,
+             sb.counter_value(TmSlot, InstEvents), sb.counter_value(TmSlot, InstFlagged), tm_plan_gave_way);
   endtask
 
   // Mode 17: packets of lane 0's earliest link left open before an event of slot 2.
@@ -2494,9 +2660,6 @@ module tb_chip;
   task automatic run_tm_packet();
     longint clean[$];
     longint flagged[$];
-    longint grids[$];
-    int offsets[$];
-    bit taken[$];
     int lone;
     tm_setup("ucab");
     if (tm_case("a")) tm_move(6, "no_trailer", clean, flagged);
@@ -2514,84 +2677,101 @@ module tb_chip;
     end
     drain();
 
-    for (int j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
-      if (lanes.route[TmSlot].exists(j)) continue;
-      grids.push_back(tm_grid(TmSlot, j));
-      offsets.push_back(0);
-      taken.push_back(1);
-    end
-    tm_check_starts(grids, offsets, taken);
+    tm_plan_slot(0);
+    tm_check_plan();
     tm_check_events(clean, "whole");
     tm_check_events(flagged, "flagged");
-    tm_check_counters(0, lone, 0);
+    tm_check_counters(0, lone);
   endtask
 
-  // Mode 18: slot 2 locks on a late header and moves back to its grid at the
-  // next event. Cases: i the first event after rst_n, u the first event
-  // after an unlock by stray headers at three grid points.
-  task automatic run_tm_relock(bit marker_first);
+  // Mode 18: slot 2 locks on a late header, and the next event that has link
+  // 3 locks early. The collector moves the late events back to their grid
+  // points and substitutes them. Cases: i event 0 loses link 3 after rst_n,
+  // c events 0 and 1 lose it, u event 10 after an unlock by stray headers, v
+  // events 20 and 21 after a second unlock, r event 12 right after the early
+  // lock of event 11, l events 0 to 4. The first loss is the one of event 0.
+  task automatic run_tm_late_lock(bit marker_first, bit ids_200, string all_cases);
     string first_loss;
     string second_loss;
-    longint clean[$];
-    longint flagged[$];
-    longint held[$];
-    longint grids[$];
-    int offsets[$];
-    bit taken[$];
     int discarded;
     int strays;
-    int j;
-    tm_setup("iu");
+    if (ids_200) lanes.gen[TmSlot].next_id = TmFirstId;
+    tm_setup(all_cases);
     first_loss  = marker_first ? "marker_a4" : "no_packet";
     second_loss = marker_first ? "no_packet" : "marker_a4";
     discarded   = 0;
     strays      = 0;
-    if (tm_case("i")) begin
-      lanes.inject[TmSlot][0] = first_loss;
-      if (marker_first) discarded++;
-    end
+    if (tm_case("l")) tm_lose(0, TmLongRun, first_loss, discarded);
+    else if (tm_case("c")) tm_lose(0, 2, first_loss, discarded);
+    else if (tm_case("i")) tm_lose(0, 1, first_loss, discarded);
     if (tm_case("u")) begin
-      for (j = 6; j <= 9; j++) lanes.route[TmSlot][j] = -1;
-      lanes.inject[TmSlot][10] = second_loss;
-      if (!marker_first) discarded++;
-      for (j = 6; j <= 8; j++) begin
-        tm_stray(tm_grid(TmSlot, j) + TmStrayAt);
-        strays++;
-      end
+      tm_gap(6);
+      tm_lose(10, 1, second_loss, discarded);
     end
+    if (tm_case("r")) tm_lose(12, 1, first_loss, discarded);
+    if (tm_case("v")) begin
+      tm_gap(16);
+      tm_lose(20, 2, second_loss, discarded);
+    end
+    if (tm_case("u")) tm_gap_strays(6, strays);
+    if (tm_case("v")) tm_gap_strays(16, strays);
     discarded += 2 * strays;
     drain();
 
-    // The late lock, the lock with no start at the moved grid point, then whole events
-    for (j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
-      if (lanes.route[TmSlot].exists(j)) continue;
-      if (lanes.inject[TmSlot].exists(j)) begin
-        grids.push_back(tm_grid(TmSlot, j) + 1);
-        offsets.push_back(0);
-        taken.push_back(1);
-        flagged.push_back(tm_grid(TmSlot, j) + 1);
-      end else if (lanes.inject[TmSlot].exists(j - 1)) begin
-        grids.push_back(tm_grid(TmSlot, j));
-        offsets.push_back(0);
-        taken.push_back(0);
-        held.push_back(tm_grid(TmSlot, j));
-      end else begin
-        grids.push_back(tm_grid(TmSlot, j));
-        offsets.push_back(0);
-        taken.push_back(1);
-        clean.push_back(tm_grid(TmSlot, j));
-      end
-    end
-    tm_check_starts(grids, offsets, taken);
-    tm_check_events(flagged, "flagged");
-    foreach (held[i])
-      if (tm_expect.exists(held[i])) finding($sformatf("event start at the held grid point %0d", held[i]));
-    tm_check_events(clean, "whole");
-    if (tm.unlocks != (tm_case("u") ? 1 : 0))
-      finding($sformatf("distributor model unlocked a slot %0d times", tm.unlocks));
-    tm_check_counters(strays, discarded, 0);
+    tm_plan_slot(1);
+    tm_check_plan();
+    tm_check_counters(strays, discarded, 1);
   endtask
 
+  // Mode 19: slot 2 runs on its grid, and events without link 3 are claimed
+  // one cycle late, keep their grid points and move nothing. Event 4 has id
+  // 200. Cases: a events 212 and 218, b three in a row from 236.
+  task automatic run_tm_two_missing();
+    int discarded;
+    lanes.gen[TmSlot].next_id = TmFirstId - `BRM_N_SLOTS * 4;
+    tm_setup("ab");
+    discarded = 0;
+    if (tm_case("a")) tm_lose(6, 2, "no_packet", discarded);
+    if (tm_case("b")) tm_lose(10, 3, "no_packet", discarded);
+    drain();
+
+    tm_plan_slot(0);
+    tm_check_plan();
+    tm_check_counters(0, discarded, 1);
+  endtask
+
+  // Mode 20: a header word naming slot 2 with an old id and TLAST low on link
+  // 3 of lane 0, between two of its events. It opens no packet, so the link
+  // 3 header of the next event is found. Cases: a at grid point 0 + 40,
+  // b at grid point 2 + 55, c at grid point 4 + 59.
+  task automatic run_tm_stray_header();
+    bit [63:0] stray;
+    int strays;
+    lanes.gen[TmSlot].next_id = TmFirstId;
+    tm_setup("abc");
+    stray = header_word(TmFirstId, 3'(TmSlot));
+    if (stray != 64'hA502_0000_0000_00C8) $fatal(1, "stray header word %016h", stray);
+    strays = 0;
+    if (tm_case("a")) begin
+      tm_word(tm_grid(TmSlot, 0) + 40, stray, 1'b0);
+      strays++;
+    end
+    if (tm_case("b")) begin
+      tm_word(tm_grid(TmSlot, 2) + 55, stray, 1'b0);
+      strays++;
+    end
+    if (tm_case("c")) begin
+      tm_word(tm_grid(TmSlot, 4) + 59, stray, 1'b0);
+      strays++;
+    end
+    drain();
+
+    tm_plan_slot(0);
+    tm_check_plan();
+    tm_check_counters(strays, strays, 1);
+  endtask
+
+  // JET_OVERFLOW of every lane once the last jets have left
   task automatic check_jet_overflow();
     while (!jets.idle()) tick();
     for (int s = 0; s < NLanes; s++)
@@ -3008,7 +3188,14 @@ module tb_chip;
       "chip_jet": run_jet();
       "chip_tau": run_tau();
       "chip_tm_packet": run_tm_packet();
-      "chip_tm_relock", "chip_tm_relock_marker": run_tm_relock(mode == "chip_tm_relock_marker");
+      "chip_tm_relock": run_tm_late_lock(0, 0, "iu");
+      "chip_tm_relock_marker": run_tm_late_lock(1, 0, "iu");
+      "chip_tm_late_lock": run_tm_late_lock(0, 1, "iuv");
+      "chip_tm_late_lock_marker": run_tm_late_lock(1, 1, "iuv");
+      "chip_tm_late_lock_two": run_tm_late_lock(1, 1, "cur");
+      "chip_tm_late_lock_long": run_tm_late_lock(0, 1, "l");
+      "chip_tm_two_missing": run_tm_two_missing();
+      "chip_tm_stray_header": run_tm_stray_header();
       default: $fatal(1, "unknown test %s", test);
     endcase
     check_jet_overflow();
