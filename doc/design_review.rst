@@ -27,10 +27,12 @@ column names the test or run that exercises the case.
      - A per-slot 60-cycle grid in the distributor. The instance takes T0
        from the distributor's event start, which carries the offset of the
        claiming header from the grid point. A header with the next id in the
-       7 cycles before the window locks the slot again, so a grid taken from
-       an event whose earliest header was missing moves back to the earliest
-       link at the next event, and two late claims in a row at one offset
-       move a grid taken from a stray header forward.
+       7 cycles before the window, from the link that was missing, locks the
+       slot again, so a grid taken from an event whose earliest header was
+       missing moves back to the earliest link at the next event (see D1).
+       The first claim after a lock, when it comes after the grid point,
+       locks the slot there, which moves a grid taken from a stray header
+       forward.
      - ``tm_distributor`` cases a and e (random fixed offsets, earliest header
        wrong), ``event_seq`` (starts with offsets 0 to 7), ``chip_random``,
        ``chip_soft_window`` (soft reset released at grid point -1 to +8, then
@@ -173,6 +175,86 @@ column names the test or run that exercises the case.
        asserted.
      - ``csr``, ``inst_regs``, ``inst_reset`` (``presetn`` alone and all
        resets together).
+
+Distributor lock rules
+----------------------
+
+The lock rules of the distributor were changed after its RTL was written.
+Each case below failed on the rules as they then stood, and the RTL carries
+the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A slot locks one cycle late after ``rst_n`` on an event without its
+       earliest header. The next event's earliest header, 59 cycles after
+       that lock, locks the slot early, but its grid point lies under 60
+       cycles after the last start, so the event is steered without a start
+       and a clean event is lost.
+     - critical
+     - The early lock always starts its event, and its start carries the
+       advance. The instance accepts it by the advance, and the newest late
+       event gives way. It loads no region and starts no output, which would
+       come under 60 cycles before the new event's. The collector moves the
+       late events it still holds back onto the grid and sends them as
+       substituted flagged null events, so each leaves at its grid point +
+       300, and the events from the early lock on leave whole. The instance's
+       beats of a moved event are expected, so they count no order error. The
+       early header must also come from a link that sent the slot no header in
+       its lane's last frame, so a copy of a header that came on time cannot
+       lock a correct grid early.
+     - ``chip_tm_relock``, ``chip_tm_relock_marker``, ``chip_tm_late_lock``
+       and ``chip_tm_late_lock_marker`` (after ``rst_n`` and after one or
+       two unlocks), ``chip_tm_late_lock_two`` (two late events, and a late
+       claim right after an early lock), ``tm_distributor`` (late and early
+       locks with advance 1 to 7, the earliest link back on another lane,
+       copies from a link of the last frame), ``event_seq`` (every advance,
+       runs of one to four late events), ``tm_collector`` (early locks after
+       one to four late events, instance beats of moved events inside and
+       past the 7 cycles after the moved beat 0)
+   * - D2
+     - Two events in a row without their earliest header are both claimed
+       one cycle late. The second of them locks the grid one cycle later, the
+       next clean event then locks it back before its window under 60 cycles
+       after the last start, and that event is lost.
+     - critical
+     - Late claims never move the grid, whatever came before. Only the first
+       claim after a lock, when late, locks the slot again.
+     - ``chip_tm_two_missing`` (two and three events in a row),
+       ``tm_distributor`` (late claims in a row on two lanes)
+   * - D3
+     - A stray header word with TLAST low on a lane that carries no event
+       opens a packet and starts the lane's frame, which hides the link's
+       next header for up to 31 cycles. The next event of the link is then
+       claimed late on another link and leaves flagged.
+     - major
+     - A header that is discarded as a time-multiplex error opens no packet
+       and starts no frame. The lane takes its packets and frame back in the
+       cycle after, so the link's next word with the marker is a header.
+     - ``chip_tm_stray_header`` (strays at grid point + 40, + 55 and + 59),
+       ``tm_distributor`` (strays on the idle lane of the slot and on other
+       lanes)
+   * - D4
+     - A slot that ran five or more events on a late grid has sent the
+       oldest of them when the early lock comes. Moving the next one back
+       puts its beat 0 under 60 cycles after one already sent on the output
+       lane, where the object lane needs 60.
+     - major
+     - The collector starts an event only 60 or more cycles after the last
+       beat 0 of its lane. The event due sooner leaves no beat, its instance
+       beats are dropped without an order error, and it counts once in
+       SUBSTITUTED. The events already sent keep the late grid and leave
+       flagged, and the three newest leave as in D1.
+     - ``chip_tm_late_lock_long`` (five events on a late grid),
+       ``tm_collector`` (runs of five to eight events, two lanes skipping in
+       one cycle)
 
 Jet finder
 ----------

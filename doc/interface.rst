@@ -269,9 +269,11 @@ Output streams
 Output lane ``s`` carries the events of slot ``s``. Each event leaves as 48
 consecutive beats on every one of the lane's six streams, with TLAST on the
 48th beat. The 48th beat leaves exactly 300 cycles after the grid point of the
-event at the input ports. TVALID is high on these beats only. The six
-streams of a lane are beat-aligned. The output streams have no TREADY, so the
-receiver must take every beat.
+event at the input ports. The exceptions are some events around a lock of their
+slot on a header other than the earliest one, which leave up to 7 cycles late
+or early or leave no beat (see Event ids and the distributor). TVALID is high
+on these beats only. The six streams of a lane are beat-aligned. The output
+streams have no TREADY, so the receiver must take every beat.
 
 Stream ``p`` carries phi sector ``p``. Beats 0 to 15 are eta band 0 (eta below
 -184), beats 16 to 31 band 1, beats 32 to 47 band 2. Within a region the
@@ -347,12 +349,13 @@ flags in their TUSER and the jet configuration of the event's epoch. The
 algorithm is given in section Jet finder of the Broome-PFC specification.
 
 Each event leaves as 16 consecutive beats with TLAST on the 16th. Jet beat 0
-leaves 425 cycles after the grid point of the event at the input ports and
-beat 15 leaves 440 cycles after it, the same for every event, flagged,
-substituted and cut-short events included. TVALID is high on these beats
-only, TDATA and TUSER are zero while it is low, and there is no TREADY. Jets leave in the order they were found, and
-the beats after the last jet found are null words. Output events of a lane are
-at least 60 cycles apart, so jet events never overlap.
+leaves 425 cycles after the grid point of the event at the input ports and beat
+15 leaves 440 cycles after it, the same for every event, flagged, substituted
+and cut-short events included, with the exceptions of Output streams. TVALID is
+high on these beats only, TDATA and TUSER are zero while it is low, and there
+is no TREADY. Jets leave in the order they were found, and the beats after the
+last jet found are null words. Output events of a lane are at least 60 cycles
+apart, so jet events never overlap.
 
 Jet word:
 
@@ -426,14 +429,14 @@ configuration of the event's epoch. The algorithm is given in section Tau
 builder of the Broome-PFC specification.
 
 Each event leaves as 8 consecutive beats with TLAST on the 8th. Tau beat 0
-leaves 363 cycles after the grid point of the event at the input ports and
-beat 7 leaves 370 cycles after it, the same for every event, flagged,
-substituted and cut-short events included. TVALID is high on these beats
-only, TDATA and TUSER are zero while it is low, and there is no TREADY. Taus
-leave in the order they were found, and the beats after the last tau found
-are null words. Output events of a lane are at least 60 cycles apart, so tau
-events never overlap. Note that the tau beats of an event leave before its
-jet beats (from ``G + 425``).
+leaves 363 cycles after the grid point of the event at the input ports and beat
+7 leaves 370 cycles after it, the same for every event, flagged, substituted
+and cut-short events included, with the exceptions of Output streams. TVALID is
+high on these beats only, TDATA and TUSER are zero while it is low, and there
+is no TREADY. Taus leave in the order they were found, and the beats after the
+last tau found are null words. Output events of a lane are at least 60 cycles
+apart, so tau events never overlap. Note that the tau beats of an event leave
+before its jet beats (from ``G + 425``).
 
 Tau word:
 
@@ -501,19 +504,24 @@ Event ids and the distributor
 
 The distributor looks for headers on the object links (0 to 19) of every
 lane. A beat is a header when its marker is ``0xA5`` and its link is outside a
-packet, whatever its other bits hold. A header opens a packet on its link, and
-the packet ends with its TLAST beat or with the lane's frame, whichever comes
-first. A lane's frame starts at the first header that the lane shows while no
+packet, whatever its other bits hold. A header opens a packet on its link when
+its lane carries an event in that cycle, or claims or locks a slot in it. The
+packet ends with its TLAST beat or with the lane's frame, whichever comes
+first. A lane's frame starts at the first header that opens a packet while no
 frame runs and lasts 32 cycles, from that header's cycle to its cycle + 31, so
 every packet of an event has ended 32 cycles after the event's first header.
-A header inside a running frame does not start a new one. ``rst_n`` ends
-every packet and frame. Inside a packet a word with the marker is an
-object and is never taken for a header. A beat outside a packet that is not a
-header opens nothing. This covers a stray word, a beat after a trailer and the
-rest of a packet cut short by ``rst_n`` or by its frame. Such beats go to the
-instance when their lane carries an event and are otherwise discarded and
-counted in DISCARDED. A stray word that carries the marker is a header like
-any other.
+A header inside a running frame does not start a new one. ``rst_n`` ends every
+packet and frame. Inside a packet a word with the marker is an object and is
+never taken for a header.
+
+A header on a lane that carries no event and that neither claims nor locks a
+slot in its cycle is a time-multiplex error. It is discarded and counted in
+DISCARDED, and it opens no packet and starts no frame, so the link's next word
+with the marker is a header again, even in the very next cycle. A beat outside
+a packet that is not a header opens nothing. This covers a stray word without
+the marker, a beat after a trailer and the rest of a packet cut short by
+``rst_n`` or by its frame. Such beats go to the instance when their lane
+carries an event and are otherwise discarded and counted in DISCARDED.
 
 For example, take a lane whose link 3 sends the header of an event in cycle
 ``C`` and objects after it but no trailer. Link 3's packet ends after cycle
@@ -525,62 +533,131 @@ After ``rst_n`` every slot is unlocked. A slot locks to a header that names it
 once the slot has gone at least 8 cycles without a header naming it, counted
 from the reset or from its unlock, and at least 60 cycles have passed since its
 last event start. The header's cycle becomes the slot's grid point and its id
-the slot's expected id.
+the slot's expected id, and the event starts with offset 0.
 
-At every later grid point the expected id advances by 6. The first lane that
-shows a header naming the slot within the header window (grid point to grid
-point + 7) carries the event. In one cycle the lower-numbered lane wins, and a
-second lane naming the same slot in the window has its event discarded and
-counted as a time-multiplex error. The event leaves with the expected id. A
-header whose id differs from the expected id flags the event (bit 35). The
-expected id is kept, and it is reloaded from a mismatching id only when the
-next grid point's event continues from it (mismatching id + 6). That event is
-still flagged, and the one after it is not. A locked slot whose header window
-holds no header naming it starts no event, and its output lane sends nothing
+The grid points of a locked slot follow each other every 60 cycles. The first
+lane that shows a header naming the slot within the header window (grid point
+to grid point + 7) claims the slot and carries the event, and the event starts
+with the offset of that header from the grid point. An event whose earliest
+header is missing is therefore claimed 1 to 7 cycles late and keeps its grid
+point, unless it is the first claim after a lock (see below). Late claims never
+move the grid, however many come in a row. A locked slot whose header window
+holds no header naming it issues no start, and its output lane sends nothing
 for that grid point.
 
-A locked slot locks again to a header that names it and carries the id of
-its next grid point (expected id + 6), on a lane that carries no event, in the
-7 cycles before its header window (grid point + 53 to grid point + 59). The
-lock is the same as after ``rst_n``: the header's cycle becomes the grid
-point, its id the expected id, and its lane carries the event. A slot that
-locked on an event whose earliest header was missing therefore moves its grid
-point back to the earliest link at the next event. Grid points of started
-events stay at least 60 cycles apart, because the instance and the object lane
-need that much between events. So when the moved grid point is under 60 cycles
-after the grid point of the slot's last start, the lane is steered to the
-instance for the event window but no event is started, and the output lane
-sends nothing for that grid point. The events after it leave whole. A header
-in those 7 cycles with any other id is a time-multiplex error.
+At every grid point the expected id advances by 6, and the event leaves with
+the expected id. A header whose id differs from the expected id flags the event
+(bit 35). The expected id is kept, and it is reloaded from a mismatching id
+only when the next grid point's event continues from it (mismatching id + 6).
+That event is still flagged, and the one after it is not.
 
-A slot also locks again when two events in a row claim it at the same offset
-``d`` (1 to 7) after the grid point. The second claiming header becomes the
-grid point, and its event starts with offset 0 and the header's id. The grid
-point then lies ``d`` cycles later than before, so a slot that locked on a
-stray word with the marker returns to the events' earliest link. That event
-is more than 60 cycles after the last start, and it leaves whole. A single late claim, such as an event whose earliest header is
-missing, moves nothing.
+A slot is fresh from any lock until its next claim. When that first claim
+comes late, at offset 1 to 7, the slot locks again there. The header's cycle
+becomes the grid point and its id the expected id, so the id is not flagged,
+and the event starts with offset 0. A grid taken from a stray header, or from
+a single header that came early, thus returns to the events' earliest link at
+the next event. Every lock makes the slot fresh, and a claim that is not a lock
+ends it.
+
+A locked slot also locks early, in the 7 cycles before its header window (grid
+point + 53 to grid point + 59), to a header that meets all of these:
+
+- It names the slot and carries the id of its next grid point (expected id +
+  6).
+- Its lane carries no event.
+- Its link sent no header in that lane's last frame, or no header of that
+  frame named the slot.
+
+The header may come on any lane, because a slot can take its events on
+different lanes in turn. A lane's last frame holds only the headers that the
+distributor kept, not those discarded as time-multiplex errors. Any other
+header in those 7 cycles is a time-multiplex error. The link condition refuses
+a copy of a header that came on time in the lane's last frame for the slot,
+because only a link that was missing from that event can be the earliest link
+coming back. At the early lock the header's cycle becomes the grid point and
+its id the expected id, its lane carries the event, and the event always
+starts, with offset 0. The start carries the advance, 60 less the cycles from
+the old grid point to the header (1 to 7), which is how far the grid moved.
+Every other start has advance 0. Where several links of a lane name the slot
+in one cycle, the slot takes the id of the lowest-numbered one, and it is
+enough that one of them meets the link condition.
+
+An early lock normally ends a late grid. The slot had locked on an event whose
+earliest header was missing, and the events it started since then lie the
+advance ``a`` later than their own grid points, the newest of them under 60
+cycles before the new event. The instance lets the new event in by its advance
+and makes the newest event give way (see Instance ports). The collector moves
+the events that it still holds back onto the grid and sends a flagged null
+event for each (see Collector checks). Their earliest header was missing, so
+they were flagged in any case. The new event and those after it leave whole.
+For a slot that ran one to four events on the late grid, each of them leaves
+as a substituted flagged null event with beat 47 at its grid point + 300. For
+five or more, all but the four newest keep the late grid and leave flagged
+with beat 47 at grid point + 300 + ``a``, the oldest of the four newest leaves
+no beat and counts once in SUBSTITUTED, and the other three leave at their
+grid points + 300 as before. The collector moves an event only as far as it
+must, so where the late grid has a grid point without an event, the events
+before that gap keep the late grid and leave flagged ``a`` cycles late.
+
+A header that meets the conditions of an early lock without coming from the
+earliest link, such as a stray word on a link that sends nothing else, locks
+the slot early all the same. The events that the collector still holds then
+move onto the early grid, the newest of them gives way in the instance, and
+they leave as substituted flagged null events ``a`` cycles early, except that
+after a run of five or more events the oldest of them leaves no beat. The
+event of the early lock leaves ``a`` cycles early, and the next event, claimed
+late while the slot is fresh, locks the slot back to its earliest link.
 
 When several lanes could lock or claim a slot in one cycle, the lower-numbered
-lane wins. A lane whose headers name two slots that it could claim in one
-cycle asks only the lower-numbered slot.
+lane wins. A second lane that names a slot already claimed in its window
+carries no event, so its headers are time-multiplex errors and its words are
+discarded. A lane whose headers name two slots that it could claim in one
+cycle asks only the lower-numbered slot. Headers of other slots on a lane that
+carries an event go to the instance, which flags the event.
 
-For example, let lane 0 deliver link 3's header at offset 0 and the other
-headers at offsets 1 to 4, and let slot 2's first event after ``rst_n`` (grid
-point ``C``, id 200) lose link 3's header. Slot 2 locks in cycle ``C + 1`` and
-the event leaves flagged, beat 47 in cycle ``C + 301``. Link 3's header of the
-next event, in cycle ``C + 60``, locks slot 2 again, 59 cycles after the last
-start, so event 206 is steered but not started and nothing leaves for it. The
-events of grid points ``C + 120`` on leave whole, beat 47 in cycle ``C + 60j +
-300``.
+Time-multiplex errors count once per lane, and those on the same lane in the 7
+cycles after a counted one add nothing. A slot whose windows stay empty while
+such headers name it outside its header window at three consecutive grid
+points unlocks.
 
-A header on a lane that carries no event that neither claims the lane nor
-locks its slot is a time-multiplex error, and its words are discarded. Such
-headers count once per lane: those on the same lane in the 7 cycles after a
-counted one add nothing. A slot whose windows stay empty while such headers
-name it outside its header window at three consecutive grid points unlocks.
-Headers of other slots on a lane that carries an event go to the instance,
-which flags the event.
+The three examples below use lane 0, whose link 3 delivers its header at
+offset 0 and links ``k`` = 0 to 2 and 4 to 19 at offset ``1 + (k mod 4)``, with
+the vertex word at offset 6. Slot 2 runs on lane 0, and ``C`` is the grid point
+of its event 200.
+
+In the first example, slot 2 locks late. After ``rst_n`` and at least 8 quiet
+cycles, event 200 comes without link 3's header, either with no packet on link
+3 or with a header word of marker ``0xA4``, which is discarded and counted in
+DISCARDED because the lane carries no event yet. Slot 2 locks in cycle
+``C + 1`` on the headers at offset 1 and starts event 200 with offset 0. Link
+3's header of event 206 comes in cycle ``C + 60``, 59 cycles after that grid
+point, from a link that the lane's last frame lacks. The slot locks early
+there and starts event 206 with advance 1. The instance accepts the start,
+since 59 + 1 reaches 60, and its event 200 gives way, so the instance sends
+nothing for it. The collector moves event 200 one cycle earlier and sends it
+as a substituted flagged null event, beat 0 in cycle ``C + 253`` and beat 47
+in cycle ``C + 300``. It adds 1 to SUBSTITUTED, nothing to ORDER_ERRORS and
+nothing to FLAGGED of instance 2. Event 206 and the events after it leave
+whole, event ``200 + 6j`` with beat 47 in cycle ``C + 60j + 300``. The same
+holds after an unlock. If link 3 is also missing from event 206, the slot
+claims it in cycle ``C + 61`` with offset 0 on its late grid, and link 3's
+header of event 212 in cycle ``C + 120`` locks the slot early with advance 1.
+Event 206 then gives way, and events 200 and 206 both leave as substituted
+flagged null events at their grid points + 300.
+
+In the second example, two events in a row lack their earliest header. Slot 2
+is locked on grid point ``C``, and events 200 and 206 come whole. Events 212
+and 218 come without link 3, so each is claimed one cycle after its grid point
+with offset 1, and they leave flagged, beat 47 in cycles ``C + 420`` and
+``C + 480``. The slot is not fresh, so neither claim locks it, and events 224
+and 230 leave whole, beat 47 in cycles ``C + 540`` and ``C + 600``.
+
+In the third example, slot 2 is locked on grid point ``C`` with whole events
+every 60 cycles. Link 3 sends the stray word ``0xA502_0000_0000_00C8`` (a
+header naming slot 2 with id 200) with TLAST low in cycle ``C + 40`` or
+``C + 55``. It is a time-multiplex error and counted in DISCARDED. It opens no
+packet, so link 3's header of event 206 in cycle ``C + 60`` claims the slot
+with offset 0, and event 206 leaves whole and unflagged with id 206 (``0xCE``).
 
 Resets
 ------
@@ -761,7 +838,8 @@ TLAST on beat 47, and the instance's TLAST is ignored.
 
 SUBSTITUTED counts an event once, at its first null beat on any stream, so
 every event that does not leave whole is counted, whether it is substituted
-from beat 0 or cut short. ORDER_ERRORS counts in three cases:
+from beat 0, cut short or left without a beat (below). ORDER_ERRORS counts in
+three cases, with the exceptions for moved events given below:
 
 - At beat 0, when at least one stream is valid but not all six show the
   scheduled id.
@@ -785,6 +863,36 @@ and beats 17 to 47 are null words with id ``X`` and the flags of its beat 16
 plus bits 32 and 38, whatever stream 3 shows on beats 18 to 47. SUBSTITUTED
 and ORDER_ERRORS each count once and hold the new value from the cycle after
 beat 17 leaves.
+
+Every start of a slot is queued on its output lane with the cycle in which
+its beat 0 is due at the output ports, ``G + 253`` for the grid point ``G``
+that the start gives (start cycle less offset, at the input ports). At each
+new start the lane also compacts its queue. A queued event of rank ``r`` (1
+for the newest event queued before the new one, 2 for the one before it, up
+to 4) that is due under ``60 r`` cycles before the new event is moved to
+exactly ``60 r`` cycles before it. Only an early lock's start finds such
+events, because every other start lies at least 60 cycles after the one before
+it. The instance still sends a moved event at its old time, ``a`` cycles after
+the moved beat 0 for an advance ``a``, or sends nothing for it when it gave
+way, so the moved event is substituted at beat 0 as above.
+
+ORDER_ERRORS never counts these expected beats. For a moved event, its beat 0
+is no order error, and neither is a stream of the lane that becomes valid in
+the cycle in which its beat 0 is due or in the 7 cycles after it. This holds
+whether the event is sent or leaves no beat (below). A stream that becomes
+valid 8 or more cycles after that beat 0 counts as usual, and so does an id
+change from beat 1 on in a moved event whose instance beats do start at the
+moved beat 0 with its id. For example, an event moved by 3 cycles whose
+instance beats rise 3 cycles after the moved beat 0 adds 1 to SUBSTITUTED and
+nothing to ORDER_ERRORS, while one whose beats rise 8 cycles after it adds 1
+to each.
+
+The collector starts an event only 60 or more cycles after the lane's last
+beat 0, because the object lane needs that much between events. An event due
+sooner leaves no beat on any stream and sends no jets and no taus. Its
+instance beats are dropped, and it counts once in SUBSTITUTED. Only an event
+moved by compaction can come due that soon, so the exceptions above apply to
+its ORDER_ERRORS.
 
 Registers
 ---------
@@ -1136,7 +1244,9 @@ before its beat 0 leaves.
      - Words of one cycle ``c`` at the input ports
      - ``c + 6``
    * - SUBSTITUTED
-     - 1 per event, at its first null beat, which leaves in cycle ``c``
+     - 1 per event, at its first null beat, which leaves in cycle ``c``. For
+       an event that leaves no beat, ``c`` is the cycle in which its beat 0
+       was due.
      - ``c + 1``
    * - ORDER_ERRORS
      - 1 per order error, seen on a beat that leaves (or would leave) in
@@ -1154,9 +1264,17 @@ close. They arrive through the elastic part of the regionizer, so their cycle
 is not fixed at the ports. They only occur with input beyond the link limits,
 and the event is then flagged as an overrun. The instance counts FLAGGED for
 its own flag (bit 32 as the instance sends it), so an event that the collector
-substitutes or cuts short still counts as the instance flagged it. When
+substitutes or cuts short still counts as the instance flagged it. An event
+that gave way (see Instance ports) sends nothing and does not count. When
 TM_ERRORS, SUBSTITUTED or ORDER_ERRORS have counts from more than one lane in
 the same cycle, the extra counts land one per cycle in the cycles that follow.
+
+The rows from LINK_ERR to FLAGGED hold for an event whose start gives its own
+grid point. An event that a slot started on a grid ``d`` cycles late or early
+(see Event ids and the distributor) has these counts ``d`` cycles later or
+earlier, because the instance never moves an event. The overflow rows follow
+the event's candidate beat 0 as it leaves the collector, and an event that
+leaves no beat or leaves as null beats sends no overflow.
 
 An APB read with its access phase beginning in cycle ``X`` returns the value
 that a chip register holds in cycle ``X`` and that an instance register holds
@@ -1220,8 +1338,8 @@ Spy memory
 Every instance has a memory of 64 rows. A row holds one cycle of the
 instance's 21 links as the distributor delivers them, and row ``r`` of an
 event is the cycle ``T0 + r``. Only rows 0 to 59 take part in a capture or a
-playback. Rows 60 to 63 are plain storage for software. A row is 48 words of
-32 bits:
+playback. Rows 60 to 63 are plain storage for software, which the spy never
+writes. A row is 48 words of 32 bits:
 
 .. list-table::
    :header-rows: 1
@@ -1312,6 +1430,21 @@ window, and a playback replaces the input from the start on, beginning with
 row ``n`` in the start cycle. For example, a window captured on its grid point
 and played into a start 3 cycles late sends rows 3 to 59, and rows 0 to 2 are
 not sent.
+
+A start with an advance can be accepted in rows 53 to 59 of the event before
+it (see Instance ports), while a capture or a playback of that event still
+runs, and it ends the capture or playback in its own cycle. A capture writes
+no row in that cycle. It then writes zero to the rows from that cycle's row to
+row 59, and after them to rows 0 to ``n - 1`` of a capture that started ``n``
+cycles late, showing capture finishing meanwhile, and the spy is then idle
+with done set. For example, a capture of a start 3 cycles late that a start
+meets in its row 55 writes zero to rows 55 to 59 and 0 to 2. A playback stops
+replacing the input in that cycle, so that cycle and the new event run live,
+and their beats do not count in SPY_DISCARDED. The spy is idle with done set
+from the next cycle, the playbacks not yet started are not run, and
+SPY_PLAY_LEFT keeps their number. The new event is neither captured nor
+played. A start without an advance always comes at row 60 or later, once the
+event before it has stopped capturing or playing.
 
 Software reaches the memory through SPY_ADDR and SPY_DATA. An accepted
 SPY_DATA read or write takes two wait states more than the other instance
@@ -1407,7 +1540,8 @@ Instance ports
 ``brm_instance`` is used by the chip top and by the instance-level testbench.
 Its T0 is the cycle in which its event start would have been seen had the
 earliest header been on the grid point, so T0 equals the start cycle minus
-``s_evt_offset``.
+``s_evt_offset``. The age of an event is the number of cycles since its
+T0.
 
 .. list-table::
    :header-rows: 1
@@ -1432,7 +1566,9 @@ earliest header been on the grid point, so T0 equals the start cycle minus
    * - ``s_evt_valid``
      - in
      - 1
-     - Event start. Grid points of starts are at least 60 cycles apart
+     - Event start. It is accepted when the age of the newest event plus
+       ``s_evt_advance`` is at least 60 + ``s_evt_offset``, and ignored
+       otherwise.
    * - ``s_evt_id``
      - in
      - 32
@@ -1445,6 +1581,11 @@ earliest header been on the grid point, so T0 equals the start cycle minus
      - in
      - 3
      - Cycles since the grid point, 0 to 7
+   * - ``s_evt_advance``
+     - in
+     - 3
+     - Cycles by which an early lock moved the slot's grid, 0 to 7. Non-zero
+       only with ``s_evt_offset`` zero.
    * - ``s_axis_obj_tdata``, ``_tvalid``, ``_tlast``
      - in
      - 20 x 64, 20, 20
@@ -1517,6 +1658,24 @@ earliest header been on the grid point, so T0 equals the start cycle minus
      - TAU_ISO_REL (bits 75:68), TAU_STRIP_PHI (67:60), TAU_STRIP_ETA
        (59:52), TAU_ISO (51:36), TAU_SIGNAL (35:20) and TAU_SEED (19:0) of
        the active configuration bank of epoch parity 0 and 1
+
+A start that only its advance lets in, with the newest event's age under
+60 + ``s_evt_offset``, makes that newest event give way. The event then issues
+no region loads, so that the region pipelines keep their 20-cycle slots, and
+no output start, so nothing leaves the instance for it. Its output cycles
+248 to 295 carry no beat, ``m_flagged_event`` stays low and FLAGGED does not
+count it. The rest of its schedule stays where it was. It still counts in
+EVENTS, its receiver flags still reach LINK_ERR, and its region close still
+gives its TRUNC and OVERRUNS counts and pops its regionizer banks, so the
+stores rotate as usual. The collector sends a flagged null event in its
+place. No event's T0 moves after its start. The distributor's starts always
+meet the acceptance rule.
+
+For example, take an event with T0 in cycle 1000 and a start with offset 0
+and advance 2 in cycle 1058. The age 58 plus 2 reaches 60, so the start is
+accepted with T0 1058, and the event of cycle 1000 gives way. It sends no
+beat in cycles 1248 to 1295, and the new event's beats leave in cycles 1306
+to 1353.
 
 At the instance ports the header window runs from cycle 0 to 7 after T0 and
 the event window from 0 to 31, and the 48 output beats leave in cycles 248 to

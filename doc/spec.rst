@@ -501,15 +501,37 @@ Event starts
 
 An event start carries the offset of the claiming header from the grid point,
 so consecutive starts of one slot can lie 53 to 67 cycles apart while their
-grid points are at least 60 apart. When a slot locks again, its grid point
-moves. A lock before the header window that comes under 60 cycles after the
-grid point of the slot's last start steers the lane but issues no start, and
-two late claims in a row move the grid point 1 to 7 cycles later. The
-instance still accepts a start only when its grid point is at least 60
-cycles after the previous accepted one. A beat that reaches the instance
-before its event start belongs to no event and is dropped. The lock rules
-are given in section Event ids and the distributor of the Broome-PFC
-interface.
+grid points on a steady grid are 60 apart. The sequencer accepts a start when
+the newest event's age (cycles since its T0) plus the start's advance is at
+least 60 plus its offset, and ignores it otherwise. Every start of the
+distributor passes. A beat that reaches the instance before its event start
+belongs to no event and is dropped. The lock rules are given in section Event
+ids and the distributor of the Broome-PFC interface.
+
+An early lock moves its slot's grid ``a`` cycles earlier (``a`` = 1 to 7), and
+its start carries that advance. The events that the slot started on the late
+grid keep their T0s, because an event whose region loads have begun cannot
+move without putting two of its loads under 20 cycles apart. The newest of
+them lies under 60 cycles before the new T0, so its loads would meet those of
+the new event. A start that is accepted only thanks to its advance therefore
+makes the newest held event give way. That event issues neither load strobes
+(``load_start``) nor an output start (``out_start``), so nothing leaves the
+instance for it and ``ev_flagged`` stays low. Its flag sample, close, report
+and bank pops still run, so the regionizer stores rotate as usual, and its
+context is released at its output cycle as for any event. The collector has
+moved that event and sends a flagged null event in its place.
+
+The spy keeps one playback flag per event in flight and pops it at each
+event's output cycle. We give it ``out_retire`` for that, which pulses at the
+output cycle of every event, whether it gave way or not. Popping on
+``out_start`` would leave the flag of an event that gave way in the queue and
+mark the wrong events as played from then on.
+
+We keep the acceptance test free of an adder. The sequencer and the spy each
+hold a row of 15 flags, set as the newest event's age passes 53 to 67, and the
+start selects one of them by its offset less its advance. The sequencer reads
+a second flag of the same row, selected by the offset alone, to tell a start
+that gives way.
 
 Microarchitecture
 -----------------
@@ -620,8 +642,11 @@ leave from flops.
      - ``88 + 20 j``
      - One per region output of the six regions of slot ``j`` (18 per bit)
    * - ``out_start``, ``out_ctx``, ``out_id``, ``out_flags``
+     - 246, except for an event that gave way
+     - One per region pipeline (6)
+   * - ``out_retire``
      - 246
-     - One per region pipeline (6), and ``out_start`` alone at the spy
+     - One at the spy
    * - ``ev_flagged``
      - 246
      - One at the instance registers, which also drives ``m_flagged_event``
@@ -632,15 +657,17 @@ copies. The regionizer takes ``close`` and ``s_bank_pop`` one cycle ahead of
 the cycle they act in, its ``rpt_valid`` leads ``rpt_overrun`` and
 ``rpt_drops`` by one cycle, and its ``rst_n`` acts one cycle late, like the
 instance's. The spy's ``m_out_playback`` shows the played flag of the oldest
-event in flight in every cycle (zero with none in flight), so the pipelines can
-register it with their copy of ``out_start``. The instance registers take a
-second copy of the reset on ``link_rst_n`` for the LINK_ERR counters.
+event in flight in every cycle (zero with none in flight), so the pipelines
+can register it with their copy of ``out_start``. The spy pops the flag with
+its copy of ``out_retire``. The instance registers take a second copy of the
+reset on ``link_rst_n`` for the LINK_ERR counters.
 
 ``s_bank_pop`` and ``rpt_overrun`` are driven by flops with no logic between
 the flop and the regionizer's boundary. The sequencer decodes the bank pops
-itself into ``load_pop``, one flop per slot that is high exactly when
-``load_start`` is high with ``load_slot`` equal to ``j``, and the instance
-only wires ``load_pop[j]`` to ``s_bank_pop`` of regions ``3p + j``. Inside the
+itself into ``load_pop``, one flop per slot that is high in the cycle of an
+event's load of slot ``j``, with ``load_start`` high and ``load_slot`` equal
+to ``j`` unless the event gave way, and the instance only wires
+``load_pop[j]`` to ``s_bank_pop`` of regions ``3p + j``. Inside the
 regionizer, each store sends out the next value of its overrun flag rather
 than the flag, and every region registers the OR of its three next values in a
 flop that drives ``rpt_overrun``. That flop has no reset, like the store
@@ -866,16 +893,25 @@ Spy and playback memory
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``brm_spy`` sits between the instance ports and the 21 receivers. It keeps
-its own copy of the sequencer's start rule, so it knows T0 and the row of the
-current cycle (cycles since T0) without waiting for the sequencer. The memory
-is six ``fakeram7_64x256`` macros behind ``brm_ram_sp``, read and written a
-whole row at a time (6 x 256 bits, of which 1,386 are used) with one shared
-address.
+its own copy of the sequencer's start rule, advance included, so it knows T0
+and the row of the current cycle (cycles since T0) without waiting for the
+sequencer. The memory is six ``fakeram7_64x256`` macros behind ``brm_ram_sp``,
+read and written a whole row at a time (6 x 256 bits, of which 1,386 are used)
+with one shared address.
 
 A capture writes the live row in every cycle from the accepted start to row
 59. A start that comes ``n`` cycles after T0 is written to row ``n``, and the
 rows before it are zeroed in the ``n`` cycles after the window, so the memory
 never mixes two events. The event id of the start goes to SPY_RECORDED_ID.
+
+A start with an advance is accepted from row 53 of the event before it, so it
+can meet a running capture or playback. The capture then stops in the start
+cycle and zeroes the rows from that cycle's row to row 59 and after them rows
+0 to ``n - 1``, in the capture finishing state, so the memory again holds one
+event. Rows 60 to 63 belong to software and are left alone. A playback ends
+in the start cycle, which already takes the live links, and the spy goes idle
+with SPY_PLAY_LEFT unchanged. Both set done. The new event is neither captured
+nor played, because the spy is not armed for it.
 
 A playback reads one row ahead. The macro read takes a cycle, and the start
 offset ``n`` is only known in the start cycle, so the row of the start cycle
@@ -1112,15 +1148,31 @@ the event start with the offset from the grid point. It adds three register
 stages, and it tells the collector about each started event (slot, id and
 offset). A header is a beat with the marker on an object link outside a
 packet. A packet ends with its TLAST beat or with the lane's 32-cycle frame,
-so a lost trailer cannot hide the link's next header. A locked slot also locks
-again to a header with its next id in the 7 cycles before its header window,
-and to the second of two claims in a row at the same offset after the grid
-point (see Event starts). A lock before the window under 60 cycles after the
-slot's last start issues no start, which a 6-bit count of the cycles since
-the last start's grid point decides. Each slot keeps the next id in a register loaded at
-grid point + 52, so the early header's id compare runs from flops beside the
-request logic. The rules are given in section Event ids and the distributor
-of the Broome-PFC interface.
+so a lost trailer cannot hide the link's next header.
+
+The slots judge a lane's headers one cycle after the lane has detected them
+and opened their packets. When the lane then neither carries an event nor
+wins a slot, its headers are discarded, and the lane takes back the packets
+and the frame that they opened. It does this in the same cycle through a
+bypass from the slot's grant into its header detection, so the link's next
+word with the marker is seen as a header even when it follows at once. This
+path, from the slot's grant through the lane's open mask into its header
+detection, is the distributor's longest.
+
+Each slot holds its lock state and a fresh bit. Any lock sets the bit and a
+claim that is not a lock clears it, so the first claim after a lock locks the
+slot again when it comes after the grid point. A locked slot also locks early
+to a header with its next id in the 7 cycles before its header window, on a
+lane that carries no event and from a link that was missing from that lane's
+last frame. Each lane keeps, from the headers that were not discarded since
+its most recent frame began, which links sent one and which slots they named,
+and it marks per slot whether a header naming that slot comes from a link
+outside that record. The start of an early lock carries an advance of 60 less
+the slot's cycle count, of which three bits suffice, and every other start
+carries zero. Each slot keeps the next id in a register loaded at grid point +
+52, so the early header's id compare runs from flops beside the request logic.
+The rules are given in section Event ids and the distributor of the Broome-PFC
+interface.
 
 The collector schedules the event's first beat at its fixed time. It forwards
 the instance's beats when the instance starts the event with the scheduled id,
@@ -1131,6 +1183,32 @@ due next for a beat 0 and with the id of the event in progress for any later
 beat, and the stage after it picks the result. The check therefore costs no
 extra stage, and no compare sits behind a select of the schedule queue. A
 stream that stops or changes its id sends null beats to the end of the event.
+
+Every schedule push also compacts the lane's queue, in the cycle of the push.
+Each entry takes its rank ``r`` from the write pointer (1 for the newest
+queued entry), and entries of rank 1 to 4 compare the gap from their due cycle
+to the new event's with ``60 r``. An entry under it is loaded with the new due
+less ``60 r``. This costs one subtractor and one compare per entry. No more
+than four entries are ever queued ahead of a new event, because a due lies 248
+cycles after its grid point and the grid points of a slot's starts lie at
+least 53 cycles apart. A head that is popped in the cycle of the push is never
+read again, so its move does not matter. The instance keeps the old T0 of a
+moved event, so its beats come the advance after the moved due, or not at all
+for the event that gave way, and the event is substituted as any other.
+
+These late beats are expected, so they must not count in ORDER_ERRORS. Each
+queue entry carries a moved bit, set when a push moves it and cleared when the
+entry is written. When a moved entry comes due, the lane drops the order check
+of its beat 0 and holds off the check for a rising stream for that cycle and
+the 7 after it with a 3-bit down-counter, which covers the largest advance. A
+rise after that still counts, and so does an id change in an event that is
+forwarded.
+
+The lane's beat counter runs on past beat 47 and holds at 59, which tells the
+cycles since the last beat 0 without another counter. An event that comes due
+under 60 cycles after the last beat 0 is skipped. It sends no beat and counts
+in SUBSTITUTED in the cycle in which its beat 0 was due. Only a moved event
+can come due that early, so the order checks are held off for it as above.
 
 The collector is built from six output lanes (``brm_tm_collect_lane``), one
 per instance, the way the distributor is built from its input lanes and

@@ -19,13 +19,14 @@ tests, top-level tests and cover points. A cover point is a ``cover
 property`` named after its row, and it sits in the checker of the unit that
 sees the condition.
 
-The top-level column is read from each test's own coverage data of ``make
-test``, so it names the tests that hit the row's cover points when they run
-alone. Where a test hits only some of them, the cell says which. "Every test"
-means all 28 instance and chip tests of ``dv/top_tests.txt``. A cover point that no top-level
-test hits alone is named in the unit column together with the unit tests that
-hit it. ``make coverage`` still counts a point as covered when any test, unit
-or top-level, hits it.
+The top-level column is read from each test's own coverage data of
+``make test``, so it names the tests that hit the row's cover points when they
+run alone. Where a test hits only some of them, the cell says which. "Every
+test" means all 28 instance and chip tests of ``dv/top_tests.txt`` other than
+the nine ``chip_tm_*`` tests, whose coverage data the column does not read. A
+cover point that no top-level test hits alone is named in the unit column
+together with the unit tests that hit it. ``make coverage`` still counts a
+point as covered when any test, unit or top-level, hits it.
 
 Link reception
 --------------
@@ -307,16 +308,32 @@ Time multiplexing
      - Top-level tests
      - Cover points
    * - Slot lock, event starts after a missing earliest header, unlock after
-       three off-grid headers and relock, and the lock again to a header in
-       the 7 cycles before the header window
-     - ``tm_distributor``, the only test that hits these points
-     -
+       three off-grid headers and relock, the lock again at a late first
+       claim after a lock, and the early lock in the 7 cycles before the
+       header window, with its link condition and the advance of its start,
+       also when the slot's events change lanes
+     - ``tm_distributor``
+     - Not read from coverage data. The ``chip_tm_*`` tests make late
+       claims, late locks and early locks by their stimulus.
      - ``c_tm_start_late_header``, ``c_tm_slot_unlock``,
-       ``c_tm_slot_relock``
+       ``c_tm_slot_relock``, ``c_tm_early_lock``,
+       ``c_tm_early_lock_other_lane``
+   * - A start that only its advance lets in makes the newest event give way,
+       which loads no region and starts no output while the rest of its
+       schedule stays, and it still retires at its output cycle. The next
+       output start comes 60 or more cycles after the last one. The spy ends
+       a capture or playback that the start meets.
+     - ``event_seq``, ``spy``
+     - Not read from coverage data
+     - ``c_event_advance_seven``, ``c_event_give_way``,
+       ``c_event_give_way_twice``, ``c_event_retire_without_output``,
+       ``c_event_output_soon_after_retire``,
+       ``c_event_output_spacing_least``, ``c_spy_capture_cut``,
+       ``c_spy_play_cut``
    * - Time-multiplex errors and words outside every window, and which beats
        are headers: packets that end at TLAST or with the lane's frame, beats
-       after a trailer, stray words with and without the marker, and packets
-       cut by ``rst_n``
+       after a trailer, stray words with and without the marker, discarded
+       headers that open no packet, and packets cut by ``rst_n``
      - ``tm_distributor``
      - ``chip_errors``, ``chip_reset``, ``chip_reset_first``,
        ``chip_spy_reset``
@@ -324,7 +341,10 @@ Time multiplexing
    * - Collector returns events in order at fixed latency, substitutes
        missing events and cuts short a stream that stops or changes its id.
        The instances' last beat after a one-cycle ``rst_n`` is no order
-       error.
+       error. A push compacts the queue, which moves queued events after an
+       early lock, and an event due under 60 cycles after the last beat 0
+       leaves no beat. Neither the beat 0 of a moved event nor instance
+       beats that rise in the 7 cycles after it count as order errors.
      - ``tm_collector``
      - ``chip_order_errors`` hits all but ``c_collector_reset_in_output``.
        ``chip_irq_rst_short`` checks the one-cycle ``rst_n``.
@@ -337,7 +357,40 @@ Time multiplexing
        ``c_collector_queue_deep`` only.
      - ``c_collector_substituted``, ``c_collector_cut_in_output``,
        ``c_collector_order_error``, ``c_collector_queue_deep``,
-       ``c_collector_id_change``
+       ``c_collector_id_change``. The points of the moves and skips
+       (``c_collector_moved``, ``c_collector_moved_some``,
+       ``c_collector_skipped``, ``c_collector_moved_sent``,
+       ``c_collector_moved_rise_quiet``, ``c_collector_moved_rise_counted``)
+       are not read from coverage data.
+
+The checkers hold the start spacing with the advance at every unit that sees
+the starts. ``brm_tm_distributor_chk`` requires that a start without an
+advance comes 60 or more cycles after the grid point of the slot's last start,
+and that one with an advance comes 53 or more cycles after it, falls short of
+a whole number of periods by exactly the advance and has offset 0
+(``a_spacing``, ``a_advance_offset``). ``brm_event_seq_chk`` keeps the ages of
+the events in flight and which of them gave way. It checks that every start
+meets the start rule and that the sequencer accepts by it, that a new T0 lies
+60 or more cycles after the newest event that still loads, and that the flag
+sample, close, bank pops, loads, output start and retire strobe of every event
+come at its T0. An event that gave way must have its bank pops and its retire
+strobe but no loads and no output start, so it never counts in FLAGGED, and
+output starts must be 60 or more cycles apart (``a_start_spacing``,
+``a_start_rule``, ``a_advance_offset``, ``a_load_spacing``,
+``a_link_on_schedule``, ``a_close_on_schedule``, ``a_pop_on_schedule``,
+``a_load_on_schedule``, ``a_retire_on_schedule``, ``a_out_on_schedule``,
+``a_out_spacing``, ``a_flagged``). ``brm_spy_chk`` checks the spy's copy of
+the start rule (``a_start_rule``) and the end of a capture or playback at a
+start (``a_capture_cut``, ``a_play_cut``, ``a_play_cut_live``,
+``a_play_cut_left``). ``brm_tm_collect_lane_chk`` keeps its own image of the
+queue and applies the compaction rule at each push. It checks that a push
+meets the distributor's spacing, that a moved event stays 53 or more cycles
+behind the one before it, that an event due under 60 cycles after the last
+beat 0 leaves no beat, and that the lane's beat 0s are 60 or more cycles apart
+(``a_sched_spacing``, ``a_sched_move``, ``a_skip_due``, ``a_start_spacing``,
+``a_beat0_spacing``). Its reference of the counts holds off the order checks
+of a moved or skipped event at its beat 0 and for the 7 cycles after it
+(``a_subst_counted``, ``a_order_counted``).
 
 Configuration, counters and resets
 ----------------------------------
@@ -958,10 +1011,22 @@ fails when either count is zero.
        receiver, and all flags zero after a reset late in the event.
    * - ``event_seq``
      - ``brm_event_seq``
-     - Receiver starts and windows, region closes, bank pops and output
-       starts with their id, context and flags against the event schedule,
-       with random offsets, gaps, resets under traffic and starts closer than
-       the period, which must be ignored.
+     - Receiver starts and windows, region closes, bank pops and output starts
+       with their id, context and flags against the event schedule, with
+       random offsets, gaps, resets under traffic and starts closer than the
+       period, which must be ignored. Starts with an advance must be accepted
+       by the start rule, and the newest event must give way when only the
+       advance lets the start in, with its bank pops and its retire strobe but
+       no loads and no output start. Every event that no reset ends must have
+       one flag sample, one close, three bank pops and one retire strobe, with
+       three loads and one output start unless it gave way. The cases are
+       early locks of every advance one period after a late lock, runs of one
+       to four events on the late grid of which only the newest gives way, an
+       early lock after an empty period where nothing gives way, two early
+       locks in a row, early locks as the first start after a reset and one
+       event after it, 800 events of random late and early locks, and seven
+       starts whose age plus advance falls short of the rule, which must be
+       ignored.
    * - ``regionizer``
      - ``brm_regionizer``
      - Banks, drops, overrun flags and late drops of every region and type
@@ -1031,8 +1096,16 @@ fails when either count is zero.
        read with every PWDATA bit set returns zero and leaves playback armed.
    * - ``spy``, ``spy_small``
      - ``brm_spy`` at 21 and at 5 links
-     - Captured and played words, SPY_DATA accesses, refusals while armed,
-       STOP and resets during a capture and a playback. Every checked access
+     - Captured and played words, SPY_DATA accesses, refusals while armed, STOP
+       and resets during a capture and a playback. Starts with an advance end a
+       capture of a start 3 cycles late at its row 55, with rows 55 to 59 and 0
+       to 2 written empty and a pattern in rows 60 to 63 left as it was, and a
+       capture on the grid point at row 59. A start with an advance that falls
+       short of the rule during a capture changes nothing. A playback of three
+       events ends at row 56 of the second, the start runs live and
+       SPY_PLAY_LEFT keeps one, a playback armed again plays the next two
+       whole, and a single playback ends at row 59. Starts with an advance
+       while armed are captured and played like any other. Every checked access
        is answered one cycle after its strobe, three for an accepted SPY_DATA
        access and nine for PLAY, and SPY_CTRL reads zero without an error.
    * - ``ram_sp``
@@ -1049,16 +1122,38 @@ fails when either count is zero.
        trailer, a packet cut by its frame with a word carrying the marker in
        frame cycle 31, a beat after a trailer, lone words before the first
        event and before a locked slot's event, objects carrying the marker
-       inside packets, and ``rst_n`` in mid-packet. The lock before the header
-       window after a first event without its earliest header (also after an
-       unlock), a header at grid + 52 (an error) and at + 53 and + 59, one on
-       a lane that carries another slot's event, two lanes in one cycle, and
-       a slot locked by a stray header.
+       inside packets, and ``rst_n`` in mid-packet. Each start's advance is
+       checked with it. Late locks on a first event without its earliest
+       header or with marker ``0xA4``, after ``rst_n`` and after an unlock,
+       and the early lock back with advance 1 to 7, after one and two late
+       events, after a run of up to nine late events and after a grid point
+       without an event. Late claims in a row that keep the grid, a fresh late
+       lock after a stray lock and after an early lock, an early lock after a
+       late or an early lock, a header at grid + 52 (an error) and at + 53 and
+       + 59, one on a lane that carries another slot's event, and stray
+       headers on the slot's idle lane and on other lanes that open no packet.
+       The earliest link comes back on another lane than the slot's last
+       event, and two lanes could lock a slot early in one cycle, where the
+       lower wins. Copies of an on-time header from a link of the lane's last
+       frame must be errors, also on a lane that the slot has left. Random
+       traffic runs over 30 grid points of every slot with lost or spoiled
+       earliest headers.
    * - ``tm_collector``
      - ``brm_tm_collector``
      - Every output beat, substitutions and order errors per case, with
        missing, late, cut and id-changing streams and resets of one and more
-       cycles in mid-event.
+       cycles in mid-event. Early locks 1 to 7 cycles early after one to
+       four late events, where every other moved event comes from the
+       instance at its old time and must be substituted without an order
+       error. Moved events whose instance beats rise up to 7 cycles after
+       the moved beat 0, or show another id at it, count no order error, and
+       those that rise 8 or more cycles after it or change their id at beat
+       3 count one each. Late runs longer than the queue and with empty
+       periods, where only the queued events move, runs of five to eight
+       events on a late grid whose oldest moved event leaves no beat and
+       counts once (two lanes in one cycle, one lane twice), a reset with
+       moved events queued, quiet times that wrap the 9-bit time base, and
+       four rounds of random traffic as the distributor sends it.
    * - ``object_lane``
      - ``brm_object_lane``
      - Every jet and tau word, TUSER, TLAST, overflow strobe and latency
@@ -1092,7 +1187,9 @@ testbench also requires the last beat of every event exactly 295 cycles after
 its T0, and beat 0 of each event as many cycles after beat 0 of the event
 before as their T0s are apart, which is exactly 60 for events sent back to
 back. The chip testbench requires the last beat exactly 300 cycles after the
-grid point at the chip ports. The chip testbench also predicts the 16 jets of every event of
+grid point at the chip ports, except for the events around a lock on a header
+other than the earliest, which must leave where the interface puts them. The
+chip testbench also predicts the 16 jets of every event of
 every lane with the jet model and checks each jet beat, its TUSER and the
 jet beat 15 exactly 440 cycles after the grid point. In the same way it
 predicts the 8 taus with the tau model and checks tau beat 7 exactly 370
@@ -1209,21 +1306,63 @@ and flagged events count like any other.
        ``rst_n`` loses link 3's header, and so does its first event after
        stray headers at three grid points have unlocked it. One header is
        missing with its whole packet and the other carries marker ``0xA4``,
-       in the other order in the second test. Each such event leaves flagged
-       at grid point + 301, the next locks the slot again at its moved grid
-       point with no event start and nothing leaving for it, and the events
-       after it must leave whole.
+       in the other order in the second test. Each such event locks the slot
+       late, the next event locks it early with advance 1, and the late
+       event must leave as a substituted flagged null event at its grid point
+       + 300. It counts once in SUBSTITUTED, and neither in ORDER_ERRORS nor
+       in FLAGGED of instance 2, because it gave way. Every other event must
+       leave whole.
+   * - ``chip_tm_late_lock``, ``chip_tm_late_lock_marker``
+     - The cases of ``chip_tm_relock`` with event ids from 200, as in the
+       first example of the interface, and a third case after a second
+       unlock in which two events in a row lose link 3, so that both leave
+       as substituted flagged null events at their grid points + 300.
+   * - ``chip_tm_late_lock_two``
+     - Slot 2's first two events lose link 3, the first event after an
+       unlock loses it, and the event right after an early lock loses it
+       too, which locks the slot late again while it is fresh. Every late
+       event must leave as a substituted flagged null event at its grid
+       point + 300.
+   * - ``chip_tm_late_lock_long``
+     - Slot 2's first five events lose link 3. The first has sent its beat 0
+       when the early lock comes and must leave flagged at its grid point +
+       301, the second must leave no beat and count once in SUBSTITUTED, and
+       the last three must leave as substituted flagged null events at their
+       grid points + 300.
+   * - ``chip_tm_two_missing``
+     - Slot 2 runs on its grid, and events 212 and 218, and then three events
+       in a row from 236, lose link 3. Each must be claimed one cycle late,
+       keep its grid point and leave flagged at grid point + 300, with no
+       lock and nothing moved, and the events after them must leave whole.
+   * - ``chip_tm_stray_header``
+     - The word ``0xA502_0000_0000_00C8`` with TLAST low on link 3 of lane 0
+       at grid point + 40, + 55 and + 59 of three events of slot 2. Each must
+       count once in TM_ERRORS and in DISCARDED, and the next event must be
+       claimed on link 3 and leave whole.
 
 The ``chip_tm_*`` tests take their event starts from a model of the
 distributor rules in the chip testbench (``brm_tm_model``), not from the
 fixed lock of one slot per lane that the other chip tests use. The model
-follows the packets and frames of every object link, the lock, header
-window, relock and unlock of every slot and the 60-cycle start spacing of the
-instance, and it gives TM_ERRORS and DISCARDED. Each test also holds the
-starts of slot 2 to a list written from the interface's example, so a rule
-that the model and the design get wrong in the same way still fails it. A
-plusarg ``+tm_cases`` runs a subset of a test's cases (letters ``u``, ``c``,
-``a`` and ``b`` of ``chip_tm_packet``, ``i`` and ``u`` of the relock tests).
+follows the packets and frames of every object link, opens no packet for a
+discarded header, and follows the lock, header window, late and early locks
+with the advance of their starts, relock and unlock of every slot, and it
+gives TM_ERRORS and DISCARDED. At each start the chip scoreboard applies the
+sequencer's start rule, so that the newest event gives way where the interface
+says, and compacts the lane's queue as the collector does. A moved event must
+leave substituted, and an event due under 60 cycles after the lane's last
+beat 0 must leave no beat. Each test also works out the starts of slot 2 and
+the outcome of each of its events from the losses it injects, by the
+interface's rules, and holds the model's starts, its lock counts and every
+outcome to that plan, so a rule that the model and the design get wrong in
+the same way still fails it. Every test reads TM_ERRORS, DISCARDED and
+SUBSTITUTED against the plan and ORDER_ERRORS as zero. The late lock tests,
+``chip_tm_two_missing`` and ``chip_tm_stray_header`` also hold EVENTS and
+FLAGGED of instance 2 to the plan, where every event that lost link 3 is
+flagged except those that gave way, which send nothing. A plusarg
+``+tm_cases`` runs a subset of a test's cases (letters ``u``, ``c``, ``a`` and ``b`` of ``chip_tm_packet``,
+``i``, ``u``, ``v``, ``c``, ``r`` and ``l`` of the late lock tests, ``a`` and
+``b`` of ``chip_tm_two_missing`` and ``a``, ``b`` and ``c`` of
+``chip_tm_stray_header``).
 
 Coverage
 --------
@@ -1523,11 +1662,13 @@ state.
 
 The collector proof runs once per lane at the full size, since the unit has
 no parameters. It drives the whole collector and reads the registers of the
-chosen ``brm_tm_collect_lane`` instance for its lemmas. Grid points of a
-slot are at least 60 cycles apart, the first at least 8 cycles after a reset,
-and an instance stream keeps its TUSER id while its beats are back to back. Instance beats are otherwise free, so an
-instance may stop at any beat, start late or show a wrong id. The harness
-keeps the events in flight with their age and id and no counter of the unit.
+chosen ``brm_tm_collect_lane`` instance for its lemmas. A grid point of a
+slot lies at least 60 cycles after the one before it, or 53 to 59 cycles after
+it with offset 0 for an early lock, and the first lies at least 8 cycles after
+a reset. An instance stream is free, so an instance may stop at any beat,
+start late or early or show any id. The harness keeps the events in flight
+with their age and id, moves them at each push by the compaction rule, and
+uses no counter of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -1585,9 +1726,19 @@ keeps the events in flight with their age and id and no counter of the unit.
      - abc pdr, unbounded
      - ``brm_spy_chk``: ``a_window_refused``
      - Not run
+   * - An accepted start that meets a capture ends it into capture
+       finishing, one that meets a playback leaves the spy idle, and the
+       live links reach the receivers from that start to the next
+     - ``brm_spy.sby``, ``prove``
+     - abc pdr, unbounded
+     - ``brm_spy_chk``: ``a_capture_cut``, ``a_play_cut``,
+       ``a_play_cut_live``, ``a_live_unless_replacing``
+     - Not run
    * - Every event of a lane is 48 beats on all six streams, beat 0 at 250
-       cycles after the schedule's start cycle less its offset, TLAST on beat
-       47, and TVALID on no other cycle, also for an instance that stops
+       cycles after the schedule's start cycle less its offset or where a
+       later push moved it, TLAST on beat 47, and TVALID on no other cycle,
+       also for an instance that stops, except that an event due under 60
+       cycles after the last beat 0 sends none
      - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
      - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
      - ``brm_tm_collect_lane_chk``: ``a_event_beats``, ``a_event_last``
@@ -1608,6 +1759,11 @@ keeps the events in flight with their age and id and no counter of the unit.
      - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
      - ``brm_tm_collect_lane_chk``: ``a_forwarded``, ``a_null``,
        ``a_subst_counted``, ``a_order_counted``
+     - Not run
+   * - Beat 0s of a lane are at least 60 cycles apart
+     - ``brm_tm_collector.sby``, ``lane0`` to ``lane5``
+     - smtbmc bitwuzla, unbounded (k-induction, 3 steps)
+     - ``brm_tm_collect_lane_chk``: ``a_beat0_spacing``
      - Not run
 
 A failed induction leaves sby with the status UNKNOWN, which ``make formal``
