@@ -119,9 +119,9 @@ before the jet finder, with
 ``SYNTH_JOBS=2`` and ``SYNTH_TIMEOUT=7200``, beside a layout run and at a
 load of about 7 to 12 on eight cores. All 45 units passed with no negative
 slack, and the roll-up was complete. Slack is the worst setup slack at the
-slow corner. The three rows marked this tree come from ``syn/synth.sh
-brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
-8 to 12, and replace the release 1.0 rows of the same units.
+slow corner. The rows marked this tree come from ``syn/synth.sh`` of the
+distributor, collector, event sequencer and spy units on this tree, at a load
+of about 6 to 12, and replace the earlier rows of the same units.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +142,10 @@ brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
      - 334
      - 1705.4
      - ``beat_data_reg[55]`` to ``m_err_crc``
-   * - ``brm_event_seq``
-     - 2,721
-     - 1129.8
-     - ``rpt_overrun[3]`` to ``ev_overrun``
+   * - ``brm_event_seq`` (this tree)
+     - 2,875
+     - 1057.1
+     - ``s_evt_offset[1]`` to ``rx_start``
    * - ``brm_reset_copy``
      - 1
      - 1892.4
@@ -274,39 +274,39 @@ brm_tm_lane brm_tm_slot brm_tm_distributor`` on this tree, at a load of about
      - 61,027
      - 1255.0
      - ``ev_link_valid`` to ``g_link[5].g_kind[0].u_count.count[18]``
-   * - ``brm_spy``
-     - 63,857
-     - 935.6
-     - ``s_evt_offset[1]`` to ``m_axis_obj_tdata[1000]``
-   * - ``brm_spy.small``
-     - 15,269
-     - 1002.3
-     - ``s_evt_offset[1]`` to ``m_axis_obj_tdata[100]``
+   * - ``brm_spy`` (this tree)
+     - 60,691
+     - 763.2
+     - ``s_evt_advance[0]`` to ``m_axis_obj_tdata[1004]``
+   * - ``brm_spy.small`` (this tree)
+     - 15,416
+     - 855.3
+     - ``s_evt_advance[0]`` to ``m_axis_vtx_tdata[21]``
    * - ``brm_tm_pulses``
      - 110
      - 1553.8
      - ``s_events[3]`` to ``pending_reg[2]``
    * - ``brm_tm_lane`` (this tree)
-     - 8,894
-     - 1874.6
-     - ``in_data_reg[377]`` to ``m_ids[161]``
+     - 9,279
+     - 1454.6
+     - ``s_drop`` to ``m_ids[138]``
    * - ``brm_tm_slot`` (this tree)
-     - 1,560
-     - 1127.5
-     - ``s_lane_id[44]`` to ``m_grant[1]``
-   * - ``brm_tm_distributor`` (tree before the start hold of an early lock)
-     - 89,610
-     - 1383.4
-     - ``g_slot[1].u_slot.early_id_reg[24]`` to
-       ``u_tm_error_pulses.pending_reg[3]``
-   * - ``brm_tm_collect_lane``
-     - 5,546
-     - 1492.3
-     - ``due_reg`` to ``m_subst``
-   * - ``brm_tm_collector``
-     - 32,840
-     - 1651.1
-     - ``s_sched_offset[9]`` to ``g_lane[3].u_lane.fifo_due_reg[0][6]``
+     - 1,612
+     - 1112.9
+     - ``s_request[1]`` to ``m_grant[2]``
+   * - ``brm_tm_distributor`` (this tree)
+     - 101,730
+     - 1315.6
+     - ``g_slot[0].u_slot.early_id_reg[1]`` to ``g_lane[2].u_lane.m_ids[14]``,
+       through the grant and the lane's header bypass
+   * - ``brm_tm_collect_lane`` (this tree)
+     - 6,619
+     - 1251.3
+     - ``s_sched_offset[0]`` to ``fifo_due_reg[5][0]``
+   * - ``brm_tm_collector`` (this tree)
+     - 39,173
+     - 1180.7
+     - ``s_sched_offset[3]`` to ``g_lane[1].u_lane.fifo_due_reg[7][4]``
    * - ``brm_csr``
      - 1,594
      - 1524.7
@@ -994,7 +994,10 @@ netlist by ``syn/extract_netlist.py``, and the object lane out of
 ``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_object_lane.v``).
 ``make xstart-pipe`` runs the region pipeline alone, and ``make
 xstart-jet-lane`` the object lane. The object lane bench holds both jet and
-both tau configurations at their reset defaults.
+both tau configurations at their reset defaults. On this tree the
+``chip_units`` and ``inst_units`` benches were run by ``dv/gate/run_xstart.sh``
+on the ``make synth`` netlists of their units, joined by
+``syn/merge_netlists.py``, because only those units changed.
 
 The whole regionizer (about two million cells) would need about 18 GB in
 Icarus by the same estimate, so
@@ -1019,8 +1022,11 @@ each of its three reports. On this tree's object lane netlist the copy of
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Every row ran on the netlists of this tree's ``make synth-full``, except the
-last, which names its tree. Build and run figures are wall time and, where
+The ``tm_distributor`` and ``tm_collector`` rows ran on netlists of ``make
+synth`` on this tree. The other rows
+ran on the netlists of ``make synth-full`` of the tree before the distributor
+repair, whose RTL of those units is the same, except the last, which names
+its tree. Build and run figures are wall time and, where
 the row gives it, the peak resident set of the largest process or of all
 processes of the build, with ``GATE_JOBS`` at 2.
 
@@ -1037,18 +1043,22 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - pass, 3,317 events in four parts, every one of 52,839 jet beats and
        26,485 tau beats matched against the bit-exact models
      - 5,475 s (6,943 MB in one process, 7,434 MB in all), 612 s
-   * - ``tm_collector`` and ``csr`` unit tests (``make gate-units``)
-     - 33,526 and 4,248 cells
-     - pass (7 cases and 385 events with 21 substituted, 9,236 transfers
-       with chip counter saturation skipped)
-     - 25 s and 116 s, each run under 2 s
+   * - ``csr`` unit test (``make gate-units``)
+     - 4,248 cells
+     - pass, 9,236 transfers with chip counter saturation skipped
+     - 116 s, run under 2 s
+   * - ``tm_collector`` unit test (``make gate-units
+       GATE_UNITS=tm_collector``)
+     - ``brm_tm_collector``, 39,173 cells, the flat netlist of ``make synth``
+       on this tree (``CHIP_NETLIST``)
+     - pass, 18 cases and 1,907 events with 267 substituted
+     - 106 s (903 MB in one process), 2 s
    * - ``tm_distributor`` unit test (``make gate-units
        GATE_UNITS=tm_distributor``)
-     - ``brm_tm_distributor``, 89,610 cells, the flat netlist of ``make
-       synth`` on the tree before the start hold of an early lock
-       (``CHIP_NETLIST``)
-     - pass, 20 cases and 582 event starts with 132,528 steered words
-     - 766 s (2,514 MB in one process, 2,532 MB in all), under 1 s
+     - ``brm_tm_distributor``, 101,730 cells, the flat netlist of ``make
+       synth`` on this tree (``CHIP_NETLIST``)
+     - pass, 33 cases and 898 event starts with 198,892 steered words
+     - 622 s (3,057 MB in one process, 3,075 MB in all), 1 s
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
      - ``brm_region_pipe`` (sector 0), 449,877 cells
      - pass, 300 events, every word matched, every event 60 cycles after the
@@ -1062,16 +1072,16 @@ processes of the build, with ``GATE_JOBS`` at 2.
        the one before it, latency 295 cycles for every event
      - 689 s (2,318 MB in all), 84 s and 81 s
    * - ``chip_units`` reset from X (``make xstart``)
-     - distributor from ``make synth`` on the tree before the start hold of
-       an early lock, collector and CSR from
-       the ``top`` part of ``make synth-full``, whose RTL is unchanged
+     - distributor, collector and CSR from ``make synth`` on this tree,
+       joined by ``syn/merge_netlists.py``, 145,008 cells
      - pass, 865 control bits known
-     - 21 s and 1,458 MB, 27 s and 520 MB
+     - 15 s and 1,672 MB, 21 s and 576 MB
    * - ``inst_units`` reset from X (``make xstart``)
-     - both receivers, event sequencer, spy and instance registers, 135,820
-       cells
+     - both receivers, event sequencer, spy and instance registers from
+       ``make synth`` on this tree, joined by ``syn/merge_netlists.py``,
+       127,682 cells
      - pass, 4,056 control bits known
-     - 10 s and 1,324 MB, 11 s and 467 MB
+     - 11 s and 1,281 MB, 17 s and 441 MB
    * - ``regionizer`` reset from X (``make xstart``)
      - ``brm_regionizer`` at three regions, 565,911 cells
      - pass, 28 control bits known in every cycle and 123 report bits at each
@@ -1540,8 +1550,8 @@ The table gives the rows that ``syn/pnr.sh --report`` prints for every unit
 of ``syn/pnr_units.txt``, in its order. Setup and hold are the worst slack at
 the slow (WC) and fast (BC) corner on extracted parasitics, and DRC is the
 violation count of the detailed router. ``brm_trunc_store``,
-``brm_region_out.mu``, ``brm_region_out.clu``, ``brm_tm_collect_lane`` and
-``brm_pipe_load`` were laid out on release 1.0. ``brm_csr`` and the four jet
+``brm_region_out.mu``, ``brm_region_out.clu`` and ``brm_pipe_load`` were
+laid out on release 1.0. ``brm_csr`` and the four jet
 units were laid out on release 1.1, with two units side by side and three
 router threads each, in at most 77 minutes per unit and at most 8.5 GB for the
 detailed router of ``brm_jet_out``. The other units were laid out on earlier
@@ -1654,12 +1664,12 @@ reads the new bits.
      - 0
      - pass
    * - ``brm_tm_slot`` (this tree)
-     - 1,706
-     - 558.1
-     - 43%
-     - 1040.5 / 1291.5
-     - 59.8 / 34.9
-     - 1,899
+     - 1,782
+     - 565.8
+     - 44%
+     - 972.4 / 1268.2
+     - 81.2 / 32.5
+     - 1,976
      - 0
      - pass
    * - ``brm_csr``
@@ -1689,13 +1699,13 @@ reads the new bits.
      - 3,462
      - 0
      - pass
-   * - ``brm_event_seq``
-     - 2,856
-     - 1034.1
+   * - ``brm_event_seq`` (this tree)
+     - 3,010
+     - 1072.6
      - 42%
-     - 1006.3 / 1288.9
-     - 45.5 / 32.0
-     - 2,964
+     - 800.1 / 1190.5
+     - 50.6 / 32.3
+     - 3,121
      - 0
      - pass
    * - ``brm_concentrator``
@@ -1716,13 +1726,13 @@ reads the new bits.
      - 7,191
      - 0
      - pass
-   * - ``brm_tm_collect_lane``
-     - 6,565
-     - 2584.8
-     - 45%
-     - 1311.4 / 1697.9
-     - 13.1 / 19.8
-     - 7,204
+   * - ``brm_tm_collect_lane`` (this tree)
+     - 7,521
+     - 2872.4
+     - 44%
+     - 940.7 / 1523.8
+     - 8.6 / 15.4
+     - 8,155
      - 0
      - pass
    * - ``brm_pu_lane``
@@ -1762,12 +1772,12 @@ reads the new bits.
      - 0
      - pass
    * - ``brm_tm_lane`` (this tree)
-     - 12,235
-     - 9311.9
-     - 22%
-     - 1388.8 / 1769.5
-     - 14.2 / 12.3
-     - 13,472
+     - 12,377
+     - 9627.1
+     - 21%
+     - 932.2 / 1503.2
+     - 4.2 / 8.8
+     - 13,606
      - 0
      - pass
    * - ``brm_pf_builder.small``
@@ -1779,13 +1789,13 @@ reads the new bits.
      - 13,734
      - 0
      - pass
-   * - ``brm_spy.small``
-     - 15,061
-     - 13006.9
+   * - ``brm_spy.small`` (this tree)
+     - 15,189
+     - 13056.3
      - 41%
-     - 475.3 / 958.2
-     - 68.1 / 15.4
-     - 15,901
+     - 257.3 / 857.4
+     - 76.5 / 25.0
+     - 16,030
      - 0
      - pass
    * - ``brm_pu_back``
@@ -1904,9 +1914,11 @@ else of more than a few GB beside it. At 7% with spread pins its core is
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
-corner, against 314.6 ps after synthesis. The worst hold slack is 12.3 ps on
-``brm_tm_lane`` at the fast corner. ``brm_tm_lane`` and ``brm_tm_slot`` were
-laid out on this tree, the lane in one run of 60 minutes with five threads. No unit that reached routing had an
+corner, against 314.6 ps after synthesis. The worst hold slack is 4.2 ps on
+``brm_tm_lane`` at the slow corner. ``brm_tm_lane``, ``brm_tm_slot``,
+``brm_event_seq``, ``brm_tm_collect_lane`` and ``brm_spy.small`` were laid
+out on this tree, the lane in one run of 47 minutes with four threads. No
+unit that reached routing had an
 unrouted net.
 
 The spread of the clock leaves within a unit is within the 16 ps that the

@@ -196,9 +196,10 @@ Run time
 --------
 
 The CI times in the measured results of the README were taken on clean
-clones with an empty ``HOME``. The first row ran the steps of
-``.ci/run`` without the mutants, on this tree. The earlier rows ran the
-mutants as well.
+clones with an empty ``HOME``. The first two rows ran the steps of
+``.ci/run`` without the mutants, the first on this tree beside a gate-level
+and a mutant run for its first ten minutes, the second on an earlier tree
+before the distributor repair. The earlier rows ran the mutants as well.
 
 .. list-table::
    :header-rows: 1
@@ -207,10 +208,14 @@ mutants as well.
      - Wall
      - User and system
      - Tree
+   * - eight
+     - 1,506 s
+     - 7,690 s and 204 s
+     - this tree
    * - two (``taskset -c 0-1``)
      - 3,250 s
      - 6,312 s and 171 s
-     - this tree
+     - an earlier tree, before the distributor repair
    * - eight
      - 1,271 s
      - 7,546 s and 732 s
@@ -224,10 +229,14 @@ mutants as well.
      - 5,841 s and 651 s
      - release 1.0
 
-The run on this tree passed 52 of 52 tests, 7 lint and 2 elaboration checks,
-the coverage check and 36 proof tasks. On this tree, ``make mutants`` with two
-jobs took 3,519 s. It killed 78 of the 84 unit-level rows, proved rows 13, 32,
-40, 54 and 81 equivalent with eqy and left row 95, which is waived. Both runs
+The run on this tree passed 61 of 61 tests, 7 lint and 2 elaboration checks,
+the coverage check and 36 proof tasks, and the two-core run on an earlier tree
+passed its 52 tests and the same checks. On an earlier tree, ``make mutants``
+with two jobs took 3,519 s. It killed 78 of the 84 unit-level rows of that
+tree, proved rows 13, 32, 40, 54 and 81 equivalent with eqy and left row 95,
+which is waived. On this tree the 17 rows on the distributor, sequencer, spy
+and collector units were run again and all were killed, and row 43, whose
+line of ``brm_spy`` is gone, left the table. Both runs
 on the jet finder's first tree, before its proof, passed 45 of 45 tests, 7
 lint and 2 elaboration checks, the coverage check, 71 killed and 5 proved
 equivalent mutants and 23 proof tasks. The run on release 1.0 passed 42 of 42

@@ -74,9 +74,11 @@ stream 370 cycles after the event's grid point, and the jets on a jet stream
   weight 0.
 - Bitonic top-16 sorter on core candidates only, and a packer that matches
   each region to its event by epoch, context and slot.
-- Distributor with a 60-cycle grid per slot, event-id sequence and relock,
-  and a collector that puts flagged null events in place of events that the
-  instance does not send, at the fixed latency.
+- Distributor with a 60-cycle grid per slot, event-id sequence and relock.
+  A slot that locked on an event without its earliest header locks again
+  when that header returns, and the events started on the late grid give way
+  to the new one. The collector puts flagged null events in place of events
+  that the instance does not send, at the fixed latency.
 - APB4 control with shadow configuration and configuration epochs, so that
   every event sees one configuration, and saturating counters.
 - Seeded-cone jet finder on every output lane. Each lane takes the 288
@@ -156,27 +158,25 @@ tau sum's six reduction trees as one parameterized adder tree `brm_add_tree`,
 hadronic tau decays in the chip events, judged counts of jet and tau latency
 checks in the chip tests and of moved jet seeds in the `object_lane` test,
 the tau beats before a reset checked in `tau_sumout`, `+stop_on_error` in the
-unit tests and the layout of `brm_tau_out`) and with a repaired distributor.
-The distributor takes a beat as a header only on a link outside a packet, a
-packet ends with TLAST or with its lane's 32-cycle frame, and a slot locks
-again to a header with its next id before its header window (starting no
-event when that comes under 60 cycles after its last start) or to the second
-of two late claims in a row (Broome-PFC interface, Event ids and the
-distributor). The register checker holds only configuration writes behind
-COMMIT. The rows were measured on release 1.1 by the make target they name,
-unless they name this tree, release 1.0 or an earlier tree. On this tree
-`make synth` and `make pnr` of the slot and the lane, the distributor unit
-test and the three `chip_tm_*` tests were run, and `.ci/run` passed on it with an empty
-HOME (55 of 55 tests, every proof, lint and elaboration check, coverage
-with 143 of 143 cover points) in 35.7 minutes on eight cores beside a layout
-run; its two-core time was not measured on this tree. The distributor's `make synth`, gate-level unit test, start from X and
-11 mutant rows, and the other chip tests, ran on the tree just before the
-start hold of an early lock. `make synth-full`, the other gate-level runs and
-the other mutant rows were not run on it.
+unit tests and the layout of `brm_tau_out`) and with a repaired distributor
+(Broome-PFC interface, Event ids and the distributor). A header on a lane that
+carries no event and claims nothing is discarded and opens no packet. Late
+claims never move a running grid, and only the first claim after a lock does.
+An early lock always starts its event, the instance lets its newest late
+event give way, and the collector moves the late events back to their grid
+points and sends them as flagged null events. The register checker holds only
+configuration writes behind COMMIT. The rows were measured on release 1.1 by
+the make target they name, unless they name this tree, release 1.0 or an
+earlier tree. On this tree every test of `make test` ran, `make synth` and
+`make pnr` ran on the units whose RTL changed (the distributor's lane and slot,
+the event sequencer, the spy and the collector lane), the distributor unit
+test ran on its netlist, the chip and instance units started from X, and the
+mutant rows of the changed units ran. `make synth-full`, the other gate-level
+runs and the other mutant rows were not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 for every one of the 12,025 events of the 19 chip test runs (43 to 1,712 events per run), errored, substituted and played events included. Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 from the grid point for the 13,102 events of the 28 chip test runs (42 to 1,750 events per run), errored, substituted and played events included, and for every event after a slot locked on a header other than its earliest, which leave substituted at their grid point + 300 (`chip_tm_late_lock`, `chip_tm_late_lock_two`). Two events of `chip_tm_late_lock_long`, where five events in a row lack their earliest header, miss it: the first leaves at its grid point + 301, 300 cycles after its first input word, and the second leaves no beat (Known issues). Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive random events at full link occupancy, one event every 60 cycles, no stalls and no loss other than counted truncation | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
 | Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
@@ -194,15 +194,15 @@ the other mutant rows were not run on it.
 | Track-cluster link decisions agreeing with that model | 99.5 % of tracks | 100.00 % of 134,089 and of 421,398 tracks | `make test` (`accuracy_low`, `accuracy_high`) |
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
-| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 99.8 % (871 of 873 points), branches 99.6 % (1,553 of 1,560), 92 points excluded, all 143 cover points hit | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 88 rows (ids 1 to 70 and 79 to 102, six retired with their lines). Of the 84 unit-level rows, 78 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). The 11 rows of the distributor units (18 to 20, 55 to 58, 69, 70, 79 and 80) were run again with the repaired distributor on the tree before the start hold of an early lock, and all 11 were killed. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. The repaired `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1874.6, 1127.5 and 1383.4 ps, the slot on this tree and the distributor as a whole on the tree before the start hold of an early lock (Timing and layout, Results) | `make synth` |
+| Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. On this tree the collector harness also proves that an event due under 60 cycles after the last beat 0 sends no beat and counts once, and that moved events count no order error (six lanes, 110 to 120 s each), and the spy harness that an accepted start ends a capture or playback and leaves the live links untouched. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 98.9 % (897 of 907 points), branches 99.6 % (1,579 of 1,586), 92 points excluded, all 159 cover points hit, in the CI run of this tree | `make coverage` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 87 rows (ids 1 to 70 and 79 to 102, seven retired with their lines, row 43 of `brm_spy` on this tree). Of the 83 unit-level rows, 77 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). On this tree the 17 rows of the changed units were run again and all were killed: the distributor's 18 to 20, 55 to 58, 69, 70, 79 and 80, the sequencer's 5 and 31, the spy's 42 and 44, and the collector's 21 and 22. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. On this tree `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1454.6, 1112.9 and 1315.6 ps (101,730 cells for the distributor, whose worst path runs from a slot's grant through the lane's header bypass), `brm_event_seq` with 1057.1 ps, `brm_spy` with 763.2 ps, and `brm_tm_collect_lane` and `brm_tm_collector` with 1251.3 and 1180.7 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On this tree's netlists, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `tm_collector` and `csr` unit tests on theirs (33,526 and 4,248 cells), the last without its chip counter preload. On this tree the `tm_distributor` unit test (20 cases, 582 event starts, every steered word matched) passes on the distributor's netlist from `make synth` (89,610 cells) of the tree before the start hold of an early lock, whose test expected those starts (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches of this tree's netlists, with 865 control bits of the distributor, collector and CSR, 4,056 of the instance units, 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist. The `chip_units` bench passes with the repaired distributor's netlist of the tree before the start hold of an early lock, 865 control bits known (Timing and layout, Start from X) | `make xstart` |
-| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 12.3 ps (`brm_tm_lane`, fast corner). The repaired distributor units `brm_tm_lane` (12,235 cells, setup 1388.8 ps, hold 12.3 ps) and `brm_tm_slot` (1,706 cells, 1040.5 ps, 34.9 ps) were laid out on this tree at both corners. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` keep their layouts of release 1.0 and the other 25 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 54.2 minutes (3,249.8 s) and 108.0 CPU-minutes on two cores (`taskset -c 0-1`), with gate-level builds on other cores for its first 20 minutes, passing with 52 of 52 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour. Not measured on eight cores with this set of steps | `.ci/run` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `csr` unit test on its own (4,248 cells) without its chip counter preload. On this tree the `tm_distributor` unit test (33 cases, 898 event starts, 198,892 steered words matched) passes on the distributor's netlist from `make synth` (101,730 cells), and the `tm_collector` unit test (18 cases, 1,907 events, 267 substituted) on the collector's (39,173 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches, with 865 control bits of the distributor, collector and CSR and 4,056 of the instance units on this tree's `make synth` netlists, and 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known on the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 4.2 ps (`brm_tm_lane`, slow corner). On this tree the units whose RTL changed were laid out again at both corners: `brm_tm_lane` (12,377 cells, setup 932.2 ps, hold 4.2 ps), `brm_tm_slot` (1,782, 972.4 ps, 32.5 ps), `brm_event_seq` (3,010, 800.1 ps, 32.3 ps), `brm_tm_collect_lane` (7,521, 940.7 ps, 8.6 ps) and `brm_spy.small` (15,189, 257.3 ps, 25.0 ps), with the worst of both corners given. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu` and `brm_pipe_load` keep their layouts of release 1.0 and the other 23 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 25.1 minutes (1,505.9 s) and 128.2 CPU-minutes on eight cores with an empty HOME, beside a gate-level and a mutant run for its first ten minutes, passing with 61 of 61 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The two-core time was measured on an earlier tree only (54.2 minutes with 52 tests), and this tree adds nine chip tests and about 8 minutes of collector proof. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -223,17 +223,21 @@ lower region and the overflow test. `brm_jet_out` is laid out whole.
 The table of every unit, with its cells, core area, utilization, setup and
 hold at both corners, routed nets and DRC count, is in Timing and layout
 (Place and route, Results). `brm_trunc_store`, `brm_region_out.mu`,
-`brm_region_out.clu`, `brm_tm_collect_lane` and `brm_pipe_load` were laid
-out on the release 1.0 tree, and `brm_csr` and the four jet units on this
-tree. The RTL of every other unit has changed since its layout only in
+`brm_region_out.clu` and `brm_pipe_load` were laid out on the release 1.0
+tree, `brm_csr` and the four jet units on release 1.1, `brm_tau_out` on the
+tree before the distributor repair, and `brm_tm_lane`, `brm_tm_slot`,
+`brm_event_seq`, `brm_tm_collect_lane` and `brm_spy.small` on this tree. The
+RTL of every other unit has changed since its layout only in
 comments, local names and the declaration of a function as automatic, and
 `brm_counter`, which stands for `brm_inst_regs`, is unchanged.
 
 ## Known issues
 
 The tree has every feature of the requirements, the seeded-cone jet finder and the hadronic tau builder included, except three items of their later work: missing transverse momentum and scalar sums, the displaced-muon path and track timing in vertex association. Each line below is a missed or unmeasured target, a
-check that does not run, or a known weakness. None of them corrupts data or
-hangs the block.
+check that does not run, or a known weakness. None of them hangs the block or
+sends an event unflagged with wrong data. Two of them, around link errors,
+replace events with flagged null events or send no beat for one, which is
+counted, as their lines say.
 
 | Item | Reason |
 |---|---|
@@ -242,19 +246,19 @@ hangs the block.
 | The eta clamp of the jet axis cannot be reached from the lane's inputs | The axis is the seed's eta plus a pT-weighted mean offset of 11-bit eta values, and the reciprocal table errs by less than a quarter unit on the largest offset, so the rounded axis stays within -1024 to 1023. The clamp stays because the jet word defines it, and no test of the project reaches it. The `object_lane` test reaches the saturated bit through the pT clamp. |
 | The start from X covers the instance in pieces | The whole instance and the whole regionizer need more memory in Icarus than we allow a run, so `make xstart` runs the sequencer, spy, instance registers and two receivers whole, one of the six region pipelines, and the regionizer at 3 of its 18 regions (Timing and layout, Start from X). The other five pipelines, the muon receiver variant, the other 18 object receivers and the instance's own level have not been run from X at gate level. |
 | The instance test has run at gate level on two parts of the instance only | `make gate` runs it with the regionizer netlist and with the netlist of region pipeline 0, each with the rest of the instance in RTL. The other five region pipelines, the receivers, sequencer, spy and registers have not run it at gate level, and neither has the whole instance netlist. |
-| The mutants run outside CI | Each row rebuilds a testbench, and on two cores the 84 unit-level rows alone take about an hour, so `make mutants` and `make mutants-top` are release checks outside CI. |
+| The mutants run outside CI | Each row rebuilds a testbench, and on two cores the 83 unit-level rows alone take about an hour, so `make mutants` and `make mutants-top` are release checks outside CI. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 54.2 minutes on two cores, inside the 120-minute limit of a CI run. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
+| `.ci/run` takes more than half an hour on two cores | It took 54.2 minutes on two cores on an earlier tree with 52 tests, inside the 120-minute limit of a CI run, and 25.1 minutes on eight cores on this tree. The two-core time of this tree, with nine more chip tests and the longer collector proof, was not measured. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run, and `make pnr` laid out only the units named in the layout row, so the other units keep the figures of the trees named in their rows. The timing of the whole instance as one netlist was not run on this tree. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | The mutant runner can count a row as killed when its build folder is not the default, or when its test crashes | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
 | Some register and receiver checks are narrower than the interface | The `csr` test checks PRDATA zero in the wait cycles and at PREADY, but not in idle or setup cycles, and it counts the hold of a configuration write behind COMMIT from the CSR's own commit request rather than from COMMIT reads. A configuration read while instance 0 is in soft reset has no directed case. No chip test reads CNT_CLEAR or SPY_CTRL, and the chip tests check APB wait states only loosely and do not check the APB outputs while `s_apb_presetn` is low, which the `csr` and `csr_spy` unit tests do. The `vtx_rx` bench compares the flags and the vertex in every cycle from T0 + 36 until the cycle after the next start, but not before T0 + 36, not for an event with a reset inside its window, and not the vertex of the repeated-beat and missing-TLAST cases. |
 | The jet cone proof does not show that every candidate in the cone joins | The proof shows that a candidate joins at most one jet and that every constituent lies inside its jet's cone. A free candidate inside the cone that fails to join is caught only by the model in the `object_lane` test and the chip tests. |
 | Some jet and tau checks are weaker than their rows suggest | `brm_object_lane_chk` is bound in the object lane test only, because the lane's hierarchical block in the chip build hides the state it reads. The floors of moved seeds in the `object_lane` test (300 back-to-back events for jets and for taus, against 353 and 368 on its fixed seed) are judged only in a run of all its parts, and the tau count does not require the 60-cycle spacing that the jet count does. No `tau_sumout` case places a reset in the cycle of the record copy. The chip decay check of `chip_irq_rst_short` rests on the few taus of its 40 or so events. |
-| A slot that locked on an event without its earliest header loses the next event too | A header with the next id in the 7 cycles before a slot's header window moves the grid point back to the earliest link, but the event there has its grid point 53 to 59 cycles after the slot's last start. The instance schedule and the jet and tau units need 60 cycles between events, so the distributor steers that event's lane without starting it, and nothing leaves for its grid point. The events after it leave whole (Broome-PFC interface, Event ids and the distributor). |
-| A stray word with the header marker can delay or displace events | A word with the marker on a link outside a packet is a header. With TLAST low it opens a packet that hides the link's next header until TLAST or the end of its 32-cycle frame, so an event within 31 cycles after it is claimed at its next link and leaves flagged. A stray that locks an unlocked slot 1 to 7 cycles before the slot's first event moves the grid early until two late claims in a row lock it back: the first event is lost, and the second is claimed late with its grid point up to 7 cycles before its first word, so it leaves that much early unless its late headers flag it. A stray with the next id in the 7 cycles before a locked slot's window, or another lane's early copy of the next header, displaces one event the same way. |
-| A slot whose events come on lanes of different skew can move its grid | Two events in a row of one slot claimed at the same offset after the grid point, as on a lane whose earliest link is late, lock the grid point later. The next event on a lane without that skew then locks it back before its window, and no event leaves for it. Events that alternate between such lanes never lock twice in a row and keep the grid. |
+| Five or more events in a row on a late grid cost one flagged event its beats | A slot that locks on an event without its earliest header runs a late grid until that header returns. The early lock then moves the late events that the collector still holds, at most four, back to their grid points, and the instance sends nothing for the newest of them, so they leave as substituted flagged events. When five or more late events came in a row, the oldest moved one would follow the last one sent by under 60 cycles, which the object lanes cannot take, so it leaves no beat and counts in SUBSTITUTED, and the event that locked late leaves 300 cycles after its first input word, its grid point + 1 to + 7 + 300 (`chip_tm_late_lock_long`). Every event in this case lacks its earliest header. |
+| A copy of a slot's next header from a link that was missing is taken for the earliest header | An early lock needs a link that sent no header naming the slot in its lane's last frame, so a copy of a header that came on time is refused. A stray word with the slot's next id, 1 to 7 cycles before the window, on an idle lane from a link absent from that lane's last frame of the slot (or on a lane that last carried other slots), cannot be told from a returning earliest link. It locks the slot early, the events that the collector still holds (up to four) move onto the early grid and leave as substituted flagged null events `a` cycles early, the newest of them giving way in the instance (and after five or more, the oldest leaves no beat), and the event of the copy leaves flagged. The next event's late claim locks the grid back, because it is the first claim after a lock (Broome-PFC interface, Event ids and the distributor). |
+| Events on a lane whose earliest link comes later than the slot's grid point are claimed late | The link timing asks every lane to deliver a slot's earliest header at the slot's grid point. A lane whose earliest header comes `d` cycles later has its events claimed at offset `d` and timed from the grid point, so they leave `d` cycles short of 300 after their first input word, flagged when a header falls past the window. If the slot locked on such a lane, the next event on a lane without the skew locks early and the late events give way. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 88, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
