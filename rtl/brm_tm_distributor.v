@@ -30,6 +30,7 @@ module brm_tm_distributor (
   localparam N_LANES = `BRM_N_LANES;
   localparam N_SLOTS = `BRM_N_SLOTS;
   localparam N_LINKS = `BRM_N_LINKS;
+  localparam N_OBJ = `BRM_N_OBJ_LINKS;
   localparam DATA_W = `BRM_DATA_W;
   localparam ID_W = `BRM_ID_W;
   localparam LANE_W = N_LINKS * DATA_W;
@@ -48,7 +49,7 @@ module brm_tm_distributor (
   wire [N_LANES*N_LINKS-1:0] lane_last;
   wire [N_LANES*N_SLOTS-1:0] lane_names;
   wire [N_LANES*N_SLOTS*ID_W-1:0] lane_ids;
-  wire [N_LANES*N_SLOTS-1:0] lane_news;
+  wire [N_LANES*N_SLOTS*N_OBJ-1:0] lane_hits;
   wire [N_LANES-1:0] lane_any_header;
   wire [N_LANES-1:0] lane_drop;
 
@@ -68,7 +69,7 @@ module brm_tm_distributor (
           .m_tlast     (lane_last[l*N_LINKS+:N_LINKS]),
           .m_names     (lane_names[l*N_SLOTS+:N_SLOTS]),
           .m_ids       (lane_ids[l*N_SLOTS*ID_W+:N_SLOTS*ID_W]),
-          .m_news      (lane_news[l*N_SLOTS+:N_SLOTS]),
+          .m_hits      (lane_hits[l*N_SLOTS*N_OBJ+:N_SLOTS*N_OBJ]),
           .m_any_header(lane_any_header[l])
       );
     end
@@ -82,7 +83,7 @@ module brm_tm_distributor (
   reg [N_LANES-1:0] granted;
   reg [N_SLOTS*N_LANES-1:0] request;
   reg [N_SLOTS*N_LANES*ID_W-1:0] slot_lane_id;
-  reg [N_SLOTS*N_LANES-1:0] slot_lane_new;
+  reg [N_SLOTS*N_LANES*N_OBJ-1:0] slot_lane_hits;
   reg [N_SLOTS-1:0] named;
   reg [N_SLOTS-1:0] offgrid;
 
@@ -117,7 +118,7 @@ module brm_tm_distributor (
             eligible[slot*N_LANES+lane] & ~lower;
         lower = lower | (lane_names[lane*N_SLOTS+slot] & eligible[slot*N_LANES+lane]);
         slot_lane_id[(slot*N_LANES+lane)*ID_W+:ID_W] = lane_ids[(lane*N_SLOTS+slot)*ID_W+:ID_W];
-        slot_lane_new[slot*N_LANES+lane] = lane_news[lane*N_SLOTS+slot];
+        slot_lane_hits[(slot*N_LANES+lane)*N_OBJ+:N_OBJ] = lane_hits[(lane*N_SLOTS+slot)*N_OBJ+:N_OBJ];
         named[slot] = named[slot] | lane_names[lane*N_SLOTS+slot];
       end
     end
@@ -162,7 +163,7 @@ module brm_tm_distributor (
           .m_eligible   (eligible[s*N_LANES+:N_LANES]),
           .s_request    (request[s*N_LANES+:N_LANES]),
           .s_lane_id    (slot_lane_id[s*N_LANES*ID_W+:N_LANES*ID_W]),
-          .s_lane_new   (slot_lane_new[s*N_LANES+:N_LANES]),
+          .s_lane_hits  (slot_lane_hits[s*N_LANES*N_OBJ+:N_LANES*N_OBJ]),
           .s_primed     (primed_reg[1]),
           .s_named      (named[s]),
           .s_offgrid    (offgrid[s]),

@@ -9,22 +9,21 @@
 // short or a word after a trailer cannot hide the link's next header. Headers
 // that the distributor discards a cycle later open no packet and start no
 // frame. For every slot we also keep the id of the lowest object link whose
-// header names that slot, and whether a link naming it is one that sent no
-// header in the lane's last frame, which the early lock of a slot requires.
+// header names that slot, and the links whose headers name it.
 module brm_tm_lane (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire [`BRM_N_LINKS*`BRM_DATA_W-1:0] s_tdata,
-    input  wire [            `BRM_N_LINKS-1:0] s_tvalid,
-    input  wire [            `BRM_N_LINKS-1:0] s_tlast,
-    input  wire                                s_drop,
-    output wire [`BRM_N_LINKS*`BRM_DATA_W-1:0] m_tdata,
-    output wire [            `BRM_N_LINKS-1:0] m_tvalid,
-    output wire [            `BRM_N_LINKS-1:0] m_tlast,
-    output wire [            `BRM_N_SLOTS-1:0] m_names,
-    output wire [  `BRM_N_SLOTS*`BRM_ID_W-1:0] m_ids,
-    output wire [            `BRM_N_SLOTS-1:0] m_news,
-    output wire                                m_any_header
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire [     `BRM_N_LINKS*`BRM_DATA_W-1:0] s_tdata,
+    input  wire [                 `BRM_N_LINKS-1:0] s_tvalid,
+    input  wire [                 `BRM_N_LINKS-1:0] s_tlast,
+    input  wire                                     s_drop,
+    output wire [     `BRM_N_LINKS*`BRM_DATA_W-1:0] m_tdata,
+    output wire [                 `BRM_N_LINKS-1:0] m_tvalid,
+    output wire [                 `BRM_N_LINKS-1:0] m_tlast,
+    output wire [                 `BRM_N_SLOTS-1:0] m_names,
+    output wire [       `BRM_N_SLOTS*`BRM_ID_W-1:0] m_ids,
+    output wire [`BRM_N_SLOTS*`BRM_N_OBJ_LINKS-1:0] m_hits,
+    output wire                                     m_any_header
 );
 
   localparam N_LINKS = `BRM_N_LINKS;
@@ -116,9 +115,7 @@ module brm_tm_lane (
   // Headers per slot, lowest link first
   reg [N_SLOTS-1:0] names_next;
   reg [N_SLOTS*ID_W-1:0] ids_next;
-  reg [N_SLOTS-1:0] news_next;
-  reg [N_OBJ-1:0] frame_links_reg;
-  reg [N_SLOTS-1:0] frame_names_reg;
+  reg [N_SLOTS*N_OBJ-1:0] hits_next;
 
   always @(*) begin : p_names
     integer             slot;
@@ -127,7 +124,6 @@ module brm_tm_lane (
     reg                 lower;
     names_next = {N_SLOTS{1'b0}};
     ids_next   = {N_SLOTS * ID_W{1'b0}};
-    news_next  = {N_SLOTS{1'b0}};
     for (slot = 0; slot < N_SLOTS; slot = slot + 1) begin
       for (link = 0; link < N_OBJ; link = link + 1) begin
         hit[link] = header[link] & (header_slot[link*SLOT_W+:SLOT_W] == slot[SLOT_W-1:0]);
@@ -140,7 +136,7 @@ module brm_tm_lane (
         lower = lower | hit[link];
       end
       names_next[slot] = lower;
-      news_next[slot]  = |(hit & ~(frame_links_reg &{N_OBJ{frame_names_reg[slot]}}));
+      hits_next[slot*N_OBJ+:N_OBJ] = hit;
     end
   end
 
@@ -150,7 +146,7 @@ module brm_tm_lane (
   reg [       N_LINKS-1:0] last_reg;
   reg [       N_SLOTS-1:0] names_reg;
   reg [  N_SLOTS*ID_W-1:0] ids_reg;
-  reg [       N_SLOTS-1:0] news_reg;
+  reg [ N_SLOTS*N_OBJ-1:0] hits_reg;
   reg                      any_header_reg;
 
   always @(posedge clk) begin
@@ -163,31 +159,14 @@ module brm_tm_lane (
       valid_reg      <= {N_LINKS{1'b0}};
       last_reg       <= {N_LINKS{1'b0}};
       names_reg      <= {N_SLOTS{1'b0}};
-      news_reg       <= {N_SLOTS{1'b0}};
+      hits_reg       <= {N_SLOTS * N_OBJ{1'b0}};
       any_header_reg <= 1'b0;
     end else begin
       valid_reg      <= in_valid_reg;
       last_reg       <= in_last_reg;
       names_reg      <= names_next;
-      news_reg       <= news_next;
+      hits_reg       <= hits_next;
       any_header_reg <= |header;
-    end
-  end
-
-  // Links and slots of the last frame, from the headers that were kept. A
-  // beat kept while it starts a frame begins a new record.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frame_links_reg <= {N_OBJ{1'b0}};
-      frame_names_reg <= {N_SLOTS{1'b0}};
-    end else if (!s_drop) begin
-      if (frame_new_reg) begin
-        frame_links_reg <= header_reg;
-        frame_names_reg <= names_reg;
-      end else begin
-        frame_links_reg <= frame_links_reg | header_reg;
-        frame_names_reg <= frame_names_reg | names_reg;
-      end
     end
   end
 
@@ -196,7 +175,7 @@ module brm_tm_lane (
   assign m_tlast      = last_reg;
   assign m_names      = names_reg;
   assign m_ids        = ids_reg;
-  assign m_news       = news_reg;
+  assign m_hits       = hits_reg;
   assign m_any_header = any_header_reg;
 
 endmodule

@@ -107,7 +107,8 @@ module tb_tm_distributor;
   // Header cycles of expected time-multiplex errors, when a case gives them
   int tm_headers[$];
 
-  int lane_offset[N_LANES][N_OBJ];
+  // Header offset of each link, the same on every lane
+  int link_offset[N_OBJ];
   string case_name;
   int n_cases = 0;
   int n_events = 0;
@@ -247,9 +248,9 @@ module tb_tm_distributor;
       int hdr_id = (k == bad_id_link) ? bad_id : id;
       n_obj = $urandom_range(0, (k >= 18) ? `BRM_MAX_MU_OBJ : `BRM_MAX_OBJ);
       if (n_obj > max_obj) n_obj = max_obj;
-      add_packet(lane, k, grid + lane_offset[lane][k], header_word(hdr_slot, hdr_id), n_obj,
+      add_packet(lane, k, grid + link_offset[k], header_word(hdr_slot, hdr_id), n_obj,
                  grid + last_offset);
-      if (hdr_slot == slot && lane_offset[lane][k] < first) first = lane_offset[lane][k];
+      if (hdr_slot == slot && link_offset[k] < first) first = link_offset[k];
     end
     vertex[`BRM_VTX_ID] = id[7:0];
     if (vertex_offset < 0) vertex_offset = $urandom_range(first, last_offset);
@@ -281,36 +282,43 @@ module tb_tm_distributor;
     expect_early(slot, lane, header, id, advance);
   endfunction
 
-  // Per-link offsets 0..7 with the earliest link of every lane at 0
-  function automatic void random_offsets(int min_offset[N_LANES]);
-    for (int l = 0; l < N_LANES; l++) begin
-      int zero_link = $urandom_range(0, N_OBJ - 1);
-      for (int k = 0; k < N_OBJ; k++) begin
-        lane_offset[l][k] = (k == zero_link) ? min_offset[l] : $urandom_range(min_offset[l], 7);
-      end
-    end
+  // Link offsets 0..7 drawn once for all lanes, one random link at 0
+  function automatic void random_offsets();
+    int zero_link = $urandom_range(0, N_OBJ - 1);
+    for (int k = 0; k < N_OBJ; k++) link_offset[k] = (k == zero_link) ? 0 : $urandom_range(0, 7);
   endfunction
 
-  // One link of the lane at offset 0, the next at 1 and the rest at 1 to 4
-  function automatic void early_link(int lane, int link);
-    for (int k = 0; k < N_OBJ; k++) lane_offset[lane][k] = $urandom_range(1, 4);
-    lane_offset[lane][link] = 0;
-    lane_offset[lane][(link+1)%N_OBJ] = 1;
+  // One link at offset 0, the next at 1 and the rest at 1 to 4
+  function automatic void early_link(int link);
+    for (int k = 0; k < N_OBJ; k++) link_offset[k] = $urandom_range(1, 4);
+    link_offset[link] = 0;
+    link_offset[(link+1)%N_OBJ] = 1;
   endfunction
 
-  // One link of the lane at offset 0 and link k at 1 + k mod 4
-  function automatic void spaced_offsets(int lane, int link);
-    for (int k = 0; k < N_OBJ; k++) lane_offset[lane][k] = 1 + k % 4;
-    lane_offset[lane][link] = 0;
+  // One link at offset 0 and link k at 1 + k mod 4
+  function automatic void spaced_offsets(int link);
+    for (int k = 0; k < N_OBJ; k++) link_offset[k] = 1 + k % 4;
+    link_offset[link] = 0;
   endfunction
 
   function automatic void lose_packet(int lane, int link, int grid);
     clear_link(lane, link, grid, grid + EVT_LAST);
   endfunction
 
+  // Drops every packet whose header comes before offset cut, and tells
+  // whether a header is left
+  function automatic bit lose_below(int lane, int grid, int cut);
+    bit kept = 1'b0;
+    for (int k = 0; k < N_OBJ; k++) begin
+      if (link_offset[k] < cut) lose_packet(lane, k, grid);
+      else kept = 1'b1;
+    end
+    return kept;
+  endfunction
+
   // The header keeps its place but carries marker 0xA4
   function automatic void spoil_header(int lane, int link, int grid);
-    stim_data[grid+lane_offset[lane][link]][lane*N_LINKS+link][`BRM_HDR_MARK] = 8'hA4;
+    stim_data[grid+link_offset[link]][lane*N_LINKS+link][`BRM_HDR_MARK] = 8'hA4;
   endfunction
 
   function automatic void event_with_vertex(int lane, int slot, int grid, int id, int vertex);
@@ -342,42 +350,69 @@ module tb_tm_distributor;
 
   // Slot model for traffic without strays, with right ids, and with lanes
   // that never carry two events within a period. Every slot locks on its
-  // first event.
+  // first event and never unlocks.
   function automatic void model_plan();
     bit locked[N_SLOTS];
     bit fresh[N_SLOTS];
+    bit suspect[N_SLOTS];
     int grid[N_SLOTS];
     int grid_id[N_SLOTS];
-    logic [N_OBJ-1:0] frame_links[N_LANES];
-    logic [N_SLOTS-1:0] frame_slots[N_LANES];
+    logic [N_OBJ-1:0] record[N_SLOTS];
+    int count[N_SLOTS][N_OBJ];
     int last_counted[N_LANES];
-    foreach (locked[s]) locked[s] = 1'b0;
-    foreach (frame_slots[l]) begin
-      frame_links[l] = '0;
-      frame_slots[l] = '0;
-      last_counted[l] = -100;
+    foreach (locked[s]) begin
+      locked[s]  = 1'b0;
+      fresh[s]   = 1'b0;
+      suspect[s] = 1'b0;
+      record[s]  = '0;
     end
+    foreach (last_counted[l]) last_counted[l] = -100;
     planned.sort() with (item.grid);
 
     foreach (planned[i]) begin
       int s = planned[i].slot;
       int lane = planned[i].lane;
       int start = -1;
-      for (int o = 0; o <= HDR_LAST && start < 0; o++) begin
+      int event_point = 0;
+      bit lock = 1'b0;
+      for (int o = 0; o <= HDR_LAST; o++) begin
         int header = planned[i].grid + o;
+        logic [N_OBJ-1:0] links = planned[i].links_at[o];
         int point;
         int point_id;
         int delta;
-        if (planned[i].links_at[o] == '0) continue;
+        bit mismatch = 1'b0;
+        if (links == '0) continue;
+
+        // Headers of the started event enter the record, and a known link at
+        // another count inside the event window raises suspicion
+        if (start >= 0) begin
+          int at = header - event_point;
+          bit in_window = at >= 0 && at <= HDR_LAST;
+          for (int k = 0; k < N_OBJ; k++) begin
+            if (!links[k]) continue;
+            if (!record[s][k]) begin
+              record[s][k] = 1'b1;
+              count[s][k]  = in_window ? at : -1;
+            end else if (at >= 0 && at <= EVT_LAST && count[s][k] >= 0 && count[s][k] != at) begin
+              suspect[s] = 1'b1;
+            end
+          end
+          continue;
+        end
 
         // Lock
         if (!locked[s]) begin
           expect_event(s, lane, header, 0, planned[i].id);
           locked[s] = 1'b1;
-          fresh[s] = 1'b1;
+          lock = 1'b1;
           grid[s] = header;
           grid_id[s] = planned[i].id;
           start = o;
+          event_point = header;
+          record[s] = links;
+          suspect[s] = 1'b0;
+          for (int k = 0; k < N_OBJ; k++) count[s][k] = 0;
           continue;
         end
 
@@ -390,39 +425,56 @@ module tb_tm_distributor;
         if (planned[i].id != point_id)
           $fatal(1, "%s: planned id %0d of slot %0d, expected %0d", case_name, planned[i].id, s,
                  point_id);
+        for (int k = 0; k < N_OBJ; k++) begin
+          if (links[k] && record[s][k] && count[s][k] >= 0 && count[s][k] != delta) mismatch = 1'b1;
+        end
 
-        // An early header needs a link that was missing from its lane's last
-        // frame when that frame named the slot
+        // Before the window only a link missing from the record locks. A late
+        // claim locks again on a fresh slot or when the record does not fit.
         if (delta < 0) begin
-          if (!frame_slots[lane][s] || (planned[i].links_at[o] & ~frame_links[lane]) != '0) begin
+          if ((links & ~record[s]) != '0) begin
             expect_early(s, lane, header, point_id, -delta);
-            fresh[s] = 1'b1;
-            grid[s] = header;
+            lock  = 1'b1;
             start = o;
           end else if (header > last_counted[lane] + HDR_LAST) begin
             expect_tm(header);
             last_counted[lane] = header;
           end
-        end else if (fresh[s] && delta > 0) begin
+        end else if (delta > 0 && (fresh[s] || mismatch || suspect[s])) begin
           expect_event(s, lane, header, 0, point_id);
-          grid[s] = header;
+          lock  = 1'b1;
           start = o;
         end else begin
           expect_event(s, lane, point, delta, point_id);
-          fresh[s] = 1'b0;
           grid[s] = point;
+          event_point = point;
           start = o;
+          // An on-time claim clears the suspicion whatever its own cycle
+          // shows, and a late claim that keeps the grid has no mismatch
+          if (delta == 0) suspect[s] = 1'b0;
+          for (int k = 0; k < N_OBJ; k++) begin
+            if (links[k] && !record[s][k]) begin
+              record[s][k] = 1'b1;
+              count[s][k]  = delta;
+            end
+          end
+        end
+        if (lock) begin
+          grid[s] = header;
+          event_point = header;
+          record[s] = links;
+          suspect[s] = 1'b0;
+          for (int k = 0; k < N_OBJ; k++) count[s][k] = 0;
         end
         if (start >= 0) grid_id[s] = point_id;
       end
 
-      // The started event makes the lane's frame from its kept headers
-      if (start >= 0) begin
-        frame_slots[lane] = '0;
-        frame_slots[lane][s] = 1'b1;
-        frame_links[lane] = '0;
-        for (int o = start; o <= HDR_LAST; o++) frame_links[lane] |= planned[i].links_at[o];
-      end
+      if (start < 0)
+        $fatal(1, "%s: planned event of slot %0d at %0d never starts", case_name, s,
+               planned[i].grid);
+
+      // A lock stays fresh while its event shows one link, and a claim ends it
+      fresh[s] = lock && $countones(record[s]) == 1;
     end
   endfunction
 
@@ -627,21 +679,22 @@ module tb_tm_distributor;
 
   // Cases
   task automatic case_lock_steady();
-    int min_offset[N_LANES] = '{0, 0, 0, 2, 0, 0};
     case_name = "lock and steady traffic";
     clear_case();
     reset_cycles(0, 4);
-    random_offsets(min_offset);
+    random_offsets();
 
-    // Slot 3 starts one period late so that no slot locks on the skewed lane
-    // 3. Slot 2 still meets lane 3 right after its lock and locks again there,
-    // 2 cycles late. Lane 4 last carried slot 3, so the earliest link of slot 2
-    // there locks it early by 2 at its next event.
+    // Events on lane 3 lose the packets of the links below offset 2, and slot
+    // 3 starts one period late so that no slot locks there. Every slot locks
+    // on a whole event, so each visit to lane 3 is claimed 2 cycles late on
+    // the kept grid, and the next lane is on time.
     for (int n = 0; n < 20; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
         int lane = (s + n) % N_LANES;
         if (s == 3 && n == 0) continue;
         void'(add_event(lane, s, grid_of(s, n), 7000 + s + 6 * n));
+        if (lane == 3 && !lose_below(lane, grid_of(s, n), 2))
+          $fatal(1, "%s: no link at offset 2 or more", case_name);
         plan_event(lane, s, grid_of(s, n), 7000 + s + 6 * n);
       end
     end
@@ -650,14 +703,10 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_reset_in_window();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     int release_cycle = grid_of(0, 4) + 3;
     case_name = "reset released inside a window";
     clear_case();
-    random_offsets(min_offset);
-    for (int l = 0; l < N_LANES; l++) begin
-      for (int k = 0; k < N_OBJ; k++) lane_offset[l][k] = (k < 10) ? 0 : 5;
-    end
+    for (int k = 0; k < N_OBJ; k++) link_offset[k] = (k < 10) ? 0 : 5;
     reset_cycles(0, 4);
     reset_cycles(grid_of(3, 3) + 12, release_cycle - 1);
     for (int n = 0; n < 12; n++) begin
@@ -678,11 +727,10 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_corrupt_id();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     case_name = "one corrupt header id";
     clear_case();
-    random_offsets(min_offset);
-    lane_offset[0][0] = 0;
+    random_offsets();
+    link_offset[0] = 0;
     reset_cycles(0, 4);
     for (int n = 0; n < 7; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
@@ -696,12 +744,11 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_id_jump();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     int header_id[8] = '{82, 88, 94, 100, 500, 506, 512, 518};
     int start_id[8] = '{82, 88, 94, 100, 106, 112, 512, 518};
     case_name = "genuine id jump";
     clear_case();
-    random_offsets(min_offset);
+    random_offsets();
     reset_cycles(0, 4);
     for (int n = 0; n < 8; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
@@ -714,13 +761,11 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_wrong_slot_header();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     int first;
     case_name = "earliest header names the wrong slot";
     clear_case();
-    random_offsets(min_offset);
-    lane_offset[2][0] = 0;
-    for (int k = 1; k < N_OBJ; k++) lane_offset[2][k] = $urandom_range(1, 7);
+    link_offset[0] = 0;
+    for (int k = 1; k < N_OBJ; k++) link_offset[k] = $urandom_range(1, 7);
     reset_cycles(0, 4);
     for (int n = 0; n < 6; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
@@ -738,11 +783,9 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_shared_slot();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     case_name = "two lanes name one slot";
     clear_case();
-    random_offsets(min_offset);
-    lane_offset[3] = lane_offset[1];
+    random_offsets();
     reset_cycles(0, 4);
     for (int n = 0; n < 6; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
@@ -758,11 +801,10 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_stray_words();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     logic [63:0] word;
     case_name = "words outside every window";
     clear_case();
-    random_offsets(min_offset);
+    random_offsets();
     reset_cycles(0, 4);
     for (int n = 0; n < 5; n++) begin
       for (int s = 0; s < N_SLOTS; s++) begin
@@ -788,10 +830,9 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_relock();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
     case_name = "slot 5 moves its grid and relocks";
     clear_case();
-    random_offsets(min_offset);
+    random_offsets();
     reset_cycles(0, 4);
     steady(10, 2000, 5, 0);
     for (int n = 0; n < 3; n++) begin
@@ -813,18 +854,11 @@ module tb_tm_distributor;
     expect_event(slot, lane, grid, first, id);
   endfunction
 
-  function automatic void zero_offsets();
-    int min_offset[N_LANES] = '{0, 0, 0, 0, 0, 0};
-    random_offsets(min_offset);
-  endfunction
-
   task automatic case_open_packet();
     int trailer;
     case_name = "packet without TLAST";
     clear_case();
-    zero_offsets();
-    early_link(0, 3);
-    early_link(4, 15);
+    early_link(3);
     reset_cycles(0, 4);
 
     // Slots 1 and 2 share lane 0, and link 3 of slot 1 sends no trailer
@@ -839,11 +873,11 @@ module tb_tm_distributor;
     event_on_grid(2, 2, 190, 212);
     event_on_grid(0, 2, 250, 218);
 
-    // Slots 4 and 5 share lane 4, and the trailer of link 15 has TLAST low
+    // Slots 4 and 5 share lane 4, and the trailer of link 3 has TLAST low
     event_on_grid(3, 4, 45, 400);
     event_on_grid(4, 4, 105, 406);
-    trailer = trailer_cycle(4, 15, 105);
-    stim_last[trailer][4*N_LINKS+15] = 1'b0;
+    trailer = trailer_cycle(4, 3, 105);
+    stim_last[trailer][4*N_LINKS+3] = 1'b0;
     event_on_grid(3, 4, 165, 412);
     event_on_grid(4, 4, 225, 418);
     event_on_grid(5, 5, 85, 500);
@@ -856,9 +890,7 @@ module tb_tm_distributor;
   task automatic case_frame_cut();
     case_name = "packet cut by its frame";
     clear_case();
-    zero_offsets();
-    early_link(2, 9);
-    early_link(5, 19);
+    early_link(9);
     reset_cycles(0, 4);
 
     // Slot 0 at 90 and slot 3 at 122 back to back on lane 2. Link 9 of slot 0
@@ -879,7 +911,7 @@ module tb_tm_distributor;
     event_on_grid(4, 4, 50, 40);
     event_on_grid(5, 4, 110, 46);
     clear_link(5, 19, 110, 141);
-    add_open_packet(5, 19, 110, header_word(4, 46), 113);
+    add_open_packet(5, 19, 110 + link_offset[19], header_word(4, 46), 113 + link_offset[19]);
     put(141, 5 * N_LINKS + 19, marked_object(4, 46), 1'b0);
     event_on_grid(4, 4, 170, 52);
     event_on_grid(1, 5, 82, 55);
@@ -892,10 +924,7 @@ module tb_tm_distributor;
     int trailer;
     case_name = "beat after a trailer and lone words";
     clear_case();
-    zero_offsets();
-    early_link(1, 0);
-    early_link(3, 6);
-    early_link(5, 12);
+    early_link(0);
     reset_cycles(0, 4);
 
     // One more beat after the trailers of links 0 and 11 of slot 2 on lane 1,
@@ -915,34 +944,34 @@ module tb_tm_distributor;
 
     // Lone word on idle lane 3 before slot 4, which is locked
     event_on_grid(4, 4, 50, 70);
-    put(90, 3 * N_LINKS + 6, object_word(), 1'b0);
+    put(90, 3 * N_LINKS + 0, object_word(), 1'b0);
     event_on_grid(3, 4, 110, 76);
     event_on_grid(4, 4, 170, 82);
     event_on_grid(3, 4, 230, 88);
 
     // Lone word on idle lane 5 before the first event of slot 5
-    put(60, 5 * N_LINKS + 12, object_word(), 1'b0);
+    put(60, 5 * N_LINKS + 0, object_word(), 1'b0);
     for (int n = 0; n < 4; n++) event_on_grid(5, 5, 80 + PERIOD * n, 90 + 6 * n);
     run_case(300, 0);
   endtask
 
   task automatic case_marked_objects();
-    int link_offset;
+    int header_offset;
     int marked_cycle;
     logic [63:0] objects[$];
     case_name = "objects with the marker inside packets";
     clear_case();
-    zero_offsets();
+    random_offsets();
     reset_cycles(0, 4);
 
     // Link 2 of slot 0 carries words with the marker that name slot 0 and the
     // unlocked slot 1. Slot 1 then locks at its first header 3 cycles later.
     for (int n = 0; n < 3; n++) event_on_grid(0, 0, 30 + PERIOD * n, 600 + 6 * n);
-    link_offset = lane_offset[0][2];
+    header_offset = link_offset[2];
     clear_link(0, 2, 90, 90 + EVT_LAST);
     objects = '{object_word(), marked_object(0, 999), marked_object(1, 700)};
-    add_short_packet(0, 2, 90 + link_offset, header_word(0, 606), objects);
-    marked_cycle = 90 + link_offset + 3;
+    add_short_packet(0, 2, 90 + header_offset, header_word(0, 606), objects);
+    marked_cycle = 90 + header_offset + 3;
     for (int n = 0; n < 3; n++) event_on_grid(1, 1, marked_cycle + 3 + PERIOD * n, 701 + 6 * n);
 
     // A stray packet of slot 3 on idle lane 4 carries words with the marker 5
@@ -967,9 +996,7 @@ module tb_tm_distributor;
     logic [63:0] objects[$];
     case_name = "rst_n cuts packets";
     clear_case();
-    zero_offsets();
-    early_link(2, 3);
-    early_link(4, 11);
+    early_link(3);
     reset_cycles(0, 4);
     reset_cycles(106, 108);
 
@@ -987,14 +1014,14 @@ module tb_tm_distributor;
     clear_link(2, 3, 100, 131);
     add_open_packet(2, 3, 100, header_word(2, 202), 115);
     clear_link(2, 7, 100, 131);
-    add_open_packet(2, 7, 100 + lane_offset[2][7], header_word(2, 202), 105);
+    add_open_packet(2, 7, 100 + link_offset[7], header_word(2, 202), 105);
     objects = '{object_word(), object_word()};
     add_short_packet(2, 7, 109, header_word(2, 208), objects);
     expect_tm(109);
-    clear_link(4, 11, 95, 126);
-    add_open_packet(4, 11, 95, header_word(4, 404), 114);
+    clear_link(4, 3, 95, 126);
+    add_open_packet(4, 3, 95, header_word(4, 404), 114);
     clear_link(4, 0, 95, 126);
-    add_open_packet(4, 0, 95 + lane_offset[4][0], header_word(4, 404), 105);
+    add_open_packet(4, 0, 95 + link_offset[0], header_word(4, 404), 105);
     objects = '{object_word()};
     add_short_packet(4, 0, 109, header_word(4, 410), objects);
     expect_tm(109);
@@ -1010,9 +1037,7 @@ module tb_tm_distributor;
   task automatic case_late_first();
     case_name = "first event without its earliest header";
     clear_case();
-    zero_offsets();
-    early_link(0, 3);
-    early_link(3, 17);
+    early_link(3);
     reset_cycles(0, 4);
 
     // Slot 2 on lane 0 loses the packet of link 3 in its first event. It
@@ -1023,9 +1048,9 @@ module tb_tm_distributor;
     early_on_grid(0, 2, 100, 206, 1);
     for (int n = 2; n < 5; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
 
-    // Slot 4 on lane 3: the header of link 17 has marker 0xA4
+    // Slot 4 on lane 3: the header of link 3 has marker 0xA4
     void'(add_event(3, 4, 55, 400));
-    stim_data[55][3*N_LINKS+17][`BRM_HDR_MARK] = 8'hA4;
+    spoil_header(3, 3, 55);
     expect_event(4, 3, 56, 0, 400);
     early_on_grid(3, 4, 115, 406, 1);
     for (int n = 2; n < 5; n++) event_on_grid(3, 4, 55 + PERIOD * n, 400 + 6 * n);
@@ -1035,8 +1060,7 @@ module tb_tm_distributor;
   task automatic case_late_after_unlock();
     case_name = "missing earliest header after an unlock";
     clear_case();
-    zero_offsets();
-    early_link(5, 8);
+    early_link(8);
     reset_cycles(0, 4);
 
     // Three events on the grid, three off it by 20 cycles, which unlock the
@@ -1062,38 +1086,39 @@ module tb_tm_distributor;
     int bad_link;
     case_name = "headers before the window";
     clear_case();
-    zero_offsets();
-    early_link(5, 5);
-    early_link(4, 8);
+    early_link(8);
+    bad_link = 0;
+    link_offset[bad_link] = 4;
     reset_cycles(0, 4);
 
-    // Slot 0: a lone header at grid + 52 on idle lane 5 is an error. The whole
-    // event at grid + 53 on lane 5 locks the slot early by 7, although the
-    // slot ran on lane 0, and the event on lane 0 at the old grid point locks
-    // it back 7 cycles into its window.
+    // Slot 0: a lone header at grid + 52 on idle lane 5 is an error. So is
+    // the whole event at grid + 53 on lane 5, because the whole events on
+    // lane 0 put all its links in the record. Its words are discarded, the
+    // window at 210 stays empty, and the event at 270 is claimed on the grid.
     event_on_grid(0, 0, 30, 1000);
     event_on_grid(0, 0, 90, 1006);
     objects = '{object_word()};
     add_short_packet(5, 5, 142, header_word(0, 1012), objects);
     expect_tm(142);
     event_on_grid(0, 0, 150, 1012);
-    early_on_grid(5, 0, 203, 1018, 7);
+    void'(add_event(5, 0, 203, 1018));
+    expect_tm(203);
     event_on_grid(0, 0, 270, 1024);
     event_on_grid(0, 0, 330, 1030);
 
-    // Slot 1: link 8 of the event on lane 4 at grid + 59 locks the slot early
-    // by 1, and the next event on lane 4 locks it back a cycle late
+    // Slot 1: link 8 of the event on lane 4 at grid + 59 is in the record and
+    // is an error. The rest of that event comes at grid + 60 and claims the
+    // slot on time, and link 8 starts the next events on lane 4.
     event_on_grid(1, 1, 40, 1101);
     event_on_grid(1, 1, 100, 1107);
-    early_on_grid(4, 1, 159, 1113, 1);
+    void'(add_event(4, 1, 159, 1113));
+    expect_tm(159);
+    expect_event(1, 4, 160, 0, 1113);
     event_on_grid(4, 1, 220, 1119);
     event_on_grid(4, 1, 280, 1125);
 
     // Slot 2 on lane 2 has a header naming slot 3 at offset 4, which is
     // grid + 55 of slot 3 on a lane that carries an event
-    bad_link = 0;
-    while (lane_offset[2][bad_link] == 0) bad_link++;
-    lane_offset[2][bad_link] = 4;
     for (int n = 0; n < 4; n++) begin
       int grid = 50 + PERIOD * n;
       int first;
@@ -1102,35 +1127,34 @@ module tb_tm_distributor;
       expect_event(2, 2, grid, first, 1202 + 6 * n);
     end
     for (int n = 0; n < 4; n++) event_on_grid(3, 3, 59 + PERIOD * n, 1303 + 6 * n);
-    run_case(400, 1);
+    run_case(400, 3);
   endtask
 
   task automatic case_early_two_lanes();
     case_name = "two lanes before the window";
     clear_case();
-    zero_offsets();
-    early_link(4, 6);
-    early_link(1, 2);
-    early_link(0, 9);
-    early_link(5, 12);
+    early_link(6);
     reset_cycles(0, 4);
 
     // Slot 4 locks a cycle late on lane 4 without link 6. At the next event
-    // link 6 of lane 4 and link 2 of a copy on idle lane 1 could both lock it
-    // early in the same cycle, and the lower lane 1 wins.
+    // link 6 of lane 4 names it in the same cycle as link 7 of a copy on idle
+    // lane 1, which lacks link 6 and comes a cycle early. Link 7 is in the
+    // record, so lane 1 cannot lock although it is the lower lane. Lane 4
+    // locks early and the copy is an error.
     void'(add_event(4, 4, 30, 404));
     lose_packet(4, 6, 30);
     expect_event(4, 4, 31, 0, 404);
-    void'(add_event(4, 4, 90, 410));
+    early_on_grid(4, 4, 90, 410, 1);
+    void'(add_event(1, 4, 89, 410, -1, 0, -1, 0, 4));
+    lose_packet(1, 6, 89);
     expect_tm(90);
-    void'(add_event(1, 4, 90, 410, -1, 0, -1, 0, 4));
-    expect_early(4, 1, 90, 410, 1);
     event_on_grid(4, 4, 150, 416);
     event_on_grid(4, 4, 210, 422);
 
-    // Slot 5 does the same on lane 0, with its copy on lane 5
+    // Slot 5 on lane 0, with a whole copy on the higher lane 5. Link 6 of
+    // both lanes is missing from the record, and the lower lane locks.
     void'(add_event(0, 5, 40, 505));
-    lose_packet(0, 9, 40);
+    lose_packet(0, 6, 40);
     expect_event(5, 0, 41, 0, 505);
     early_on_grid(0, 5, 100, 511, 1);
     void'(add_event(5, 5, 100, 511, -1, 0, -1, 0, 4));
@@ -1143,27 +1167,25 @@ module tb_tm_distributor;
   task automatic case_lock_back();
     case_name = "copied headers before the window";
     clear_case();
-    zero_offsets();
+    random_offsets();
     reset_cycles(0, 4);
 
     // Slot 2 runs on lane 2. A lone header with a wrong id on idle lane 4 at
-    // grid - 3 is an error. One with the next id there a period later locks
-    // the slot early by 3, since lane 4 has kept no header yet. The event on
-    // lane 2 then names a slot claimed in its window, and the next one locks
-    // the slot back 3 cycles late.
+    // grid - 3 is an error. So is one with the next id there a period later,
+    // because link 6 sent the slot headers on lane 2 and is in its record.
+    // The event on lane 2 is then claimed on the grid.
     event_on_grid(2, 2, 30, 202);
     event_on_grid(2, 2, 90, 208);
     put(147, 4 * N_LINKS + 6, header_word(2, 2222), 1'b1);
     expect_tm(147);
     event_on_grid(2, 2, 150, 214);
     put(207, 4 * N_LINKS + 6, header_word(2, 220), 1'b1);
-    expect_early(2, 4, 207, 220, 3);
-    void'(add_event(2, 2, 210, 220));
-    expect_tm(210);
+    expect_tm(207);
+    event_on_grid(2, 2, 210, 220);
     for (int n = 4; n < 7; n++) event_on_grid(2, 2, 30 + PERIOD * n, 202 + 6 * n);
 
     // Slot 3: a lone header with the next id at grid - 5 on its own lane comes
-    // from link 11, which sent a header in the last event, so it is an error
+    // from link 11, which is in the record, so it is an error
     event_on_grid(3, 3, 40, 303);
     event_on_grid(3, 3, 100, 309);
     put(155, 3 * N_LINKS + 11, header_word(3, 315), 1'b1);
@@ -1177,8 +1199,7 @@ module tb_tm_distributor;
   task automatic case_stray_marker();
     case_name = "stray words with the marker";
     clear_case();
-    zero_offsets();
-    early_link(1, 3);
+    early_link(3);
     reset_cycles(0, 4);
 
     // Single-beat headers of the locked slot 2 on idle lane 3. The one 7
@@ -1247,8 +1268,7 @@ module tb_tm_distributor;
   task automatic case_stray_idle_lane();
     case_name = "stray header on the idle lane of the slot";
     clear_case();
-    zero_offsets();
-    spaced_offsets(0, 3);
+    spaced_offsets(3);
     reset_cycles(0, 4);
 
     // Slot 2 runs on lane 0 with link 3 first. Words with the marker and TLAST
@@ -1266,9 +1286,7 @@ module tb_tm_distributor;
   task automatic case_stray_other_lane();
     case_name = "stray header on another lane or of another slot";
     clear_case();
-    zero_offsets();
-    spaced_offsets(1, 12);
-    spaced_offsets(3, 7);
+    spaced_offsets(12);
     reset_cycles(0, 4);
 
     // Slot 1 alternates between lanes 1 and 3, and slot 5 runs on lane 5
@@ -1279,10 +1297,10 @@ module tb_tm_distributor;
 
     // Strays on the first link of the lane that slot 1 takes next. Those of
     // slot 5 lie outside its window and the 7 cycles before it.
-    put(85, 3 * N_LINKS + 7, header_word(1, 100), 1'b0);
+    put(85, 3 * N_LINKS + 12, header_word(1, 100), 1'b0);
     put(145, 1 * N_LINKS + 12, header_word(5, 511), 1'b0);
-    put(205, 3 * N_LINKS + 7, header_word(1, 9999), 1'b0);
-    put(329, 3 * N_LINKS + 7, header_word(5, 535), 1'b0);
+    put(205, 3 * N_LINKS + 12, header_word(1, 9999), 1'b0);
+    put(329, 3 * N_LINKS + 12, header_word(5, 535), 1'b0);
     expect_tm(85);
     expect_tm(145);
     expect_tm(205);
@@ -1293,8 +1311,8 @@ module tb_tm_distributor;
   task automatic case_early_after_late_lock();
     case_name = "late first lock and the earliest link back";
     clear_case();
-    zero_offsets();
-    spaced_offsets(0, 3);
+    spaced_offsets(3);
+    link_offset[19] = 7;
     reset_cycles(0, 4);
 
     // Slot 2 on lane 0 without link 3 in its first event, vertex word at 6
@@ -1308,12 +1326,10 @@ module tb_tm_distributor;
       expect_event(2, 0, 40 + PERIOD * n, 0, 200 + 6 * n);
     end
 
-    // Slot 5 on lane 5 with link 8 at 0 and every other link at 7 locks 7
-    // cycles late and then 7 cycles early
-    for (int k = 0; k < N_OBJ; k++) lane_offset[5][k] = 7;
-    lane_offset[5][8] = 0;
+    // Slot 5 on lane 5 keeps only link 19 at offset 7 in its first event, so
+    // it locks 7 cycles late and then 7 cycles early
     void'(add_event(5, 5, 45, 500));
-    lose_packet(5, 8, 45);
+    void'(lose_below(5, 45, 7));
     expect_event(5, 5, 52, 0, 500);
     early_on_grid(5, 5, 105, 506, 7);
     for (int n = 2; n < 6; n++) event_on_grid(5, 5, 45 + PERIOD * n, 500 + 6 * n);
@@ -1323,9 +1339,7 @@ module tb_tm_distributor;
   task automatic case_early_after_unlock();
     case_name = "late lock after an unlock and the earliest link back";
     clear_case();
-    zero_offsets();
-    spaced_offsets(0, 3);
-    spaced_offsets(3, 17);
+    spaced_offsets(3);
     reset_cycles(0, 4);
 
     // Both slots run three events on the grid and three 20 cycles off it,
@@ -1349,12 +1363,12 @@ module tb_tm_distributor;
     event_on_grid(0, 2, 540, 248);
     event_on_grid(0, 2, 600, 254);
 
-    // Slot 4: link 17 is lost in the lock event and the next one
+    // Slot 4: link 3 is lost in the lock event and the next one
     void'(add_event(3, 4, 435, 436));
-    lose_packet(3, 17, 435);
+    lose_packet(3, 3, 435);
     expect_event(4, 3, 436, 0, 436);
     void'(add_event(3, 4, 495, 442));
-    lose_packet(3, 17, 495);
+    lose_packet(3, 3, 495);
     expect_event(4, 3, 496, 0, 442);
     early_on_grid(3, 4, 555, 448, 1);
     event_on_grid(3, 4, 615, 454);
@@ -1364,9 +1378,7 @@ module tb_tm_distributor;
   task automatic case_lost_twice();
     case_name = "earliest link lost for two events after a lock";
     clear_case();
-    zero_offsets();
-    spaced_offsets(0, 3);
-    early_link(5, 8);
+    spaced_offsets(3);
     reset_cycles(0, 4);
 
     // Slot 2 on lane 0: 206 is claimed on the late grid at offset 0, and
@@ -1382,10 +1394,10 @@ module tb_tm_distributor;
     event_on_grid(0, 2, 220, 218);
     event_on_grid(0, 2, 280, 224);
 
-    // Slot 5 on lane 5 sends nothing at the grid point after its late lock.
-    // The lane's last frame is still that of the lock event, without link 8.
+    // Slot 5 on lane 5 sends nothing at the grid point after its late lock,
+    // and link 3 is still missing from the record a period later
     void'(add_event(5, 5, 45, 500));
-    lose_packet(5, 8, 45);
+    lose_packet(5, 3, 45);
     expect_event(5, 5, 46, 0, 500);
     early_on_grid(5, 5, 165, 512, 1);
     event_on_grid(5, 5, 225, 518);
@@ -1396,9 +1408,7 @@ module tb_tm_distributor;
   task automatic case_late_claims();
     case_name = "late claims in a row keep the grid";
     clear_case();
-    zero_offsets();
-    spaced_offsets(0, 3);
-    spaced_offsets(3, 17);
+    spaced_offsets(3);
     reset_cycles(0, 4);
 
     // Slot 2 on lane 0 loses link 3 in events 2 and 3, then in 5 to 7
@@ -1413,12 +1423,12 @@ module tb_tm_distributor;
       end
     end
 
-    // Slot 4 on lane 3 has marker 0xA4 on link 17 in events 2 to 4
+    // Slot 4 on lane 3 has marker 0xA4 on link 3 in events 2 to 4
     for (int n = 0; n < 7; n++) begin
       int grid = 55 + PERIOD * n;
       void'(add_event(3, 4, grid, 400 + 6 * n));
       if (n inside {[2 : 4]}) begin
-        spoil_header(3, 17, grid);
+        spoil_header(3, 3, grid);
         expect_event(4, 3, grid, 1, 400 + 6 * n);
       end else begin
         expect_event(4, 3, grid, 0, 400 + 6 * n);
@@ -1430,21 +1440,31 @@ module tb_tm_distributor;
   task automatic case_stray_lock();
     case_name = "stray lock before the first event";
     clear_case();
-    zero_offsets();
-    early_link(5, 1);
-    early_link(1, 6);
+    early_link(6);
     reset_cycles(0, 4);
 
     // Slot 4: a single-beat header on link 9 of lane 5 three cycles before the
-    // first event locks the slot. The event joins it, and the next one comes
-    // 3 cycles into its window and locks the slot there with its own id.
+    // first event locks the slot. Link 9 of lane 5 sends nothing else, so it
+    // never shows a header at another count. The event joins the lock on lane
+    // 5 and puts its links in the record, so the slot is not fresh. Every
+    // later event is claimed 3 cycles late on the stray's grid and loses its
+    // last 3 cycles. Only claiming headers reload the expected id. Event 406
+    // claims with an id other than 4450, and event 412 continues from it, so
+    // 412 still leaves with 4456 and the expected id is 418 from then on.
     put(97, 5 * N_LINKS + 9, header_word(4, 4444), 1'b1);
     expect_event(4, 5, 97, 0, 4444);
     void'(add_event(5, 4, 100, 400));
-    for (int n = 1; n < 5; n++) event_on_grid(5, 4, 100 + PERIOD * n, 400 + 6 * n);
+    lose_packet(5, 9, 100);
+    for (int n = 1; n < 5; n++) begin
+      void'(add_event(5, 4, 100 + PERIOD * n, 400 + 6 * n));
+      lose_packet(5, 9, 100 + PERIOD * n);
+      expect_event(4, 5, 97 + PERIOD * n, 3, (n < 3) ? 4444 + 6 * n : 400 + 6 * n);
+    end
 
     // Slot 1: the stray is on the first link of lane 1 with TLAST low, so it
-    // opens a packet and the first real header there is an object
+    // opens a packet and the first real header there is an object. The next
+    // event is claimed by link 6 at count 3, and link 6 is recorded at count
+    // 0, so the slot locks again there and the later events are on time.
     put(67, 1 * N_LINKS + 6, header_word(1, 100), 1'b0);
     expect_event(1, 1, 67, 0, 100);
     void'(add_event(1, 1, 70, 100));
@@ -1455,33 +1475,34 @@ module tb_tm_distributor;
   task automatic case_late_after_early();
     case_name = "late claim after an early lock";
     clear_case();
-    zero_offsets();
-    early_link(2, 5);
-    early_link(4, 8);
+    early_link(8);
     reset_cycles(0, 4);
 
     // Slot 0 runs on lane 2, whose link 11 sends nothing. A single-beat
     // header with the next id on link 11 at grid + 57 locks the slot early.
-    // The event at the old grid point joins it, and the next one, 3 cycles
-    // into its window, locks the slot back.
+    // The event at the old grid point joins it on lane 2 and puts its links
+    // in the record, so the later events are claimed 3 cycles late on the
+    // early grid.
     for (int n = 0; n < 7; n++) begin
-      if (n != 3) event_on_grid(2, 0, 30 + PERIOD * n, 10 + 6 * n);
-      else void'(add_event(2, 0, 210, 28));
+      if (n < 3) event_on_grid(2, 0, 30 + PERIOD * n, 10 + 6 * n);
+      else void'(add_event(2, 0, 30 + PERIOD * n, 10 + 6 * n));
+      if (n > 3) expect_event(0, 2, 27 + PERIOD * n, 3, 10 + 6 * n);
       lose_packet(2, 11, 30 + PERIOD * n);
     end
     put(207, 2 * N_LINKS + 11, header_word(0, 28), 1'b1);
     expect_early(0, 2, 207, 28, 3);
 
-    // Slot 3 on lane 4 loses link 8 in events 0 and 2. The second loss comes
-    // right after the early lock, so it locks the slot late again.
+    // Slot 3 on lane 4 loses link 8 in events 0 and 2. The early lock at
+    // event 1 sees the whole event, so the second loss is claimed a cycle
+    // late on the grid, and event 3 is on time.
     void'(add_event(4, 3, 45, 300));
     lose_packet(4, 8, 45);
     expect_event(3, 4, 46, 0, 300);
     early_on_grid(4, 3, 105, 306, 1);
     void'(add_event(4, 3, 165, 312));
     lose_packet(4, 8, 165);
-    expect_event(3, 4, 166, 0, 312);
-    early_on_grid(4, 3, 225, 318, 1);
+    expect_event(3, 4, 165, 1, 312);
+    event_on_grid(4, 3, 225, 318);
     event_on_grid(4, 3, 285, 324);
     event_on_grid(4, 3, 345, 330);
     run_case(460, 0);
@@ -1490,17 +1511,14 @@ module tb_tm_distributor;
   task automatic case_long_late_run();
     case_name = "early lock after a long late run";
     clear_case();
-    zero_offsets();
-    early_link(1, 2);
-    early_link(4, 6);
-    early_link(5, 13);
+    early_link(6);
     reset_cycles(0, 4);
 
     // Slots 1, 4 and 5 lose their first link in the lock event and in the
     // next 8, 5 and 6 events
     for (int n = 0; n < 9; n++) begin
       void'(add_event(1, 1, 30 + PERIOD * n, 100 + 6 * n));
-      lose_packet(1, 2, 30 + PERIOD * n);
+      lose_packet(1, 6, 30 + PERIOD * n);
       expect_event(1, 1, 31 + PERIOD * n, 0, 100 + 6 * n);
     end
     early_on_grid(1, 1, 570, 154, 1);
@@ -1514,7 +1532,7 @@ module tb_tm_distributor;
     event_on_grid(4, 4, 470, 442);
     for (int n = 0; n < 7; n++) begin
       void'(add_event(5, 5, 65 + PERIOD * n, 500 + 6 * n));
-      lose_packet(5, 13, 65 + PERIOD * n);
+      lose_packet(5, 6, 65 + PERIOD * n);
       expect_event(5, 5, 66 + PERIOD * n, 0, 500 + 6 * n);
     end
     early_on_grid(5, 5, 485, 542, 1);
@@ -1523,15 +1541,13 @@ module tb_tm_distributor;
   endtask
 
   task automatic case_random_lost_headers();
-    int zero_link[N_LANES];
+    int zero_link;
     case_name = "random traffic with lost earliest headers";
     clear_case();
     reset_cycles(0, 4);
-    for (int l = 0; l < N_LANES; l++) begin
-      zero_link[l] = $urandom_range(0, N_OBJ - 1);
-      for (int k = 0; k < N_OBJ; k++) lane_offset[l][k] = $urandom_range(1, 7);
-      lane_offset[l][zero_link[l]] = 0;
-    end
+    zero_link = $urandom_range(0, N_OBJ - 1);
+    for (int k = 0; k < N_OBJ; k++) link_offset[k] = $urandom_range(1, 7);
+    link_offset[zero_link] = 0;
 
     // Each event is left out, loses the headers below a random offset or has
     // its first header spoiled, so a slot runs up to 7 cycles late. Slots 0
@@ -1547,12 +1563,9 @@ module tb_tm_distributor;
         if (draw < 5) continue;
         void'(add_event(lane, s, grid, id));
         if (draw < 35) begin
-          for (int k = 0; k < N_OBJ; k++) begin
-            if (lane_offset[lane][k] < cut) lose_packet(lane, k, grid);
-            else kept = 1'b1;
-          end
+          kept = lose_below(lane, grid, cut);
         end else begin
-          if (draw < 45) spoil_header(lane, zero_link[lane], grid);
+          if (draw < 45) spoil_header(lane, zero_link, grid);
           kept = 1'b1;
         end
 
@@ -1568,22 +1581,19 @@ module tb_tm_distributor;
     run_case(grid_of(5, 30) + 40, tm_headers.size());
   endtask
 
+  // Link 3 is at offset 0, link 4 at 3, link 5 at 5 and the rest at 6 or 7.
   // Slot 2 on lane 0 locks 5 cycles late, then early by 2 and by 3 at the
-  // next two events. Slot 4 on lane 3 locks 2 cycles late, locks again 2
-  // cycles later at a fresh late claim, and then early by 4.
+  // next two events. Slot 4 on lane 3 locks 3 cycles late on link 4, and the
+  // rest of that event ends freshness. Its next event lacks links 3 and 4 and
+  // is claimed 2 cycles late on that grid, and link 3 of the one after locks
+  // it early by 3.
   task automatic case_early_twice();
     case_name = "early lock after a late or early lock";
     clear_case();
-    for (int k = 0; k < N_OBJ; k++) begin
-      lane_offset[0][k] = $urandom_range(6, 7);
-      lane_offset[3][k] = $urandom_range(5, 7);
-    end
-    lane_offset[0][3] = 0;
-    lane_offset[0][4] = 3;
-    lane_offset[0][5] = 5;
-    lane_offset[3][17] = 0;
-    lane_offset[3][18] = 2;
-    lane_offset[3][19] = 4;
+    for (int k = 0; k < N_OBJ; k++) link_offset[k] = $urandom_range(6, 7);
+    link_offset[3] = 0;
+    link_offset[4] = 3;
+    link_offset[5] = 5;
     reset_cycles(0, 4);
 
     void'(add_event(0, 2, 40, 200));
@@ -1597,13 +1607,13 @@ module tb_tm_distributor;
     event_on_grid(0, 2, 220, 218);
 
     void'(add_event(3, 4, 55, 400));
-    lose_packet(3, 17, 55);
-    expect_event(4, 3, 57, 0, 400);
+    lose_packet(3, 3, 55);
+    expect_event(4, 3, 58, 0, 400);
     void'(add_event(3, 4, 115, 406));
-    lose_packet(3, 17, 115);
-    lose_packet(3, 18, 115);
-    expect_event(4, 3, 119, 0, 406);
-    early_on_grid(3, 4, 175, 412, 4);
+    lose_packet(3, 3, 115);
+    lose_packet(3, 4, 115);
+    expect_event(4, 3, 118, 2, 406);
+    early_on_grid(3, 4, 175, 412, 3);
     event_on_grid(3, 4, 235, 418);
     run_case(320, 0);
   endtask
@@ -1611,8 +1621,7 @@ module tb_tm_distributor;
   task automatic case_turns_on_lanes();
     case_name = "earliest link back on another lane";
     clear_case();
-    zero_offsets();
-    for (int l = 0; l < N_LANES; l++) spaced_offsets(l, 3);
+    spaced_offsets(3);
     reset_cycles(0, 4);
 
     // Slot 2 takes lanes 0, 1, 2 and so on. Its first event comes without
@@ -1631,14 +1640,13 @@ module tb_tm_distributor;
     int lanes[3] = '{2, 3, 5};
     case_name = "copied on-time header on a lane the slot left";
     clear_case();
-    zero_offsets();
-    for (int l = 1; l < N_LANES; l++) spaced_offsets(l, 3);
+    spaced_offsets(3);
     reset_cycles(0, 4);
 
     // Slot 1 alternates between lanes 4 and 1. A copy of link 3's header with
-    // the next id comes at grid + 55 on lane 4, whose last frame had link 3
-    // for slot 1. It is an error and opens no packet, and the next event
-    // claims lane 4 on the grid.
+    // the next id comes at grid + 55 on lane 4, and link 3 is in the record.
+    // It is an error and opens no packet, and the next event claims lane 4 on
+    // the grid.
     for (int n = 0; n < 6; n++)
       event_on_grid((n % 2 == 1) ? 4 : 1, 1, 30 + PERIOD * n, 101 + 6 * n);
     put(205, 4 * N_LINKS + 3, header_word(1, 119), 1'b0);
@@ -1650,6 +1658,247 @@ module tb_tm_distributor;
     put(349, 2 * N_LINKS + 3, header_word(5, 535), 1'b1);
     expect_tm(349);
     run_case(420, 2);
+  endtask
+
+  task automatic case_late_after_whole_lock();
+    case_name = "late claims after a lock on a whole event";
+    clear_case();
+    spaced_offsets(3);
+    reset_cycles(0, 4);
+
+    // Slot 2 locks on the whole event 200 on lane 0. Event 206 lacks link 3
+    // and is claimed a cycle late on the grid, so lane 0 is free from grid +
+    // 32, where slot 4 claims it on time. Event 212 on lane 1 lacks link 3 too.
+    event_on_grid(0, 2, 40, 200);
+    void'(add_event(0, 2, 100, 206));
+    lose_packet(0, 3, 100);
+    expect_event(2, 0, 100, 1, 206);
+    void'(add_event(1, 2, 160, 212));
+    lose_packet(1, 3, 160);
+    expect_event(2, 1, 160, 1, 212);
+    event_on_grid(1, 2, 220, 218);
+    event_on_grid(0, 2, 280, 224);
+    event_on_grid(3, 4, 72, 400);
+    event_on_grid(0, 4, 132, 406);
+    event_on_grid(3, 4, 192, 412);
+    event_on_grid(3, 4, 252, 418);
+
+    // Slot 5 locks on a whole event, and the next five lack link 3
+    event_on_grid(5, 5, 55, 500);
+    for (int n = 1; n < 6; n++) begin
+      void'(add_event(5, 5, 55 + PERIOD * n, 500 + 6 * n));
+      lose_packet(5, 3, 55 + PERIOD * n);
+      expect_event(5, 5, 55 + PERIOD * n, 1, 500 + 6 * n);
+    end
+    event_on_grid(5, 5, 415, 536);
+
+    // Slot 0 locks late without link 3 and then early on a whole event on
+    // lane 4. The next two events lack link 3 and are claimed a cycle late on
+    // the early grid, and slot 3 takes lanes 4 and 2 right after their
+    // windows.
+    void'(add_event(4, 0, 45, 10));
+    lose_packet(4, 3, 45);
+    expect_event(0, 4, 46, 0, 10);
+    early_on_grid(4, 0, 105, 16, 1);
+    void'(add_event(4, 0, 165, 22));
+    lose_packet(4, 3, 165);
+    expect_event(0, 4, 165, 1, 22);
+    void'(add_event(2, 0, 225, 28));
+    lose_packet(2, 3, 225);
+    expect_event(0, 2, 225, 1, 28);
+    event_on_grid(4, 0, 285, 34);
+    event_on_grid(2, 3, 77, 303);
+    event_on_grid(2, 3, 137, 309);
+    event_on_grid(4, 3, 197, 315);
+    event_on_grid(2, 3, 257, 321);
+    run_case(480, 0);
+  endtask
+
+  task automatic case_copy_idle_lane();
+    case_name = "next header copied on an idle lane";
+    clear_case();
+    spaced_offsets(3);
+    reset_cycles(0, 4);
+
+    // Slot 2 runs whole events on lane 0. Copies of its next header from
+    // links in the record come at grid + 55 on lane 1 with TLAST high and at
+    // grid + 53 on lane 2 with TLAST low. Both lanes have carried nothing.
+    for (int n = 0; n < 7; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
+    put(335, 1 * N_LINKS + 3, header_word(2, 230), 1'b1);
+    put(273, 2 * N_LINKS + 17, header_word(2, 224), 1'b0);
+    expect_tm(335);
+    expect_tm(273);
+    run_case(500, 2, 2);
+  endtask
+
+  task automatic case_header_after_window();
+    case_name = "next header at the end of another slot's window";
+    clear_case();
+    spaced_offsets(3);
+    reset_cycles(0, 4);
+
+    // Slot 2 runs whole events on lane 0 and slot 1 short ones on lane 1.
+    // Link 7 of lane 1 names slot 2 with its next id in the last cycle of
+    // slot 1's window, which goes to instance 1, and again a cycle later,
+    // which is an error because link 7 is in the record.
+    for (int n = 0; n < 7; n++) event_on_grid(0, 2, 40 + PERIOD * n, 200 + 6 * n);
+    for (int n = 0; n < 6; n++) event_on_grid(1, 1, 64 + PERIOD * n, 101 + 6 * n, 4);
+    put(275, 1 * N_LINKS + 7, header_word(2, 224), 1'b1);
+    put(276, 1 * N_LINKS + 7, header_word(2, 224), 1'b1);
+    expect_tm(276);
+
+    // The same with TLAST low, so the frame ends link 7's packet, and with
+    // link 12, which lane 1 never used for slot 2, beside it
+    put(335, 1 * N_LINKS + 7, header_word(2, 230), 1'b0);
+    put(336, 1 * N_LINKS + 7, header_word(2, 230), 1'b1);
+    put(336, 1 * N_LINKS + 12, header_word(2, 230), 1'b1);
+    expect_tm(336);
+    run_case(460, 2, 3);
+  endtask
+
+  task automatic case_lone_stray_lock();
+    case_name = "lone stray lock on another lane or the same lane";
+    clear_case();
+    spaced_offsets(3);
+    reset_cycles(0, 4);
+
+    // Slot 4: a single-beat header on idle lane 5 locks the slot 3 cycles
+    // before its first event on lane 4. That event is an error and keeps
+    // the record at one link, so the next event relocks the slot on time.
+    put(97, 5 * N_LINKS + 9, header_word(4, 400), 1'b1);
+    expect_event(4, 5, 97, 0, 400);
+    void'(add_event(4, 4, 100, 400));
+    expect_tm(100);
+    for (int n = 1; n < 4; n++) event_on_grid(4, 4, 100 + PERIOD * n, 400 + 6 * n);
+
+    // Slot 2: the single-beat header is on link 10 of lane 0, 2 cycles before
+    // the first event there. That event joins the lock and its links enter
+    // the record, so the slot is not fresh. Link 10 then sends its own header
+    // at count 5 against a recorded 0, so the next event, claimed 2 cycles
+    // late, locks the slot again and the later events are on time.
+    put(98, 0 * N_LINKS + 10, header_word(2, 200), 1'b1);
+    expect_event(2, 0, 98, 0, 200);
+    void'(add_event(0, 2, 100, 200));
+    for (int n = 1; n < 5; n++) event_on_grid(0, 2, 100 + PERIOD * n, 200 + 6 * n);
+    run_case(420, 1);
+  endtask
+
+  task automatic case_stray_relock();
+    case_name = "stray lock relocked by its own link";
+    clear_case();
+    spaced_offsets(3);
+    reset_cycles(0, 4);
+
+    // Slot 0: a single-beat header on link 8 of lane 0 locks the slot 3
+    // cycles before the first event there, which joins it. Link 8 of that
+    // event comes at count 4 against a recorded 0, so the next event, claimed
+    // 3 cycles late by link 3 at its recorded count, locks again at offset 0.
+    put(40, 0 * N_LINKS + 8, header_word(0, 1111), 1'b1);
+    expect_event(0, 0, 40, 0, 1111);
+    void'(add_event(0, 0, 43, 600));
+    for (int n = 1; n < 5; n++) event_on_grid(0, 0, 43 + PERIOD * n, 600 + 6 * n);
+
+    // Slot 1: the same with TLAST low. The stray's packet swallows link 8's
+    // header of the first event, so the second event is claimed 3 cycles late
+    // and leaves with the stray's id + 6. Its link 8 comes at count 4, and
+    // the third event locks again.
+    put(47, 1 * N_LINKS + 8, header_word(1, 2222), 1'b0);
+    expect_event(1, 1, 47, 0, 2222);
+    void'(add_event(1, 1, 50, 701));
+    void'(add_event(1, 1, 110, 707));
+    expect_event(1, 1, 107, 3, 2228);
+    for (int n = 2; n < 5; n++) event_on_grid(1, 1, 50 + PERIOD * n, 701 + 6 * n);
+
+    // Slot 2: a copy of link 3's header 2 cycles early on lane 2 with TLAST
+    // high. Link 3 shows its header at count 2 in the joined event and claims
+    // the next one at count 2, so that event locks again.
+    put(60, 2 * N_LINKS + 3, header_word(2, 802), 1'b1);
+    expect_event(2, 2, 60, 0, 802);
+    void'(add_event(2, 2, 62, 802));
+    for (int n = 1; n < 5; n++) event_on_grid(2, 2, 62 + PERIOD * n, 802 + 6 * n);
+
+    // Slot 3: the same copy on idle lane 4. The event on lane 3 is an error
+    // and the slot stays fresh, so the next event locks again.
+    put(73, 4 * N_LINKS + 3, header_word(3, 903), 1'b1);
+    expect_event(3, 4, 73, 0, 903);
+    void'(add_event(3, 3, 75, 903));
+    expect_tm(75);
+    for (int n = 1; n < 5; n++) event_on_grid(3, 3, 75 + PERIOD * n, 903 + 6 * n);
+
+    // Slot 4: a stray on link 3 of lane 5 with TLAST low swallows link 3's
+    // header of the first event, and link 3 claims the next one at count 3
+    // against a recorded 0, so that event locks again
+    put(82, 5 * N_LINKS + 3, header_word(4, 4444), 1'b0);
+    expect_event(4, 5, 82, 0, 4444);
+    void'(add_event(5, 4, 85, 1004));
+    for (int n = 1; n < 5; n++) event_on_grid(5, 4, 85 + PERIOD * n, 1004 + 6 * n);
+    run_case(420, 1);
+  endtask
+
+  // A whole event with a short packet on link 3 and a second single-beat
+  // header from link 3 at the given count
+  function automatic void second_header(int lane, int slot, int grid, int id, int count);
+    logic [63:0] objects[$];
+    void'(add_event(lane, slot, grid, id));
+    clear_link(lane, 3, grid, grid + EVT_LAST);
+    add_short_packet(lane, 3, grid, header_word(slot, id), objects);
+    put(grid + count, lane * N_LINKS + 3, header_word(slot, id), 1'b1);
+    expect_event(slot, lane, grid, 0, id);
+  endfunction
+
+  // An event without link 3, claimed a cycle late on its grid
+  function automatic void late_on_grid(int lane, int slot, int grid, int id);
+    void'(add_event(lane, slot, grid, id));
+    lose_packet(lane, 3, grid);
+    expect_event(slot, lane, grid, 1, id);
+  endfunction
+
+  task automatic case_second_header();
+    case_name = "second header of one link in a header window";
+    clear_case();
+    spaced_offsets(3);
+    reset_cycles(0, 4);
+
+    // Slot 2 on lane 2: link 3 sends a second header at count 7 of event 206.
+    // Event 212 lacks link 3, and its claim a cycle late locks the slot
+    // there. Link 3 of event 218 is then missing from the record and locks
+    // early by 1.
+    event_on_grid(2, 2, 40, 200);
+    second_header(2, 2, 100, 206, 7);
+    void'(add_event(2, 2, 160, 212));
+    lose_packet(2, 3, 160);
+    expect_event(2, 2, 161, 0, 212);
+    early_on_grid(2, 2, 220, 218, 1);
+    event_on_grid(2, 2, 280, 224);
+
+    // Slot 3 on lane 3: a second header at count 8, past the header window
+    // but inside the event window, raises the suspicion as well
+    event_on_grid(3, 3, 50, 300);
+    second_header(3, 3, 110, 306, 8);
+    void'(add_event(3, 3, 170, 312));
+    lose_packet(3, 3, 170);
+    expect_event(3, 3, 171, 0, 312);
+    early_on_grid(3, 3, 230, 318, 1);
+    event_on_grid(3, 3, 290, 324);
+
+    // Slot 4 on lane 4: the second header at count 5 is cleared by the
+    // on-time claim of event 412, so event 418 is claimed a cycle late
+    event_on_grid(4, 4, 60, 400);
+    second_header(4, 4, 120, 406, 5);
+    event_on_grid(4, 4, 180, 412);
+    late_on_grid(4, 4, 240, 418);
+    event_on_grid(4, 4, 300, 424);
+
+    // Slot 5 on lane 5: the header at count 5 comes from idle lane 1, which
+    // is an error and stays out of the record
+    event_on_grid(5, 5, 70, 500);
+    event_on_grid(5, 5, 130, 506);
+    put(135, 1 * N_LINKS + 3, header_word(5, 506), 1'b1);
+    expect_tm(135);
+    late_on_grid(5, 5, 190, 512);
+    event_on_grid(5, 5, 250, 518);
+    event_on_grid(5, 5, 310, 524);
+    run_case(420, 1);
   endtask
 
   initial begin
@@ -1694,6 +1943,12 @@ module tb_tm_distributor;
     case_early_twice();
     case_turns_on_lanes();
     case_copy_refused();
+    case_late_after_whole_lock();
+    case_copy_idle_lane();
+    case_header_after_window();
+    case_lone_stray_lock();
+    case_stray_relock();
+    case_second_header();
     case_pulses();
     if (failed_cases.size() > 0) begin
       foreach (failed_cases[i]) $display("failed case: %s", failed_cases[i]);
