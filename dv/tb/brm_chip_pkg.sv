@@ -543,9 +543,17 @@ package brm_chip_pkg;
     localparam int UnlockMisses = 3;
     localparam longint Never = -1000;
 
+    // Verdicts on the headers that name a slot on a lane carrying no event
+    localparam int Refuse = 0;
+    localparam int Lock = 1;
+    localparam int Claim = 2;
+    localparam int LateLock = 3;
+    localparam int EarlyLock = 4;
+
     bit in_packet[NLanes][NObjLinks];
     longint frame_last[NLanes];
     longint carry_last[NLanes];
+    int carry_slot[NLanes];
     longint tm_counted[NLanes];
     longint tm_landing;
 
@@ -558,7 +566,9 @@ package brm_chip_pkg;
     bit off_grid[NSlots];
     int misses[NSlots];
 
-    // A slot is fresh from a lock until its next claim
+    // Object links that sent the slot a header since its last lock, and
+    // whether that lock saw a single link with no claim since
+    bit [NObjLinks-1:0] record[NSlots];
     bit fresh[NSlots];
 
     tm_claim_t claims[$];
@@ -578,6 +588,7 @@ package brm_chip_pkg;
         for (int k = 0; k < NObjLinks; k++) in_packet[l][k] = 0;
         frame_last[l] = Never;
         carry_last[l] = Never;
+        carry_slot[l] = -1;
         tm_counted[l] = Never;
       end
       for (int s = 0; s < NSlots; s++) begin
@@ -587,6 +598,7 @@ package brm_chip_pkg;
         last_start[s] = Never;
         off_grid[s] = 0;
         misses[s] = 0;
+        record[s] = '0;
         fresh[s] = 0;
       end
       tm_landing = 0;
@@ -614,50 +626,61 @@ package brm_chip_pkg;
       claimed[s] = 1;
       last_start[s] = cycle;
       carry_last[lane] = grid[s] + EvtLast;
+      carry_slot[lane] = s;
       claims.push_back(c);
       history.push_back(c);
     endfunction
 
-    // Every lock starts its event with offset 0
-    local function void lock(int s, int lane, longint cycle, bit [31:0] id, int advance);
+    // Links whose headers reach the slot's event
+    local function void note(int s, bit [NObjLinks-1:0] links);
+      record[s] |= links;
+      if ($countones(record[s]) > 1) fresh[s] = 0;
+    endfunction
+
+    // Every lock starts its event with offset 0 and its record afresh
+    local function void lock(int s, int lane, longint cycle, bit [31:0] id, int advance,
+                             bit [NObjLinks-1:0] links);
       locked[s] = 1;
       grid[s] = cycle;
       expected_id[s] = id;
       misses[s] = 0;
       start(s, lane, cycle, advance);
-      fresh[s] = 1;
+      record[s] = links;
+      fresh[s] = ($countones(links) == 1);
     endfunction
 
-    local function void claim(int s, int lane, longint cycle);
+    local function void claim(int s, int lane, longint cycle, bit [NObjLinks-1:0] links);
       start(s, lane, cycle, 0);
       fresh[s] = 0;
+      note(s, links);
     endfunction
 
-    // Header naming a slot on a lane that carries no event. Returns 1 when it
-    // locks or claims the slot, and only then does it open a packet.
-    local function bit header(int s, int lane, longint cycle, bit [31:0] id, brm_count_log counts);
-      if (!locked[s]) begin
-        if (cycle - quiet_from[s] >= LockQuiet && cycle - last_start[s] >= EventPeriod) begin
-          lock(s, lane, cycle, id, 0);
-          return 1;
-        end
-      end else if (!claimed[s] && cycle >= grid[s] && cycle <= grid[s] + HdrLast) begin
-        if (fresh[s] && cycle > grid[s]) begin
-          lock(s, lane, cycle, id, 0);
+    // The headers of one lane and cycle that name a slot are judged together,
+    // with the id of the lowest link
+    local function int judge(int s, longint cycle, bit [31:0] id, bit [NObjLinks-1:0] links);
+      if (!locked[s])
+        return (cycle - quiet_from[s] >= LockQuiet && cycle - last_start[s] >= EventPeriod) ? Lock : Refuse;
+      if (!claimed[s] && cycle >= grid[s] && cycle <= grid[s] + HdrLast)
+        return (fresh[s] && cycle > grid[s]) ? LateLock : Claim;
+      if (cycle >= grid[s] - RelockLead && cycle < grid[s] && id == expected_id[s] && (links & ~record[s]) != 0)
+        return EarlyLock;
+      return Refuse;
+    endfunction
+
+    local function void take(int s, int lane, longint cycle, bit [31:0] id, bit [NObjLinks-1:0] links,
+                             int verdict);
+      case (verdict)
+        Lock: lock(s, lane, cycle, id, 0, links);
+        LateLock: begin
+          lock(s, lane, cycle, id, 0, links);
           late_locks++;
-        end else begin
-          claim(s, lane, cycle);
         end
-        return 1;
-      end else if (cycle >= grid[s] - RelockLead && cycle < grid[s] && id == expected_id[s]) begin
-        lock(s, lane, cycle, id, int'(grid[s] - cycle));
-        early_locks++;
-        return 1;
-      end else if (cycle < grid[s] || cycle > grid[s] + HdrLast) begin
-        off_grid[s] = 1;
-      end
-      tm_error(lane, cycle, counts);
-      return 0;
+        EarlyLock: begin
+          lock(s, lane, cycle, id, int'(grid[s] - cycle), links);
+          early_locks++;
+        end
+        default: claim(s, lane, cycle, links);
+      endcase
     endfunction
 
     function void step(longint cycle, bit rst_low, bit [LaneLinks*64-1:0] tdata, bit [LaneLinks-1:0] tvalid,
@@ -665,7 +688,11 @@ package brm_chip_pkg;
       bit [63:0] d;
       int s;
       int words;
-      bit opens;
+      int taken;
+      int verdict;
+      bit [NObjLinks-1:0] headers;
+      bit [NObjLinks-1:0] naming[NSlots];
+      bit [31:0] first_id[NSlots];
       bit seen[NLanes];
       int named[$];
       claims.delete();
@@ -694,6 +721,8 @@ package brm_chip_pkg;
       // Headers, lane by lane, the lower lane first
       for (int l = 0; l < NLanes; l++) begin
         seen[l] = 0;
+        headers = '0;
+        for (s = 0; s < NSlots; s++) naming[s] = '0;
         for (int k = 0; k < NObjLinks; k++) begin
           if (!tvalid[NLinks*l+k]) continue;
           d = tdata[(NLinks*l+k)*64+:64];
@@ -702,15 +731,41 @@ package brm_chip_pkg;
             continue;
           end
           if (d[`BRM_HDR_MARK] != `BRM_HDR_MARKER) continue;
+          headers[k] = 1;
           s = int'(d[`BRM_HDR_SLOT]);
           named.push_back(s);
-          opens = (cycle <= carry_last[l]);
-          if (!opens && s < NSlots) opens = header(s, l, cycle, d[`BRM_HDR_ID], counts);
-          if (!opens) continue;
-          in_packet[l][k] = !tlast[NLinks*l+k];
-          seen[l] = 1;
+          if (s >= NSlots) continue;
+          if (naming[s] == 0) first_id[s] = d[`BRM_HDR_ID];
+          naming[s][k] = 1;
         end
-        if (seen[l] && cycle > frame_last[l]) frame_last[l] = cycle + EvtLast;
+        if (headers == 0) continue;
+
+        // A lane that carries an event passes every header to its instance
+        if (cycle <= carry_last[l]) begin
+          note(carry_slot[l], naming[carry_slot[l]]);
+
+        // Otherwise the lowest slot that takes its headers gets the lane, and
+        // the headers of a lane that takes none are time-multiplex errors
+        end else begin
+          taken = -1;
+          for (s = 0; s < NSlots && taken < 0; s++) begin
+            if (naming[s] == 0) continue;
+            verdict = judge(s, cycle, first_id[s], naming[s]);
+            if (verdict == Refuse) continue;
+            take(s, l, cycle, first_id[s], naming[s], verdict);
+            taken = s;
+          end
+          if (taken < 0) begin
+            for (s = 0; s < NSlots; s++)
+            if (naming[s] != 0 && locked[s] && (cycle < grid[s] || cycle > grid[s] + HdrLast)) off_grid[s] = 1;
+            tm_error(l, cycle, counts);
+            continue;
+          end
+        end
+
+        for (int k = 0; k < NObjLinks; k++) if (headers[k]) in_packet[l][k] = !tlast[NLinks*l+k];
+        seen[l] = 1;
+        if (cycle > frame_last[l]) frame_last[l] = cycle + EvtLast;
       end
       foreach (named[i]) if (named[i] < NSlots) quiet_from[named[i]] = cycle;
 

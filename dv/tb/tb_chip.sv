@@ -2375,6 +2375,9 @@ module tb_chip;
   localparam int TmLoneLead = 20;
   localparam int TmStrayAt = 30;
   localparam bit [31:0] TmFirstId = 32'd200;
+  localparam int TmFollowSlot = 3;
+  localparam bit [31:0] TmFollowId = 32'd300;
+  localparam int TmCopyLink = 7;
 
   // A slot that ran this many events on a late grid has sent the oldest of
   // them before the early lock, and the next one falls under 60 cycles after it
@@ -2394,7 +2397,6 @@ module tb_chip;
   longint             tm_dropped   [$];
   longint             tm_subst     [$];
   int                 tm_plan_early;
-  int                 tm_plan_fresh;
   int                 tm_plan_unlocks;
   int                 tm_plan_gave_way;
 
@@ -2408,24 +2410,67 @@ module tb_chip;
   endfunction
 
   task automatic tm_setup(string all_cases);
+    tm_prepare(all_cases);
+    tm_start();
+  endtask
+
+  // Schedule of the directed lanes, which a test may change before tm_start
+  task automatic tm_prepare(string all_cases);
     if (!$value$plusargs("tm_cases=%s", tm_cases)) tm_cases = all_cases;
-    for (int k = 0; k < NObjLinks; k++) lanes.lane_off[TmLane][k] = (k == TmLink) ? 0 : 1 + k % 4;
-    lanes.vertex_at[TmLane] = 6;
+    tm_lane_timing(TmLane);
     lanes.slot_lane[TmSlot] = TmLane;
     lanes.slot_lane[0] = TmSlot;
     lanes.slot_phase = '{0, 10, 50, 30, 40, 20};
     lanes.keep_sent = 1;
+  endtask
+
+  function automatic void tm_lane_timing(int lane);
+    for (int k = 0; k < NObjLinks; k++) lanes.lane_off[lane][k] = (k == TmLink) ? 0 : 1 + k % 4;
+    lanes.vertex_at[lane] = 6;
+  endfunction
+
+  task automatic tm_start();
     tm = new();
     tm.reset(release_cycle);
     start_traffic(n_events);
     $display("cases %s, lane %0d header offsets %p, vertex word at %0d", tm_cases, TmLane,
              lanes.lane_off[TmLane], lanes.vertex_at[TmLane]);
+    $display("slot lanes %p, phases %p", lanes.slot_lane, lanes.slot_phase);
   endtask
 
   // A word goes into its link's queue once every event before it is queued
-  task automatic tm_word(longint at, bit [63:0] data, bit last);
+  task automatic tm_word(longint at, bit [63:0] data, bit last, int lane = TmLane, int k = TmLink);
     while (cycle < at - 5) tick();
-    lanes.add_word(TmLane, TmLink, at, data, last);
+    lanes.add_word(lane, k, at, data, last);
+  endtask
+
+  // Word at cycle t of the event sent on a lane at a grid point, on link k
+  // after its trailer. The instance gets it with the event, so it joins the
+  // event's beats. A packet that reaches cycle t is first packed densely, and
+  // the event is queued again whole, because 5 cycles before its grid point
+  // the lane holds no other word.
+  task automatic tm_event_word(int lane, int k, longint grid, int t, bit [63:0] data, bit last);
+    brm_event ev;
+    beat_t b;
+    bit repack;
+    while (cycle < grid - 5) tick();
+    if (cycle > grid - 5) $fatal(1, "word for the event at grid point %0d planned at cycle %0d", grid, cycle);
+    ev = null;
+    foreach (lanes.sent[lane][i]) if (lanes.sent[lane][i].t0 == grid) ev = lanes.sent[lane][i];
+    if (ev == null) $fatal(1, "no event sent on lane %0d at grid point %0d", lane, grid);
+    repack = ev.beats[k][ev.beats[k].size()-1].t >= t;
+    if (repack) lanes.gen[ev.slot].repack_words(ev, k, 0, ev.beats[k][0].t);
+    b.t = t;
+    b.data = data;
+    b.last = last;
+    ev.beats[k].push_back(b);
+    ev.kind = $sformatf("%s, word %016h on link %0d at T0+%0d", ev.kind, data, k, t);
+    if (repack) begin
+      lanes.link[lane].flush();
+      lanes.link[lane].add(ev);
+    end else begin
+      lanes.add_word(lane, k, grid + t, data, last);
+    end
   endtask
 
   // Word with TLAST low and no header marker
@@ -2494,22 +2539,22 @@ module tb_chip;
     end
   endfunction
 
-  // Starts and outcomes of slot 2 by the distributor rules, for lane 0 where
-  // an event without link 3 shows its first header one cycle late. A gap in
+  // Starts and outcomes of slot 2 by the distributor rules, for lanes with
+  // lane 0's timing, where an event without link 3 shows its first headers
+  // one cycle late. Every lock here sees several links, because the other
+  // links send their headers too, so no late claim relocks the slot. A gap in
   // the schedule unlocks the slot when gaps_unlock is set.
   function automatic void tm_plan_slot(bit gaps_unlock);
     bit unlocked;
-    bit fresh;
     bit late;
     bit lost;
     longint g;
     longint run[$];
     unlocked = 1;
-    fresh = 0;
     late = 0;
     for (int j = 0; tm_grid(TmSlot, j) < lanes.next_grid[TmSlot]; j++) begin
       g = tm_grid(TmSlot, j);
-      if (lanes.route[TmSlot].exists(j)) begin
+      if (lanes.route[TmSlot].exists(j) && lanes.route[TmSlot][j] < 0) begin
         if (gaps_unlock && !unlocked) begin
           tm_plan_unlocks++;
           unlocked = 1;
@@ -2521,8 +2566,9 @@ module tb_chip;
       end
       lost = lanes.inject[TmSlot].exists(j);
 
-      // Locks: after rst_n or an unlock, early, or late while fresh
-      if (unlocked || (!lost && late) || (lost && fresh && !late)) begin
+      // Locks: after rst_n or an unlock, and early when link 3 returns to a
+      // late grid, on which it has been missing since the lock
+      if (unlocked || (!lost && late)) begin
         if (!lost && late) begin
           tm_plan_start(g, 0, 1);
           tm_plan_early++;
@@ -2531,17 +2577,14 @@ module tb_chip;
           run.delete();
         end else begin
           tm_plan_start(lost ? g + 1 : g, 0, 0);
-          if (lost && !unlocked) tm_plan_fresh++;
         end
         unlocked = 0;
-        fresh = 1;
         late = lost;
 
       // Claims: on the late grid at offset 0, or one cycle late on the grid
       end else begin
         if (lost && late) tm_plan_start(g + 1, 0, 0);
         else tm_plan_start(g, lost ? 1 : 0, 0);
-        fresh = 0;
       end
 
       if (lost && late) run.push_back(g);
@@ -2608,19 +2651,20 @@ module tb_chip;
     if (n != tm_plan.size()) finding($sformatf("%0d starts of slot %0d, expected %0d", n, TmSlot, tm_plan.size()));
   endfunction
 
-  // Locks of the distributor model against the plan, then every outcome
+  // Locks of the distributor model against the plan, then every outcome. No
+  // lock of the plan leaves the slot fresh, so none is late.
   function automatic void tm_check_plan();
     tm_check_starts();
-    if (tm.early_locks != tm_plan_early || tm.late_locks != tm_plan_fresh || tm.unlocks != tm_plan_unlocks)
-      finding($sformatf("distributor model: %0d early locks, %0d late locks, %0d unlocks, planned %0d, %0d and %0d",
-                        tm.early_locks, tm.late_locks, tm.unlocks, tm_plan_early, tm_plan_fresh, tm_plan_unlocks));
+    if (tm.early_locks != tm_plan_early || tm.late_locks != 0 || tm.unlocks != tm_plan_unlocks)
+      finding($sformatf("distributor model: %0d early locks, %0d late locks, %0d unlocks, planned %0d, 0 and %0d",
+                        tm.early_locks, tm.late_locks, tm.unlocks, tm_plan_early, tm_plan_unlocks));
     tm_check_events(tm_flagged, "flagged");
     tm_check_events(tm_late, "flagged", 1);
     tm_check_events(tm_subst, "substituted");
     tm_check_events(tm_dropped, "dropped");
     tm_check_events(tm_whole, "whole");
     $display("slot %0d: %0d starts, %0d early locks, %0d late locks, %0d unlocks, %0d events moved", TmSlot,
-             tm_plan.size(), tm_plan_early, tm_plan_fresh, tm_plan_unlocks, sb.events_moved);
+             tm_plan.size(), tm_plan_early, tm.late_locks, tm_plan_unlocks, sb.events_moved);
   endfunction
 
   // Counts of the models against the plan, then the registers against the
@@ -2690,6 +2734,8 @@ module tb_chip;
   // c events 0 and 1 lose it, u event 10 after an unlock by stray headers, v
   // events 20 and 21 after a second unlock, r event 12 right after the early
   // lock of event 11, l events 0 to 4. The first loss is the one of event 0.
+  // The early lock of event 11 sees every link, so event 12 is claimed one
+  // cycle late on the grid and leaves flagged.
   task automatic run_tm_late_lock(bit marker_first, bit ids_200, string all_cases);
     string first_loss;
     string second_loss;
@@ -2769,6 +2815,135 @@ module tb_chip;
     tm_plan_slot(0);
     tm_check_plan();
     tm_check_counters(strays, strays, 1);
+  endtask
+
+  // Events of the other slots, whole at their grid points + 300 unless
+  // listed as flagged, and one start for every event sent
+  function automatic void tm_check_others(longint flagged[$]);
+    longint whole[$];
+    longint errored[$];
+    int starts[NLanes];
+    bit listed;
+    foreach (starts[s]) starts[s] = 0;
+    foreach (tm.history[i]) starts[tm.history[i].slot]++;
+    for (int s = 0; s < NLanes; s++)
+    if (starts[s] != lanes.generated[s])
+      finding($sformatf("slot %0d: %0d starts for %0d events sent", s, starts[s], lanes.generated[s]));
+    foreach (tm_events[i]) begin
+      if (tm_events[i].lane == TmSlot) continue;
+      listed = 0;
+      foreach (flagged[j]) if (flagged[j] == tm_events[i].input_grid) listed = 1;
+      if (listed) errored.push_back(tm_events[i].input_grid);
+      else whole.push_back(tm_events[i].input_grid);
+    end
+    if (errored.size() != flagged.size())
+      finding($sformatf("%0d of %0d flagged events of the other slots were started", errored.size(), flagged.size()));
+    tm_check_events(whole, "whole");
+    tm_check_events(errored, "flagged");
+    $display("other slots: %0d events whole, %0d flagged", whole.size(), errored.size());
+  endfunction
+
+  // Id that an event of a slot left with
+  function automatic void tm_check_id(int slot, int index, bit [31:0] id);
+    brm_chip_expect x;
+    x = tm_event(tm_grid(slot, index));
+    if (x == null) finding($sformatf("event %0d of slot %0d at grid point %0d: no start", index, slot,
+                                     tm_grid(slot, index)));
+    else if (x.lane != slot || x.ev.start_id != id)
+      finding($sformatf("event %0d of slot %0d at grid point %0d: slot %0d id %0d, expected id %0d", index, slot,
+                        tm_grid(slot, index), x.lane, x.ev.start_id, id));
+  endfunction
+
+  // Mode 21: late claims after a lock on a whole event keep the grid, so the
+  // lane is free again at grid point + 32. Lanes 0 to 2 have lane 0's timing.
+  // Slot 3 runs on lane 1, 28 cycles ahead of slot 2 and with ids from 300,
+  // slot 0 runs on lane 3 and slot 1 sends nothing. Slot 2 locks on event 200
+  // (C). Cases: a event 206 without link 3, slot 3's event 312 on lane 0 at
+  // C + 92 and slot 2 on lane 2 from event 212, b events 206 to 230 without
+  // link 3.
+  task automatic run_tm_late_claim(string all_cases);
+    int discarded;
+    longint flagged[$];
+    lanes.gen[TmSlot].next_id = TmFirstId;
+    lanes.gen[TmFollowSlot].next_id = TmFollowId;
+    tm_prepare(all_cases);
+    tm_lane_timing(1);
+    tm_lane_timing(2);
+    lanes.slot_lane = '{3, -1, TmLane, 1, 4, 5};
+    lanes.slot_phase = '{0, 10, 50, 22, 40, 30};
+    tm_start();
+    if (tm_grid(TmFollowSlot, 2) != tm_grid(TmSlot, 0) + 92) $fatal(1, "slot 3 off its planned grid");
+    discarded = 0;
+    if (tm_case("a")) begin
+      tm_lose(1, 1, "no_packet", discarded);
+      for (int j = 2; j <= n_events; j++) lanes.route[TmSlot][j] = 2;
+      lanes.route[TmFollowSlot][2] = TmLane;
+    end
+    if (tm_case("b")) tm_lose(1, 5, "no_packet", discarded);
+    drain();
+
+    tm_plan_slot(0);
+    tm_check_plan();
+    tm_check_others(flagged);
+    for (int j = 0; j <= 6; j++) tm_check_id(TmSlot, j, TmFirstId + 32'(`BRM_N_SLOTS * j));
+    tm_check_id(TmFollowSlot, 2, TmFollowId + 32'(`BRM_N_SLOTS * 2));
+    tm_check_counters(0, discarded, 1);
+  endtask
+
+  // Mode 22: slot 2 runs whole on lane 0, and lane 1, idle since rst_n, shows
+  // a copy of event 230's link 3 header with TLAST high 5 cycles before its
+  // grid point. Link 3 is in the slot's record, so the copy is refused.
+  task automatic run_tm_stray_copy();
+    bit [63:0] copy;
+    longint flagged[$];
+    lanes.gen[TmSlot].next_id = TmFirstId;
+    tm_prepare("");
+    tm_lane_timing(1);
+    tm_lane_timing(2);
+    lanes.slot_lane[TmOtherSlot] = -1;
+    tm_start();
+    copy = header_word(TmFirstId + 32'(`BRM_N_SLOTS * 5), 3'(TmSlot));
+    if (copy != 64'hA502_0000_0000_00E6) $fatal(1, "header copy %016h", copy);
+    tm_word(tm_grid(TmSlot, 0) + 295, copy, 1'b1, 1, TmLink);
+    drain();
+
+    tm_plan_slot(0);
+    tm_check_plan();
+    tm_check_others(flagged);
+    for (int j = 0; j <= 6; j++) tm_check_id(TmSlot, j, TmFirstId + 32'(`BRM_N_SLOTS * j));
+    tm_check_counters(1, 1, 1);
+  endtask
+
+  // Mode 23: slot 1 runs on lane 1, 24 cycles behind slot 2 on lane 0. Link 7
+  // of lane 1 sends a copy of event 224's header with TLAST high in the last
+  // cycle of slot 1's event window, which its instance gets and flags, and
+  // again in the next cycle, when lane 1 carries no event. Link 7 is in slot
+  // 2's record, so the second copy is refused.
+  task automatic run_tm_copy_after();
+    bit [63:0] copy;
+    longint flagged[$];
+    longint window;
+    lanes.gen[TmSlot].next_id = TmFirstId;
+    tm_prepare("");
+    tm_lane_timing(1);
+    tm_lane_timing(2);
+    lanes.slot_lane[TmOtherSlot] = 1;
+    lanes.slot_phase = '{0, 44, 20, 30, 40, 50};
+    tm_start();
+    window = tm_grid(TmOtherSlot, 3);
+    if (window + EvtLast != tm_grid(TmSlot, 0) + 235) $fatal(1, "slot 1 off its planned grid");
+    copy = header_word(TmFirstId + 32'(`BRM_N_SLOTS * 4), 3'(TmSlot));
+    if (copy != 64'hA502_0000_0000_00E0) $fatal(1, "header copy %016h", copy);
+    tm_event_word(1, TmCopyLink, window, EvtLast, copy, 1'b1);
+    tm_word(window + EvtLast + 1, copy, 1'b1, 1, TmCopyLink);
+    flagged.push_back(window);
+    drain();
+
+    tm_plan_slot(0);
+    tm_check_plan();
+    tm_check_others(flagged);
+    for (int j = 0; j <= 6; j++) tm_check_id(TmSlot, j, TmFirstId + 32'(`BRM_N_SLOTS * j));
+    tm_check_counters(1, 1, 1);
   endtask
 
   // JET_OVERFLOW of every lane once the last jets have left
@@ -3196,6 +3371,10 @@ module tb_chip;
       "chip_tm_late_lock_long": run_tm_late_lock(0, 1, "l");
       "chip_tm_two_missing": run_tm_two_missing();
       "chip_tm_stray_header": run_tm_stray_header();
+      "chip_tm_late_claim": run_tm_late_claim("a");
+      "chip_tm_late_claim_run": run_tm_late_claim("b");
+      "chip_tm_stray_copy": run_tm_stray_copy();
+      "chip_tm_copy_after": run_tm_copy_after();
       default: $fatal(1, "unknown test %s", test);
     endcase
     check_jet_overflow();
