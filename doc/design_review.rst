@@ -207,9 +207,8 @@ the fix.
        substituted flagged null events, so each leaves at its grid point +
        300, and the events from the early lock on leave whole. The instance's
        beats of a moved event are expected, so they count no order error. The
-       early header must also come from a link that sent the slot no header in
-       its lane's last frame, so a copy of a header that came on time cannot
-       lock a correct grid early.
+       early header must also come from a link that is missing from the
+       slot's record (D6).
      - ``chip_tm_relock``, ``chip_tm_relock_marker``, ``chip_tm_late_lock``
        and ``chip_tm_late_lock_marker`` (after ``rst_n`` and after one or
        two unlocks), ``chip_tm_late_lock_two`` (two late events, and a late
@@ -226,7 +225,8 @@ the fix.
        after the last start, and that event is lost.
      - critical
      - Late claims never move the grid, whatever came before. Only the first
-       claim after a lock, when late, locks the slot again.
+       claim after a lock on a lone header, when late, locks the slot again
+       (D5).
      - ``chip_tm_two_missing`` (two and three events in a row),
        ``tm_distributor`` (late claims in a row on two lanes)
    * - D3
@@ -255,6 +255,60 @@ the fix.
      - ``chip_tm_late_lock_long`` (five events on a late grid),
        ``tm_collector`` (runs of five to eight events, two lanes skipping in
        one cycle)
+   * - D5
+     - A slot locks on event 200's earliest header. Event 206 lacks that
+       header and is the first claim after the lock, one cycle late, so it
+       locks the slot again and moves the grid and the event window a cycle
+       later. The slot then holds the lane into the cycle in which another
+       slot's clean event starts on it 32 cycles after event 206's grid
+       point, and that event is lost. When events 206 to 230 all lack the
+       header, they leave a cycle late and the next early lock substitutes
+       or drops them.
+     - critical
+     - Only a lock that has seen a single link leaves the slot fresh. Every
+       object link sends a header, so a lock on a real event sees several
+       links and a later late claim keeps the grid. A lone stray header
+       still leaves the slot fresh, and the next event's late claim locks
+       the grid back to the events' earliest link. The slot also records the
+       count at which each link first came since the lock, and a header at
+       another count, which only a stray grid gives, makes the next late
+       claim lock again, so a stray followed by an event on its own lane is
+       corrected too.
+     - ``chip_tm_late_claim`` (another slot's event 32 cycles after the
+       late claim, and five late claims after a lock),
+       ``chip_tm_late_lock_two`` (a late claim right after an early lock),
+       ``tm_distributor`` (late claims after a lock on a whole event and
+       after an early lock, relocks after lone stray headers)
+   * - D6
+     - A lane that has carried nothing since ``rst_n`` sends a copy of slot
+       2's next header 5 cycles before its grid point. The link is new to
+       that lane's last frame, so the copy locks the slot early. The instance
+       lets the newest event give way, the collector moves four clean events
+       onto the early grid, the headers at the old grid point are discarded
+       as a second lane, and five clean events are lost.
+     - critical
+     - Each slot records the links that sent it a header since its last
+       lock, on any lane. An early lock needs a link missing from that
+       record, which only a slot that locked on an event without its
+       earliest header sees, and then every event since the lock lacked
+       that link and was flagged. A copy of a header that came on time is a
+       time-multiplex error on every lane.
+     - ``chip_tm_stray_copy``, ``tm_distributor`` (copies on an idle lane
+       and on a lane the slot left)
+   * - D7
+     - Link 7 sends a copy of slot 2's next header in the last cycle of
+       another slot's event window on its lane, and again in the next cycle.
+       The lane's record of its last frame is written a cycle after the
+       header, so the second copy is judged against the record before the
+       first and locks the slot early, and four clean events are
+       substituted early.
+     - major
+     - The record is kept per slot and written from the registered header
+       masks that the slots judge, so a header judged in one cycle is in the
+       record for the next cycle's test. A header that names the slot on a
+       lane that carries another slot's event never enters the record.
+     - ``chip_tm_copy_after``, ``tm_distributor`` (a copy at the end of
+       another slot's window and in the cycle after it)
 
 Jet finder
 ----------

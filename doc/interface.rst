@@ -254,7 +254,7 @@ Link timing
 Each slot ``s`` (0 to 5) sends its events on a 60-cycle grid. The grid point is
 the cycle of the earliest header of the event. Every link has a fixed latency,
 so link ``k`` of the lane always delivers its header at the same offset from the
-grid point, between 0 and 7. The grid points of one slot are 60 cycles apart,
+grid point, between 0 and 7, and link ``k`` has the same offset on every lane. The grid points of one slot are 60 cycles apart,
 and an event whose earliest header is missing keeps its grid point. The
 event's words, trailers and vertex word included, all arrive within cycles 0
 to 31 of the grid point. A word of a lane that lies outside every event window
@@ -540,24 +540,56 @@ lane that shows a header naming the slot within the header window (grid point
 to grid point + 7) claims the slot and carries the event, and the event starts
 with the offset of that header from the grid point. An event whose earliest
 header is missing is therefore claimed 1 to 7 cycles late and keeps its grid
-point, unless it is the first claim after a lock (see below). Late claims never
-move the grid, however many come in a row. A locked slot whose header window
-holds no header naming it issues no start, and its output lane sends nothing
-for that grid point.
+point. Late claims do not move the grid, however many come in a row, with the
+one exception of a fresh slot below. A locked slot whose header window holds no
+header naming the slot issues no start, and its output lane sends nothing for
+that grid point.
 
 At every grid point the expected id advances by 6, and the event leaves with
 the expected id. A header whose id differs from the expected id flags the event
-(bit 35). The expected id is kept, and it is reloaded from a mismatching id
-only when the next grid point's event continues from it (mismatching id + 6).
-That event is still flagged, and the one after it is not.
+(bit 35). The expected id is kept. Only the header that claims the slot
+takes part in the reload, the lowest-numbered link's where several claim in
+one cycle. When its id differs from the expected id, the expected id is
+reloaded from it once the claiming header of the next grid point continues
+from it (that id + 6). That event still leaves with the old expected id and
+is flagged, and the one after it is not.
 
-A slot is fresh from any lock until its next claim. When that first claim
-comes late, at offset 1 to 7, the slot locks again there. The header's cycle
-becomes the grid point and its id the expected id, so the id is not flagged,
-and the event starts with offset 0. A grid taken from a stray header, or from
-a single header that came early, thus returns to the events' earliest link at
-the next event. Every lock makes the slot fresh, and a claim that is not a lock
-ends it.
+For every slot the distributor records which object links (0 to 19) have sent
+it a header since its last lock, and for each the count from the grid point at
+which its first header came, when that lay in a header window. A header counts
+when it names the slot and its lane carries the slot's event in that cycle or
+claims or locks the slot in it. Each lock starts the record again from the
+headers of its own cycle, at count 0. Headers discarded as time-multiplex
+errors never enter the record, and neither do headers that name the slot on a
+lane carrying another slot's event.
+
+A lock whose event shows a header from one link only leaves the slot fresh.
+The slot stops being fresh when a second link enters the record or at its next
+claim. When the first claim of a fresh slot comes late, at offset 1 to 7, the
+slot locks again there. The header's cycle becomes the grid point and its id
+the expected id, so the id is not flagged, and the event starts with offset 0.
+A grid taken from a lone stray header thus returns to the events' earliest link
+at the next event. A lock on a real event sees several links, because every
+object link sends a header, so the slot is not fresh after it, and a later
+event without its earliest header is claimed late on the grid as above.
+
+A late claim also locks the slot again when the record shows that the grid
+does not fit the events' links. That is the case when any of the claiming
+headers comes from a link recorded at another count, or when, since the
+slot's last lock or last claim at offset 0, a header of the slot's events has
+come in their event window (counts 0 to 31) from a link recorded at another
+count. A header past the header window always differs from the recorded
+count, and a link whose first header came past the header window has no
+count and never differs. A claim at offset 0 clears the sign, whatever the
+headers of its own cycle show. Every link keeps its offset, so this happens
+only after a lock on a stray header or after a second header from one link
+inside an event window. For example, an event of the slot that
+comes on the stray's lane 1 to 7 cycles after the stray joins the stray's
+event, so its headers enter the record and the slot is not fresh. The link of
+the stray then shows a header at another count, in that event when the stray
+had TLAST high and in the next one otherwise, and the first late claim after
+it locks the slot again. An event claimed late before that leaves 1 to 7
+cycles early.
 
 A locked slot also locks early, in the 7 cycles before its header window (grid
 point + 53 to grid point + 59), to a header that meets all of these:
@@ -565,48 +597,53 @@ point + 53 to grid point + 59), to a header that meets all of these:
 - It names the slot and carries the id of its next grid point (expected id +
   6).
 - Its lane carries no event.
-- Its link sent no header in that lane's last frame, or no header of that
-  frame named the slot.
+- Its link has sent the slot no header since the slot's last lock, so it is
+  missing from the record.
 
-The header may come on any lane, because a slot can take its events on
-different lanes in turn. A lane's last frame holds only the headers that the
-distributor kept, not those discarded as time-multiplex errors. Any other
-header in those 7 cycles is a time-multiplex error. The link condition refuses
-a copy of a header that came on time in the lane's last frame for the slot,
-because only a link that was missing from that event can be the earliest link
-coming back. At the early lock the header's cycle becomes the grid point and
-its id the expected id, its lane carries the event, and the event always
-starts, with offset 0. The start carries the advance, 60 less the cycles from
-the old grid point to the header (1 to 7), which is how far the grid moved.
-Every other start has advance 0. Where several links of a lane name the slot
-in one cycle, the slot takes the id of the lowest-numbered one, and it is
-enough that one of them meets the link condition.
+Any other header in those 7 cycles is a time-multiplex error. Only a slot that
+locked on an event without its earliest header can see that header come back
+before its window, and that link has then been missing from every event since
+the lock. A copy of a header that came on time with an earlier event of the
+slot is refused, on any lane, because its link is in the record. The header
+may come on any lane, because a slot can take its events on different lanes
+in turn. At the early lock the header's cycle becomes the grid point and its
+id the expected id, its lane carries the event, and the event always starts,
+with offset 0. The start carries the advance, 60 less the cycles from the old
+grid point to the header (1 to 7), which is how far the grid moved. Every
+other start has advance 0. Where several links of a lane name the slot in one
+cycle, the slot takes the id of the lowest-numbered one, and it is enough that
+one of them is missing from the record.
 
-An early lock normally ends a late grid. The slot had locked on an event whose
-earliest header was missing, and the events it started since then lie the
-advance ``a`` later than their own grid points, the newest of them under 60
-cycles before the new event. The instance lets the new event in by its advance
-and makes the newest event give way (see Instance ports). The collector moves
-the events that it still holds back onto the grid and sends a flagged null
-event for each (see Collector checks). Their earliest header was missing, so
-they were flagged in any case. The new event and those after it leave whole.
-For a slot that ran one to four events on the late grid, each of them leaves
-as a substituted flagged null event with beat 47 at its grid point + 300. For
-five or more, all but the four newest keep the late grid and leave flagged
-with beat 47 at grid point + 300 + ``a``, the oldest of the four newest leaves
-no beat and counts once in SUBSTITUTED, and the other three leave at their
-grid points + 300 as before. The collector moves an event only as far as it
-must, so where the late grid has a grid point without an event, the events
-before that gap keep the late grid and leave flagged ``a`` cycles late.
+An early lock ends a late grid. The slot had locked on an event whose earliest
+header was missing, and the events it started since then lie the advance ``a``
+later than their own grid points, the newest of them under 60 cycles before
+the new event. The instance lets the new event in by its advance and makes the
+newest event give way (see Instance ports). The collector moves the events
+that it still holds back onto the grid and sends a flagged null event for each
+(see Collector checks). Their earliest header was missing, so they were
+flagged in any case. The new event and those after it leave whole. For a slot
+that ran one to four events on the late grid, each of them leaves as a
+substituted flagged null event with beat 47 at its grid point + 300. For five
+or more, all but the four newest keep the late grid and leave flagged with
+beat 47 at grid point + 300 + ``a``, the oldest of the four newest leaves no
+beat and counts once in SUBSTITUTED, and the other three leave at their grid
+points + 300 as before. The collector moves an event only as far as it must,
+so where the late grid has a grid point without an event, the events before
+that gap keep the late grid and leave flagged ``a`` cycles late.
 
-A header that meets the conditions of an early lock without coming from the
-earliest link, such as a stray word on a link that sends nothing else, locks
-the slot early all the same. The events that the collector still holds then
-move onto the early grid, the newest of them gives way in the instance, and
-they leave as substituted flagged null events ``a`` cycles early, except that
-after a run of five or more events the oldest of them leaves no beat. The
-event of the early lock leaves ``a`` cycles early, and the next event, claimed
-late while the slot is fresh, locks the slot back to its earliest link.
+A stray header can still lock a slot early when its link has been missing from
+every event since the slot's last lock. Every one of those events then lacked
+a link's packet and was flagged, so the events that move and give way were
+flagged in any case. The event of the early lock has only the stray word,
+because the headers at the old grid point find the slot claimed and are
+discarded, so it leaves flagged ``a`` cycles early. The lock saw one link, so
+the slot is fresh, and the next event, claimed late, locks the slot back to
+its earliest link. When the copy comes on the lane of the event at the old
+grid point, that event's headers join the early lock's event instead and the
+slot is not fresh. The missing link then sends nothing to contradict the
+record, so the grid stays ``a`` cycles early until that link sends a header
+again, and the events, which lack that link and are flagged, leave ``a``
+cycles early.
 
 When several lanes could lock or claim a slot in one cycle, the lower-numbered
 lane wins. A second lane that names a slot already claimed in its window
@@ -620,10 +657,10 @@ cycles after a counted one add nothing. A slot whose windows stay empty while
 such headers name it outside its header window at three consecutive grid
 points unlocks.
 
-The three examples below use lane 0, whose link 3 delivers its header at
+The examples below use lanes 0, 1 and 2, whose link 3 delivers its header at
 offset 0 and links ``k`` = 0 to 2 and 4 to 19 at offset ``1 + (k mod 4)``, with
-the vertex word at offset 6. Slot 2 runs on lane 0, and ``C`` is the grid point
-of its event 200.
+the vertex word at offset 6. Slot 2 runs on lane 0 unless stated, its events
+have ids 200, 206, 212 and so on, and ``C`` is the grid point of event 200.
 
 In the first example, slot 2 locks late. After ``rst_n`` and at least 8 quiet
 cycles, event 200 comes without link 3's header, either with no packet on link
@@ -631,26 +668,31 @@ cycles, event 200 comes without link 3's header, either with no packet on link
 DISCARDED because the lane carries no event yet. Slot 2 locks in cycle
 ``C + 1`` on the headers at offset 1 and starts event 200 with offset 0. Link
 3's header of event 206 comes in cycle ``C + 60``, 59 cycles after that grid
-point, from a link that the lane's last frame lacks. The slot locks early
-there and starts event 206 with advance 1. The instance accepts the start,
-since 59 + 1 reaches 60, and its event 200 gives way, so the instance sends
-nothing for it. The collector moves event 200 one cycle earlier and sends it
-as a substituted flagged null event, beat 0 in cycle ``C + 253`` and beat 47
-in cycle ``C + 300``. It adds 1 to SUBSTITUTED, nothing to ORDER_ERRORS and
-nothing to FLAGGED of instance 2. Event 206 and the events after it leave
-whole, event ``200 + 6j`` with beat 47 in cycle ``C + 60j + 300``. The same
-holds after an unlock. If link 3 is also missing from event 206, the slot
-claims it in cycle ``C + 61`` with offset 0 on its late grid, and link 3's
-header of event 212 in cycle ``C + 120`` locks the slot early with advance 1.
-Event 206 then gives way, and events 200 and 206 both leave as substituted
-flagged null events at their grid points + 300.
+point, and link 3 is missing from the record. The slot locks early there and
+starts event 206 with advance 1. The instance accepts the start, since 59 + 1
+reaches 60, and its event 200 gives way, so the instance sends nothing for it.
+The collector moves event 200 one cycle earlier and sends it as a substituted
+flagged null event, beat 0 in cycle ``C + 253`` and beat 47 in cycle
+``C + 300``. It adds 1 to SUBSTITUTED, nothing to ORDER_ERRORS and nothing to
+FLAGGED of instance 2. Event 206 and the events after it leave whole, event
+``200 + 6j`` with beat 47 in cycle ``C + 60j + 300``. The same holds after an
+unlock. If link 3 is also missing from event 206, the slot claims it in cycle
+``C + 61`` with offset 0 on its late grid, and link 3's header of event 212 in
+cycle ``C + 120`` locks the slot early with advance 1. Event 206 then gives
+way, and events 200 and 206 both leave as substituted flagged null events at
+their grid points + 300.
 
-In the second example, two events in a row lack their earliest header. Slot 2
-is locked on grid point ``C``, and events 200 and 206 come whole. Events 212
-and 218 come without link 3, so each is claimed one cycle after its grid point
-with offset 1, and they leave flagged, beat 47 in cycles ``C + 420`` and
-``C + 480``. The slot is not fresh, so neither claim locks it, and events 224
-and 230 leave whole, beat 47 in cycles ``C + 540`` and ``C + 600``.
+In the second example, events without their earliest header follow a lock on
+a whole event. Slot 2 locks in cycle ``C`` on link 3's header of event 200,
+and the headers at offsets 1 to 4 put the other 19 links in the record.
+Events 206 to 230 come without link 3, so each is claimed one cycle after its
+grid point with offset 1 and keeps its grid point, and each leaves as 48
+flagged beats with its id, beat 47 in cycle ``C + 60j + 300``. Event 236 comes
+whole and leaves whole. Slot 2 holds lane 0 for event 206 from cycle
+``C + 61`` to ``C + 91``, so an event of another slot on lane 0 at grid point
+``C + 92`` is claimed there and leaves whole. The same holds when the lock on
+event 200 is an early lock or a lock after an unlock, and when events 212 and
+218 lack link 3 on a grid that has run since earlier events.
 
 In the third example, slot 2 is locked on grid point ``C`` with whole events
 every 60 cycles. Link 3 sends the stray word ``0xA502_0000_0000_00C8`` (a
@@ -658,6 +700,18 @@ header naming slot 2 with id 200) with TLAST low in cycle ``C + 40`` or
 ``C + 55``. It is a time-multiplex error and counted in DISCARDED. It opens no
 packet, so link 3's header of event 206 in cycle ``C + 60`` claims the slot
 with offset 0, and event 206 leaves whole and unflagged with id 206 (``0xCE``).
+
+In the fourth example, copies of slot 2's next header come before the window.
+Slot 2 is locked on grid point ``C`` with whole events on lane 0. In cycle
+``C + 295`` link 3 of lane 1, which has carried nothing since ``rst_n``, sends
+the word ``0xA502_0000_0000_00E6`` (slot 2, id 230) with TLAST high. Link 3 is
+in the record, so the word is a time-multiplex error, discarded and counted,
+and events 200 to 230 all leave whole at their grid points + 300. Likewise,
+when slot 1's event on lane 1 has its window end in cycle ``C + 235`` and link
+7 of lane 1 sends ``0xA502_0000_0000_00E0`` (slot 2, id 224) in that cycle and
+again in cycle ``C + 236``, the first word goes to instance 1 with slot 1's
+event and the second is a time-multiplex error, because link 7 is in slot 2's
+record. Slot 2's events leave whole.
 
 Resets
 ------

@@ -1159,20 +1159,31 @@ word with the marker is seen as a header even when it follows at once. This
 path, from the slot's grant through the lane's open mask into its header
 detection, is the distributor's longest.
 
-Each slot holds its lock state and a fresh bit. Any lock sets the bit and a
-claim that is not a lock clears it, so the first claim after a lock locks the
-slot again when it comes after the grid point. A locked slot also locks early
-to a header with its next id in the 7 cycles before its header window, on a
-lane that carries no event and from a link that was missing from that lane's
-last frame. Each lane keeps, from the headers that were not discarded since
-its most recent frame began, which links sent one and which slots they named,
-and it marks per slot whether a header naming that slot comes from a link
-outside that record. The start of an early lock carries an advance of 60 less
-the slot's cycle count, of which three bits suffice, and every other start
-carries zero. Each slot keeps the next id in a register loaded at grid point +
-52, so the early header's id compare runs from flops beside the request logic.
-The rules are given in section Event ids and the distributor of the Broome-PFC
-interface.
+Each slot holds its lock state, a fresh bit, a suspect bit and a record of
+the 20 object links, with a seen bit, a timed bit and a 3-bit count per link.
+The lanes register, per slot, the mask of object links whose header names
+that slot, and the slot ORs into its record the mask of the lane it claims or
+holds, starting again at each lock. A link seen for the first time inside a
+header window takes the slot's count then, or 0 at a lock, and is marked
+timed. The record sees a header in the cycle after it was judged, so the
+early-lock test of the next beat already includes it. A lock sets the fresh
+bit, and a claim that is not a lock clears it, as does a record with two or
+more links, found by a test of the record against itself less one. The slot
+compares every timed link's count with its own count once per cycle and
+masks each lane's header links with the result, which gives one mismatch bit
+per lane beside the request logic. A mismatch on the lane the slot holds or
+claims sets the suspect bit, and a lock or an on-time claim clears it. A late
+claim locks again when the slot is fresh or suspect or its granted lane shows
+a mismatch. A locked slot also locks early to a header with its next id in
+the 7 cycles before its header window, on a lane that carries no event, when
+one of the lane's links naming the slot is missing from the record. The test
+is an AND of the lane's mask with the inverted record and an OR over the 20
+bits, which runs beside the id compare. The start of an early lock carries an
+advance of 60 less the slot's cycle count, of which three bits suffice, and
+every other start carries zero. Each slot keeps the next id in a register
+loaded at grid point + 52, so the early header's id compare runs from flops
+beside the request logic. The rules are given in section Event ids and the
+distributor of the Broome-PFC interface.
 
 The collector schedules the event's first beat at its fixed time. It forwards
 the instance's beats when the instance starts the event with the scheduled id,

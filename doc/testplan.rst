@@ -23,7 +23,7 @@ The top-level column is read from each test's own coverage data of
 ``make test``, so it names the tests that hit the row's cover points when they
 run alone. Where a test hits only some of them, the cell says which. "Every
 test" means all 28 instance and chip tests of ``dv/top_tests.txt`` other than
-the nine ``chip_tm_*`` tests, whose coverage data the column does not read. A
+the thirteen ``chip_tm_*`` tests, whose coverage data the column does not read. A
 cover point that no top-level test hits alone is named in the unit column
 together with the unit tests that hit it. ``make coverage`` still counts a
 point as covered when any test, unit or top-level, hits it.
@@ -309,9 +309,9 @@ Time multiplexing
      - Cover points
    * - Slot lock, event starts after a missing earliest header, unlock after
        three off-grid headers and relock, the lock again at a late first
-       claim after a lock, and the early lock in the 7 cycles before the
-       header window, with its link condition and the advance of its start,
-       also when the slot's events change lanes
+       claim after a lock on a lone header, and the early lock in the 7
+       cycles before the header window, with its link record and the advance
+       of its start, also when the slot's events change lanes
      - ``tm_distributor``
      - Not read from coverage data. The ``chip_tm_*`` tests make late
        claims, late locks and early locks by their stimulus.
@@ -1127,17 +1127,22 @@ fails when either count is zero.
        header or with marker ``0xA4``, after ``rst_n`` and after an unlock,
        and the early lock back with advance 1 to 7, after one and two late
        events, after a run of up to nine late events and after a grid point
-       without an event. Late claims in a row that keep the grid, a fresh late
-       lock after a stray lock and after an early lock, an early lock after a
-       late or an early lock, a header at grid + 52 (an error) and at + 53 and
-       + 59, one on a lane that carries another slot's event, and stray
-       headers on the slot's idle lane and on other lanes that open no packet.
-       The earliest link comes back on another lane than the slot's last
-       event, and two lanes could lock a slot early in one cycle, where the
-       lower wins. Copies of an on-time header from a link of the lane's last
-       frame must be errors, also on a lane that the slot has left. Random
-       traffic runs over 30 grid points of every slot with lost or spoiled
-       earliest headers.
+       without an event. Late claims in a row that keep the grid, also right
+       after a lock on a whole event and after an early lock, with another
+       slot's event on the lane 32 cycles after the late claim's grid point.
+       A fresh late lock after a lone stray header on another lane, and a
+       stray on the lane of the next event, which joins it and leaves the
+       slot not fresh. An early lock after a late or an early lock, a header
+       at grid + 52 (an error) and at + 53 and + 59, one on a lane that
+       carries another slot's event, and stray headers on the slot's idle
+       lane and on other lanes that open no packet. The earliest link comes
+       back on another lane than the slot's last event, and two lanes could
+       lock a slot early in one cycle, where only the one with a link missing
+       from the slot's record locks. Copies of an on-time header from a link
+       in the record must be errors, on an idle lane, on a lane that the slot
+       has left, and at the end of another slot's window and in the cycle
+       after it. Random traffic runs over 30 grid points of every slot with
+       lost or spoiled earliest headers.
    * - ``tm_collector``
      - ``brm_tm_collector``
      - Every output beat, substitutions and order errors per case, with
@@ -1320,9 +1325,10 @@ and flagged events count like any other.
    * - ``chip_tm_late_lock_two``
      - Slot 2's first two events lose link 3, the first event after an
        unlock loses it, and the event right after an early lock loses it
-       too, which locks the slot late again while it is fresh. Every late
-       event must leave as a substituted flagged null event at its grid
-       point + 300.
+       too. The early lock saw every link, so that event is claimed one
+       cycle late, keeps its grid point and must leave flagged at grid point
+       + 300. Every other late event must leave as a substituted flagged
+       null event at its grid point + 300.
    * - ``chip_tm_late_lock_long``
      - Slot 2's first five events lose link 3. The first has sent its beat 0
        when the early lock comes and must leave flagged at its grid point +
@@ -1339,14 +1345,39 @@ and flagged events count like any other.
        at grid point + 40, + 55 and + 59 of three events of slot 2. Each must
        count once in TM_ERRORS and in DISCARDED, and the next event must be
        claimed on link 3 and leave whole.
+   * - ``chip_tm_late_claim``
+     - Lanes 0 to 2 share lane 0's timing. Slot 2 locks on its whole event
+       200 on lane 0, and event 206 lacks link 3. It must be claimed one
+       cycle late with offset 1, keep its grid point and leave as 48 flagged
+       beats with its id at grid point + 300, and slot 3's event 312 on
+       lane 0, 32 cycles after event 206's grid point, must be claimed there
+       and leave whole.
+   * - ``chip_tm_late_claim_run``
+     - Slot 2 locks on its whole event 200, and events 206 to 230 lack link
+       3. Each must leave as 48 flagged beats with its id at its grid point
+       + 300, and every clean event whole.
+   * - ``chip_tm_stray_copy``
+     - Slot 2 runs whole on lane 0, and lane 1, idle since ``rst_n``, shows
+       ``0xA502_0000_0000_00E6`` with TLAST high on link 3, 5 cycles before
+       event 230's grid point. It must count once in TM_ERRORS and in
+       DISCARDED, and every event must leave whole.
+   * - ``chip_tm_copy_after``
+     - Slot 1 runs on lane 1, 24 cycles behind slot 2 on lane 0. Link 7 of
+       lane 1 sends ``0xA502_0000_0000_00E0`` with TLAST high in the last
+       cycle of slot 1's window and again in the next cycle. The first goes
+       to instance 1, which flags slot 1's event, and the second must count
+       once in TM_ERRORS and in DISCARDED, with slot 2's events whole.
 
 The ``chip_tm_*`` tests take their event starts from a model of the
 distributor rules in the chip testbench (``brm_tm_model``), not from the
 fixed lock of one slot per lane that the other chip tests use. The model
 follows the packets and frames of every object link, opens no packet for a
 discarded header, and follows the lock, header window, late and early locks
-with the advance of their starts, relock and unlock of every slot, and it
-gives TM_ERRORS and DISCARDED. At each start the chip scoreboard applies the
+with the advance of their starts, the slot's record of links, the relock of
+a fresh slot and unlock of every slot, and it gives TM_ERRORS and DISCARDED.
+It does not keep the counts of the record, so the relock at a header that
+differs from its link's count is modelled and tested in ``tm_distributor``
+only. No chip test sends such a header. At each start the chip scoreboard applies the
 sequencer's start rule, so that the newest event gives way where the interface
 says, and compacts the lane's queue as the collector does. A moved event must
 leave substituted, and an event due under 60 cycles after the lane's last
@@ -1362,7 +1393,8 @@ flagged except those that gave way, which send nothing. A plusarg
 ``+tm_cases`` runs a subset of a test's cases (letters ``u``, ``c``, ``a`` and ``b`` of ``chip_tm_packet``,
 ``i``, ``u``, ``v``, ``c``, ``r`` and ``l`` of the late lock tests, ``a`` and
 ``b`` of ``chip_tm_two_missing`` and ``a``, ``b`` and ``c`` of
-``chip_tm_stray_header``).
+``chip_tm_stray_header``). The four tests of the link record check every
+event of every slot, whole or flagged with its id.
 
 Coverage
 --------

@@ -287,17 +287,17 @@ of about 6 to 12, and replace the earlier rows of the same units.
      - 1553.8
      - ``s_events[3]`` to ``pending_reg[2]``
    * - ``brm_tm_lane`` (this tree)
-     - 9,279
-     - 1454.6
-     - ``s_drop`` to ``m_ids[138]``
+     - 8,745
+     - 1415.9
+     - ``s_drop`` to ``m_ids[127]``
    * - ``brm_tm_slot`` (this tree)
-     - 1,612
-     - 1112.9
-     - ``s_request[1]`` to ``m_grant[2]``
+     - 2,364
+     - 1092.6
+     - ``s_lane_id[149]`` to ``m_grant[4]``
    * - ``brm_tm_distributor`` (this tree)
-     - 101,730
-     - 1315.6
-     - ``g_slot[0].u_slot.early_id_reg[1]`` to ``g_lane[2].u_lane.m_ids[14]``,
+     - 106,099
+     - 1269.1
+     - ``g_slot[3].u_slot.early_id_reg[7]`` to ``g_lane[4].u_lane.m_ids[161]``,
        through the grant and the lane's header bypass
    * - ``brm_tm_collect_lane`` (this tree)
      - 6,619
@@ -1052,13 +1052,13 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - ``brm_tm_collector``, 39,173 cells, the flat netlist of ``make synth``
        on this tree (``CHIP_NETLIST``)
      - pass, 18 cases and 1,907 events with 267 substituted
-     - 106 s (903 MB in one process), 2 s
+     - 65 s (903 MB in one process), 2 s
    * - ``tm_distributor`` unit test (``make gate-units
        GATE_UNITS=tm_distributor``)
-     - ``brm_tm_distributor``, 101,730 cells, the flat netlist of ``make
+     - ``brm_tm_distributor``, 106,099 cells, the flat netlist of ``make
        synth`` on this tree (``CHIP_NETLIST``)
-     - pass, 33 cases and 898 event starts with 198,892 steered words
-     - 622 s (3,057 MB in one process, 3,075 MB in all), 1 s
+     - pass, 39 cases and 983 event starts with 216,863 steered words
+     - 422 s (3,300 MB in one process, 3,318 MB in all), 2 s
    * - ``inst_random`` with the pipeline netlist (``make gate-pipe``)
      - ``brm_region_pipe`` (sector 0), 449,877 cells
      - pass, 300 events, every word matched, every event 60 cycles after the
@@ -1073,9 +1073,9 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - 689 s (2,318 MB in all), 84 s and 81 s
    * - ``chip_units`` reset from X (``make xstart``)
      - distributor, collector and CSR from ``make synth`` on this tree,
-       joined by ``syn/merge_netlists.py``, 145,008 cells
+       joined by ``syn/merge_netlists.py``, 149,377 cells
      - pass, 865 control bits known
-     - 15 s and 1,672 MB, 21 s and 576 MB
+     - 11 s and 1,719 MB, 16 s and 592 MB
    * - ``inst_units`` reset from X (``make xstart``)
      - both receivers, event sequencer, spy and instance registers from
        ``make synth`` on this tree, joined by ``syn/merge_netlists.py``,
@@ -1348,7 +1348,7 @@ formal`` proves a smaller cone still (12 candidates in 3 regions of 4, with
 narrower fields), see Test plan, Formal proofs. The sum keeps a lane per stream with its distances and products, and the
 carry-save tree and accumulator of every jet. Only the
 widths of the selects and maxima shrink. ``brm_jet_out`` (25,219 cells) is
-laid out whole, and so is ``brm_tau_out`` (6,864 cells), on this tree. The
+laid out whole, and so is ``brm_tau_out`` (6,864 cells). The
 tau cone and the tau sum are listed at reduced sizes, ``brm_tau_cone.small``
 (24 candidates in 3 regions of 8, 4 tau steps, both halves) and
 ``brm_tau_sum.small`` (24 candidates and 4 steps, which keeps two levels of
@@ -1559,7 +1559,10 @@ trees, all before the store's bundle register. Their RTL has changed since
 only in comments, local names and the declaration of a function as
 automatic, except that the jet finder widened each configuration bank port
 of ``brm_pf_builder.small`` and ``brm_pu_back`` by 36 bits, and neither unit
-reads the new bits.
+reads the new bits. The rows marked this tree, ``brm_tm_lane`` and
+``brm_tm_slot``, were laid out on this tree, and ``brm_event_seq``,
+``brm_tm_collect_lane`` and ``brm_spy.small`` on the tree before it, whose RTL
+of those units is the same.
 
 .. list-table::
    :header-rows: 1
@@ -1664,12 +1667,12 @@ reads the new bits.
      - 0
      - pass
    * - ``brm_tm_slot`` (this tree)
-     - 1,782
-     - 565.8
-     - 44%
-     - 972.4 / 1268.2
-     - 81.2 / 32.5
-     - 1,976
+     - 2,620
+     - 837.8
+     - 43%
+     - 877.0 / 1267.9
+     - 89.7 / 36.5
+     - 2,927
      - 0
      - pass
    * - ``brm_csr``
@@ -1699,7 +1702,7 @@ reads the new bits.
      - 3,462
      - 0
      - pass
-   * - ``brm_event_seq`` (this tree)
+   * - ``brm_event_seq``
      - 3,010
      - 1072.6
      - 42%
@@ -1726,7 +1729,7 @@ reads the new bits.
      - 7,191
      - 0
      - pass
-   * - ``brm_tm_collect_lane`` (this tree)
+   * - ``brm_tm_collect_lane``
      - 7,521
      - 2872.4
      - 44%
@@ -1772,12 +1775,12 @@ reads the new bits.
      - 0
      - pass
    * - ``brm_tm_lane`` (this tree)
-     - 12,377
-     - 9627.1
-     - 21%
-     - 932.2 / 1503.2
-     - 4.2 / 8.8
-     - 13,606
+     - 12,080
+     - 9458.3
+     - 22%
+     - 943.6 / 1528.4
+     - 7.8 / 11.4
+     - 13,304
      - 0
      - pass
    * - ``brm_pf_builder.small``
@@ -1789,7 +1792,7 @@ reads the new bits.
      - 13,734
      - 0
      - pass
-   * - ``brm_spy.small`` (this tree)
+   * - ``brm_spy.small``
      - 15,189
      - 13056.3
      - 41%
@@ -1914,10 +1917,11 @@ else of more than a few GB beside it. At 7% with spread pins its core is
 
 The worst setup slack of the units that pass is 115.1 ps, on the port-to-port
 path of ``brm_concentrator`` (``s_head_data`` to ``m_pop``) at the slow
-corner, against 314.6 ps after synthesis. The worst hold slack is 4.2 ps on
-``brm_tm_lane`` at the slow corner. ``brm_tm_lane``, ``brm_tm_slot``,
-``brm_event_seq``, ``brm_tm_collect_lane`` and ``brm_spy.small`` were laid
-out on this tree, the lane in one run of 47 minutes with four threads. No
+corner, against 314.6 ps after synthesis. The worst hold slack is 7.8 ps on
+``brm_tm_lane`` at the slow corner. ``brm_tm_lane`` and ``brm_tm_slot`` were
+laid out on this tree, the lane in one run of 20 minutes with three threads,
+and ``brm_event_seq``, ``brm_tm_collect_lane`` and ``brm_spy.small`` on the
+tree before it, whose RTL of those units is the same. No
 unit that reached routing had an
 unrouted net.
 

@@ -234,9 +234,11 @@ the coverage check and 36 proof tasks, and the two-core run on an earlier tree
 passed its 52 tests and the same checks. On an earlier tree, ``make mutants``
 with two jobs took 3,519 s. It killed 78 of the 84 unit-level rows of that
 tree, proved rows 13, 32, 40, 54 and 81 equivalent with eqy and left row 95,
-which is waived. On this tree the 17 rows on the distributor, sequencer, spy
-and collector units were run again and all were killed, and row 43, whose
-line of ``brm_spy`` is gone, left the table. Both runs
+which is waived. On this tree the 11 rows on the distributor units (18 to
+20, 55 to 58, 69, 70, 79 and 80) were run again and all were killed. The six
+rows on the sequencer, spy and collector (5, 21, 22, 31, 42 and 44) were run
+on the tree before it, whose RTL of those units is the same, and all were
+killed, and row 43, whose line of ``brm_spy`` is gone, left the table there. Both runs
 on the jet finder's first tree, before its proof, passed 45 of 45 tests, 7
 lint and 2 elaboration checks, the coverage check, 71 killed and 5 proved
 equivalent mutants and 23 proof tasks. The run on release 1.0 passed 42 of 42

@@ -196,12 +196,12 @@ runs and the other mutant rows were not run on it.
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. On this tree the collector harness also proves that an event due under 60 cycles after the last beat 0 sends no beat and counts once, and that moved events count no order error (six lanes, 110 to 120 s each), and the spy harness that an accepted start ends a capture or playback and leaves the live links untouched. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
 | Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 98.9 % (897 of 907 points), branches 99.6 % (1,579 of 1,586), 92 points excluded, all 159 cover points hit, in the CI run of this tree | `make coverage` |
-| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 87 rows (ids 1 to 70 and 79 to 102, seven retired with their lines, row 43 of `brm_spy` on this tree). Of the 83 unit-level rows, 77 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). On this tree the 17 rows of the changed units were run again and all were killed: the distributor's 18 to 20, 55 to 58, 69, 70, 79 and 80, the sequencer's 5 and 31, the spy's 42 and 44, and the collector's 21 and 22. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
-| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. On this tree `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1454.6, 1112.9 and 1315.6 ps (101,730 cells for the distributor, whose worst path runs from a slot's grant through the lane's header bypass), `brm_event_seq` with 1057.1 ps, `brm_spy` with 763.2 ps, and `brm_tm_collect_lane` and `brm_tm_collector` with 1251.3 and 1180.7 ps (Timing and layout, Results) | `make synth` |
+| Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 87 rows (ids 1 to 70 and 79 to 102, seven retired with their lines, the last row 43 of `brm_spy`). Of the 83 unit-level rows, 77 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). On this tree the 11 rows of the distributor's units were run again and all were killed (18 to 20, 55 to 58, 69, 70, 79 and 80), and on the tree before it, with the same RTL of those units, the sequencer's 5 and 31, the spy's 42 and 44, and the collector's 21 and 22. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
+| Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. On this tree `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1415.9, 1092.6 and 1269.1 ps (106,099 cells for the distributor, whose worst path runs from a slot's grant through the lane's header bypass), `brm_event_seq` with 1057.1 ps, `brm_spy` with 763.2 ps, and `brm_tm_collect_lane` and `brm_tm_collector` with 1251.3 and 1180.7 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
-| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `csr` unit test on its own (4,248 cells) without its chip counter preload. On this tree the `tm_distributor` unit test (33 cases, 898 event starts, 198,892 steered words matched) passes on the distributor's netlist from `make synth` (101,730 cells), and the `tm_collector` unit test (18 cases, 1,907 events, 267 substituted) on the collector's (39,173 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
+| Gate-level test of the netlist | the synthesized netlist passes one top-level test | On the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `csr` unit test on its own (4,248 cells) without its chip counter preload. On this tree the `tm_distributor` unit test (39 cases, 983 event starts, 216,863 steered words matched) passes on the distributor's netlist from `make synth` (106,099 cells), and the `tm_collector` unit test (18 cases, 1,907 events, 267 substituted) on the collector's (39,173 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches, with 865 control bits of the distributor, collector and CSR and 4,056 of the instance units on this tree's `make synth` netlists, and 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known on the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
-| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 4.2 ps (`brm_tm_lane`, slow corner). On this tree the units whose RTL changed were laid out again at both corners: `brm_tm_lane` (12,377 cells, setup 932.2 ps, hold 4.2 ps), `brm_tm_slot` (1,782, 972.4 ps, 32.5 ps), `brm_event_seq` (3,010, 800.1 ps, 32.3 ps), `brm_tm_collect_lane` (7,521, 940.7 ps, 8.6 ps) and `brm_spy.small` (15,189, 257.3 ps, 25.0 ps), with the worst of both corners given. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu` and `brm_pipe_load` keep their layouts of release 1.0 and the other 23 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
+| Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 7.8 ps (`brm_tm_lane`, slow corner). On this tree the units whose RTL changed were laid out again at both corners: `brm_tm_lane` (12,080 cells, setup 943.6 ps, hold 7.8 ps) and `brm_tm_slot` (2,620, 877.0 ps, 36.5 ps), with the worst of both corners given. `brm_event_seq` (3,010, 800.1 ps, 32.3 ps), `brm_tm_collect_lane` (7,521, 940.7 ps, 8.6 ps) and `brm_spy.small` (15,189, 257.3 ps, 25.0 ps) were laid out on the tree before it, whose RTL of those units is the same. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu` and `brm_pipe_load` keep their layouts of release 1.0 and the other 23 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | aims at half an hour | 25.1 minutes (1,505.9 s) and 128.2 CPU-minutes on eight cores with an empty HOME, beside a gate-level and a mutant run for its first ten minutes, passing with 61 of 61 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The two-core time was measured on an earlier tree only (54.2 minutes with 52 tests), and this tree adds nine chip tests and about 8 minutes of collector proof. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
@@ -225,8 +225,9 @@ hold at both corners, routed nets and DRC count, is in Timing and layout
 (Place and route, Results). `brm_trunc_store`, `brm_region_out.mu`,
 `brm_region_out.clu` and `brm_pipe_load` were laid out on the release 1.0
 tree, `brm_csr` and the four jet units on release 1.1, `brm_tau_out` on the
-tree before the distributor repair, and `brm_tm_lane`, `brm_tm_slot`,
-`brm_event_seq`, `brm_tm_collect_lane` and `brm_spy.small` on this tree. The
+tree before the distributor repair, `brm_event_seq`, `brm_tm_collect_lane`
+and `brm_spy.small` on the tree before this one, with the same RTL, and
+`brm_tm_lane` and `brm_tm_slot` on this tree. The
 RTL of every other unit has changed since its layout only in
 comments, local names and the declaration of a function as automatic, and
 `brm_counter`, which stands for `brm_inst_regs`, is unchanged.
@@ -235,9 +236,10 @@ comments, local names and the declaration of a function as automatic, and
 
 The tree has every feature of the requirements, the seeded-cone jet finder and the hadronic tau builder included, except three items of their later work: missing transverse momentum and scalar sums, the displaced-muon path and track timing in vertex association. Each line below is a missed or unmeasured target, a
 check that does not run, or a known weakness. None of them hangs the block or
-sends an event unflagged with wrong data. Two of them, around link errors,
-replace events with flagged null events or send no beat for one, which is
-counted, as their lines say.
+sends an event unflagged with wrong data. Six of them, around lost earliest
+headers, stray headers and lanes that break the link timing, send flagged
+events in place of others, send no beat for one, which is counted, or send
+events up to 7 cycles away from their fixed latency, as their lines say.
 
 | Item | Reason |
 |---|---|
@@ -256,9 +258,11 @@ counted, as their lines say.
 | Some register and receiver checks are narrower than the interface | The `csr` test checks PRDATA zero in the wait cycles and at PREADY, but not in idle or setup cycles, and it counts the hold of a configuration write behind COMMIT from the CSR's own commit request rather than from COMMIT reads. A configuration read while instance 0 is in soft reset has no directed case. No chip test reads CNT_CLEAR or SPY_CTRL, and the chip tests check APB wait states only loosely and do not check the APB outputs while `s_apb_presetn` is low, which the `csr` and `csr_spy` unit tests do. The `vtx_rx` bench compares the flags and the vertex in every cycle from T0 + 36 until the cycle after the next start, but not before T0 + 36, not for an event with a reset inside its window, and not the vertex of the repeated-beat and missing-TLAST cases. |
 | The jet cone proof does not show that every candidate in the cone joins | The proof shows that a candidate joins at most one jet and that every constituent lies inside its jet's cone. A free candidate inside the cone that fails to join is caught only by the model in the `object_lane` test and the chip tests. |
 | Some jet and tau checks are weaker than their rows suggest | `brm_object_lane_chk` is bound in the object lane test only, because the lane's hierarchical block in the chip build hides the state it reads. The floors of moved seeds in the `object_lane` test (300 back-to-back events for jets and for taus, against 353 and 368 on its fixed seed) are judged only in a run of all its parts, and the tau count does not require the 60-cycle spacing that the jet count does. No `tau_sumout` case places a reset in the cycle of the record copy. The chip decay check of `chip_irq_rst_short` rests on the few taus of its 40 or so events. |
-| Five or more events in a row on a late grid cost one flagged event its beats | A slot that locks on an event without its earliest header runs a late grid until that header returns. The early lock then moves the late events that the collector still holds, at most four, back to their grid points, and the instance sends nothing for the newest of them, so they leave as substituted flagged events. When five or more late events came in a row, the oldest moved one would follow the last one sent by under 60 cycles, which the object lanes cannot take, so it leaves no beat and counts in SUBSTITUTED, and the event that locked late leaves 300 cycles after its first input word, its grid point + 1 to + 7 + 300 (`chip_tm_late_lock_long`). Every event in this case lacks its earliest header. |
-| A copy of a slot's next header from a link that was missing is taken for the earliest header | An early lock needs a link that sent no header naming the slot in its lane's last frame, so a copy of a header that came on time is refused. A stray word with the slot's next id, 1 to 7 cycles before the window, on an idle lane from a link absent from that lane's last frame of the slot (or on a lane that last carried other slots), cannot be told from a returning earliest link. It locks the slot early, the events that the collector still holds (up to four) move onto the early grid and leave as substituted flagged null events `a` cycles early, the newest of them giving way in the instance (and after five or more, the oldest leaves no beat), and the event of the copy leaves flagged. The next event's late claim locks the grid back, because it is the first claim after a lock (Broome-PFC interface, Event ids and the distributor). |
-| Events on a lane whose earliest link comes later than the slot's grid point are claimed late | The link timing asks every lane to deliver a slot's earliest header at the slot's grid point. A lane whose earliest header comes `d` cycles later has its events claimed at offset `d` and timed from the grid point, so they leave `d` cycles short of 300 after their first input word, flagged when a header falls past the window. If the slot locked on such a lane, the next event on a lane without the skew locks early and the late events give way. |
+| Five or more events in a row on a late grid cost one flagged event its beats | A slot that locks on an event without its earliest header, after `rst_n` or an unlock, runs a late grid until that header returns, because the grid point cannot be known before it does. The same holds for the late claim that relocks a slot after a lock on a lone stray header. The early lock then moves the late events that the collector still holds, at most four, back to their grid points, and the instance sends nothing for the newest of them, so they leave as substituted flagged events. When five or more late events came in a row, the oldest moved one would follow the last one sent by under 60 cycles, which the object lanes cannot take, so it leaves no beat and counts in SUBSTITUTED, and the event that locked late leaves 300 cycles after its first input word, its grid point + 1 to + 7 + 300 (`chip_tm_late_lock_long`). Every event in this case lacks its earliest header. |
+| A stray copy of a slot's next header from a link missing since the slot's last lock locks it early | An early lock needs a link that has sent the slot no header since its last lock, so a copy of a header that came on time is refused on every lane. A copy from a link that has been missing from every event since the lock cannot be told from the earliest link coming back. It locks the slot early, and the events that the collector still holds move onto the early grid and leave as substituted flagged null events `a` cycles early, as in an early lock. All of them lacked that link and were flagged in any case. The event of the copy leaves flagged `a` cycles early, and the next event's late claim locks the grid back, because the lock saw one link. When the copy comes on the lane of the event at the old grid point, that event joins the copy's event, the slot is not fresh, and the grid stays `a` cycles early until the missing link sends a header again, so the events, all flagged for the missing link, leave `a` cycles early (Broome-PFC interface, Event ids and the distributor). |
+| A lone stray header that locks an unlocked slot 1 to 7 cycles before an event on the same lane costs one event its fixed latency | The event's headers then go to the instance with the stray's event and enter the slot's record, so the slot is not fresh, and this cannot be told from a lock on an event whose links lie 1 to 7 cycles apart. The grid returns at the first late claim after the stray's link shows a header at another count. When the stray had TLAST low, its link's next header is an object of the stray's packet, so the next event is claimed `d` cycles late and leaves `d` cycles early, flagged when a word falls past its event window, and the event after it locks the grid back. |
+| A second header from one link inside an event window, followed by an event without its earliest header, moves the grid | The second header comes at a count other than the one recorded for its link, which the slot takes for a sign of a stray grid, so the next late claim locks the slot again 1 to 7 cycles late. The earliest link's next header then locks it early, and the late event gives way and leaves as a substituted flagged null event, as for a lock on an event without its earliest header. An event of another slot that starts on the same lane 32 cycles after the late claim's grid point finds the lane held and is claimed late or lost. An on-time claim clears the sign. |
+| Lanes whose link timing differs break the lock rules | The link timing asks every lane to deliver link `k`'s header at the same offset from the grid point, and the slot's record of links and their counts is kept per link, for all lanes together. On lanes whose earliest links differ, the earliest link of one lane can be in the record from another lane, so its early lock is refused and the slot keeps a late grid, with the events on that lane flagged, and a late claim on a lane whose offsets differ from the record locks the slot again. A lane whose earliest link comes later than the slot's grid point is the simplest case. A lane whose earliest header comes `d` cycles later has its events claimed at offset `d` and timed from the grid point, so they leave `d` cycles short of 300 after their first input word, flagged when a header falls past the window. If the slot locked on such a lane, its grid stays `d` cycles late, because its earliest link is in the slot's record. The headers of events on lanes without the skew that come before the window are then time-multiplex errors, and those events are claimed inside the window and leave flagged, for as long as the slot stays locked. |
 | Formal proofs run at reduced sizes | The truncating store and the regionizer slice are proved at small sizes (Test plan, Formal proofs), because larger sizes did not finish within the time we allow `make formal`. That an object leaves its crosspoint before its close marker is checked in simulation only. |
 | The truncating store keeps at most three owed force-closes | The link receivers cap every link at its object limit, and with that input the regionizer completes every event by cycle 74, before its close at 88, so no force-close happens at all. The store proof assumes at most two owed closes, and a bound checker asserts that the counter never saturates. |
 | The instance reset is random for the first cycle after power-up | Every unit of an instance registers its own copy of the reset, so before the first clock edge a unit can run for one cycle from its random state. The collector is in reset then, so nothing leaves the chip, and the instance and chip testbenches turn their assertions on only after the reset has reached every unit. |
