@@ -540,8 +540,8 @@ lane that shows a header naming the slot within the header window (grid point
 to grid point + 7) claims the slot and carries the event, and the event starts
 with the offset of that header from the grid point. An event whose earliest
 header is missing is therefore claimed 1 to 7 cycles late and keeps its grid
-point. Late claims do not move the grid, however many come in a row, with the
-one exception of a fresh slot below. A locked slot whose header window holds no
+point. Late claims do not move the grid, however many come in a row, except
+where the slot's record below makes a late claim lock the slot again. A locked slot whose header window holds no
 header naming the slot issues no start, and its output lane sends nothing for
 that grid point.
 
