@@ -994,10 +994,11 @@ netlist by ``syn/extract_netlist.py``, and the object lane out of
 ``CHIP_NETLIST`` into ``JET_LANE_NETLIST`` (``build/gate/brm_object_lane.v``).
 ``make xstart-pipe`` runs the region pipeline alone, and ``make
 xstart-jet-lane`` the object lane. The object lane bench holds both jet and
-both tau configurations at their reset defaults. On this tree the
-``chip_units`` and ``inst_units`` benches were run by ``dv/gate/run_xstart.sh``
-on the ``make synth`` netlists of their units, joined by
-``syn/merge_netlists.py``, because only those units changed.
+both tau configurations at their reset defaults. The ``chip_units`` bench
+on this tree, and the ``inst_units`` bench on the tree before it, whose RTL of
+those units is the same, were run by ``dv/gate/run_xstart.sh`` on the ``make
+synth`` netlists of their units, joined by ``syn/merge_netlists.py``, because
+only those units changed.
 
 The whole regionizer (about two million cells) would need about 18 GB in
 Icarus by the same estimate, so
@@ -1078,7 +1079,8 @@ processes of the build, with ``GATE_JOBS`` at 2.
      - 11 s and 1,719 MB, 16 s and 592 MB
    * - ``inst_units`` reset from X (``make xstart``)
      - both receivers, event sequencer, spy and instance registers from
-       ``make synth`` on this tree, joined by ``syn/merge_netlists.py``,
+       ``make synth`` on the tree before this one, joined by
+       ``syn/merge_netlists.py``,
        127,682 cells
      - pass, 4,056 control bits known
      - 11 s and 1,281 MB, 17 s and 441 MB

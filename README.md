@@ -161,18 +161,24 @@ the tau beats before a reset checked in `tau_sumout`, `+stop_on_error` in the
 unit tests and the layout of `brm_tau_out`) and with a repaired distributor
 (Broome-PFC interface, Event ids and the distributor). A header on a lane that
 carries no event and claims nothing is discarded and opens no packet. Late
-claims never move a running grid, and only the first claim after a lock does.
-An early lock always starts its event, the instance lets its newest late
-event give way, and the collector moves the late events back to their grid
-points and sends them as flagged null events. The register checker holds only
-configuration writes behind COMMIT. The rows were measured on release 1.1 by
-the make target they name, unless they name this tree, release 1.0 or an
-earlier tree. On this tree every test of `make test` ran, `make synth` and
-`make pnr` ran on the units whose RTL changed (the distributor's lane and slot,
-the event sequencer, the spy and the collector lane), the distributor unit
-test ran on its netlist, the chip and instance units started from X, and the
-mutant rows of the changed units ran. `make synth-full`, the other gate-level
-runs and the other mutant rows were not run on it.
+claims keep a running grid. Each slot records the links of its events since
+its last lock and the count of each, an early lock needs a link missing from
+that record, and a late claim locks the slot again only after a lock on one
+link or a header that contradicts the record. An early lock always starts its
+event, the instance lets its newest late event give way, and the collector
+moves the late events back to their grid points and sends them as flagged
+null events. The register checker holds only configuration writes behind
+COMMIT. The rows were measured on release 1.1 by the make target they name,
+unless they name this tree, release 1.0 or an earlier tree. On this tree
+every test of `make test` ran, `make synth` ran on the distributor's lane,
+slot and whole netlist and on the event sequencer, spy, collector lane,
+collector and register block, `make pnr` ran on the lane and slot, the
+distributor and collector unit tests ran on their netlists, the chip units
+started from X, and the mutant rows of the distributor's units ran. The
+instance units were started from X, and the sequencer, spy and collector lane
+laid out and their mutant rows run, on the tree before it, whose RTL of those
+units is the same. `make synth-full`, the other gate-level runs and the other
+mutant rows were not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -200,7 +206,7 @@ runs and the other mutant rows were not run on it.
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. On this tree `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1415.9, 1092.6 and 1269.1 ps (106,099 cells for the distributor, whose worst path runs from a slot's grant through the lane's header bypass), `brm_event_seq` with 1057.1 ps, `brm_spy` with 763.2 ps, and `brm_tm_collect_lane` and `brm_tm_collector` with 1251.3 and 1180.7 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `csr` unit test on its own (4,248 cells) without its chip counter preload. On this tree the `tm_distributor` unit test (39 cases, 983 event starts, 216,863 steered words matched) passes on the distributor's netlist from `make synth` (106,099 cells), and the `tm_collector` unit test (18 cases, 1,907 events, 267 substituted) on the collector's (39,173 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
-| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches, with 865 control bits of the distributor, collector and CSR and 4,056 of the instance units on this tree's `make synth` netlists, and 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known on the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
+| Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches, with 865 control bits of the distributor, collector and CSR on this tree's `make synth` netlists and 4,056 of the instance units on those of the tree before it, whose RTL of those units is the same, and 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known on the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 7.8 ps (`brm_tm_lane`, slow corner). On this tree the units whose RTL changed were laid out again at both corners: `brm_tm_lane` (12,080 cells, setup 943.6 ps, hold 7.8 ps) and `brm_tm_slot` (2,620, 877.0 ps, 36.5 ps), with the worst of both corners given. `brm_event_seq` (3,010, 800.1 ps, 32.3 ps), `brm_tm_collect_lane` (7,521, 940.7 ps, 8.6 ps) and `brm_spy.small` (15,189, 257.3 ps, 25.0 ps) were laid out on the tree before it, whose RTL of those units is the same. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu` and `brm_pipe_load` keep their layouts of release 1.0 and the other 23 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
 | CI time, whole `.ci/run` of a clean clone | aims at half an hour | 25.1 minutes (1,505.9 s) and 128.2 CPU-minutes on eight cores with an empty HOME, beside a gate-level and a mutant run for its first ten minutes, passing with 61 of 61 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The two-core time was measured on an earlier tree only (54.2 minutes with 52 tests), and this tree adds nine chip tests and about 8 minutes of collector proof. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
 
