@@ -196,10 +196,12 @@ Run time
 --------
 
 The CI times in the measured results of the README were taken on clean
-clones with an empty ``HOME``. The first two rows ran the steps of
-``.ci/run`` without the mutants, the first on this tree beside a gate-level
-and a mutant run for its first ten minutes, the second on an earlier tree
-before the distributor repair. The earlier rows ran the mutants as well.
+clones with an empty ``HOME``. The first three rows ran the steps of
+``.ci/run`` without the mutants, the first on this tree beside a chip
+testbench build and four chip tests on the other six cores, the second on
+the tree before it beside a gate-level and a mutant run for its first ten
+minutes, and the third on an earlier tree before the distributor repair. The
+earlier rows ran the mutants as well.
 
 .. list-table::
    :header-rows: 1
@@ -208,10 +210,14 @@ before the distributor repair. The earlier rows ran the mutants as well.
      - Wall
      - User and system
      - Tree
+   * - two (``taskset -c 0-1``)
+     - 2,846 s
+     - 5,516 s and 107 s
+     - this tree
    * - eight
      - 1,506 s
      - 7,690 s and 204 s
-     - this tree
+     - the tree before this one
    * - two (``taskset -c 0-1``)
      - 3,250 s
      - 6,312 s and 171 s
@@ -229,9 +235,10 @@ before the distributor repair. The earlier rows ran the mutants as well.
      - 5,841 s and 651 s
      - release 1.0
 
-The run on this tree passed 61 of 61 tests, 7 lint and 2 elaboration checks,
-the coverage check and 36 proof tasks, and the two-core run on an earlier tree
-passed its 52 tests and the same checks. On an earlier tree, ``make mutants``
+The run on this tree passed 65 of 65 tests, 7 lint and 2 elaboration checks,
+the coverage check and 36 proof tasks, the run on the tree before it 61 of 61
+tests and the same checks, and the two-core run on an earlier tree its 52
+tests and the same checks. On an earlier tree, ``make mutants``
 with two jobs took 3,519 s. It killed 78 of the 84 unit-level rows of that
 tree, proved rows 13, 32, 40, 54 and 81 equivalent with eqy and left row 95,
 which is waived. On this tree the 11 rows on the distributor units (18 to

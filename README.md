@@ -182,7 +182,7 @@ mutant rows were not run on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 from the grid point for the 13,102 events of the 28 chip test runs (42 to 1,750 events per run), errored, substituted and played events included, and for every event after a slot locked on a header other than its earliest, which leave substituted at their grid point + 300 (`chip_tm_late_lock`, `chip_tm_late_lock_two`). Two events of `chip_tm_late_lock_long`, where five events in a row lack their earliest header, miss it: the first leaves at its grid point + 301, 300 cycles after its first input word, and the second leaves no beat (Known issues). Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
+| Latency, grid point to 48th beat at the chip ports | exactly 300 cycles from an event's first input word to its last output word, the same for every event, including errored and capped ones | 300 from the grid point for the 13,438 events of the 32 chip test runs (42 to 1,750 events per run), errored, substituted and played events included, for every event after a slot locked on a header other than its earliest, which leave substituted at their grid point + 300 (`chip_tm_late_lock`, `chip_tm_late_lock_two`), and for every event claimed late after a lock on a whole event and every event around a copy of a slot's next header (`chip_tm_late_claim`, `chip_tm_late_claim_run`, `chip_tm_stray_copy`, `chip_tm_copy_after`). Two events of `chip_tm_late_lock_long`, where five events in a row lack their earliest header, miss it: the first leaves at its grid point + 301, 300 cycles after its first input word, and the second leaves no beat (Known issues). Capped events are checked at the instance ports (`inst_one_region`) | `make test` (`chip_*`) |
 | Latency at the instance ports | 300 - 3 - 2 = 295 | 295 for every event | `make test` (`inst_*`, `accuracy_*`) |
 | Throughput per instance | over 3,000 consecutive random events at full link occupancy, one event every 60 cycles, no stalls and no loss other than counted truncation | 3,200 consecutive events at full link occupancy, one every 60 cycles, every beat matched | `make test` (`inst_random`) |
 | Chip throughput | a new event every 25 ns (10 cycles) | 360 events on six lanes, in order per lane | `make test` (`chip_random`) |
@@ -201,14 +201,14 @@ mutant rows were not run on it.
 | Regionizer, input within the link limits | no object lost before truncation | 13,248 banks of 736 events matched the model, and every region copy of an object was stored or counted as dropped. Every event was complete at its stores by cycle 74, and the schedule closes the regions at cycle 88 (every object in one region, late arrivals, 50 events back to back) | `make test` (`regionizer`) |
 | Spy playback | played events leave as the model predicts from the captured input | every beat of 6 played events per run matched, the next live event unflagged, SPY_DISCARDED as counted | `make test` (`chip_spy`, `chip_spy_reset`, `spy`) |
 | Formal proofs (ordering, ownership, nothing lost or duplicated, progress, credits) | proofs at small sizes, and credits never negative or above the depth | 36 tasks of 8 harnesses proved unbounded. The jet cone harness (13 tasks, 12 candidates in 3 regions, 4 jet steps, k-induction of depth 4) was run on this tree and proves that a candidate joins at most one jet, that every constituent lies inside its jet's cone, that a candidate at or above JET_SEED left after the last step sets the overflow bit and nothing else does, and that the steps end at their fixed cycle. Three deliberate test bugs on copies of `brm_jet_cone` failed it. On this tree the collector harness also proves that an event due under 60 cycles after the last beat 0 sends no beat and counts once, and that moved events count no order error (six lanes, 110 to 120 s each), and the spy harness that an accepted start ends a capture or playback and leaves the live links untouched. All 36 tasks passed in the CI run of this tree. Every property is also concurrent SVA in a bound checker (Test plan, Formal proofs) | `make formal` |
-| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 98.9 % (897 of 907 points), branches 99.6 % (1,579 of 1,586), 92 points excluded, all 159 cover points hit, in the CI run of this tree | `make coverage` |
+| Line and branch coverage of the RTL | 90 % of each, every exclusion with a reason, and the test plan's cover points | lines 98.9 % (907 of 917 points), branches 99.6 % (1,585 of 1,592), 92 points excluded, all 159 cover points hit, in the CI run of this tree | `make coverage` |
 | Mutants killed | 30 one-line RTL faults, half in control logic, each killed by its test or proved equivalent by eqy or mcy, at most two waived | 87 rows (ids 1 to 70 and 79 to 102, seven retired with their lines, the last row 43 of `brm_spy`). Of the 83 unit-level rows, 77 were killed, rows 13, 32, 40, 54 and 81 proved equivalent with eqy (`dv/mutants/equiv.sh`), and row 95 waived with its reason (a reset value that is never read, `dv/mutants/waivers.txt`). On this tree the 11 rows of the distributor's units were run again and all were killed (18 to 20, 55 to 58, 69, 70, 79 and 80), and on the tree before it, with the same RTL of those units, the sequencer's 5 and 31, the spy's 42 and 44, and the collector's 21 and 22. All 4 rows on `brm_instance` and `brm_top` were run on release 1.1. Rows 83 (by `inst_errors`), 85 and 86 (by `chip_reset`) were killed, and row 84 survived and is waived with its reason (the wider zero fill of the playback flag is cut back to the flag width on assignment) (Verification flow, Mutants) | `make mutants`, `make mutants-top` |
 | Post-synthesis setup slack at 2.5 ns, slow corner, per unit | non-negative | no negative slack on any of the 52 units. The 45 units of release 1.0 were timed on that tree, worst 314.6 ps (`brm_concentrator`, port to port), and the four jet units and `brm_inst_regs` when the jet finder was added (the jet cone, sum and output units have the same RTL on this tree), worst 429.4 ps (`brm_jet_cone`). On this tree the three tau units and the changed `brm_object_capture`, `brm_inst_regs` and `brm_csr` were timed, worst 468.2 ps (`brm_tau_cone`), and `brm_csr` has 4,105 cells and 1484.0 ps. On this tree `brm_tm_lane`, `brm_tm_slot` and `brm_tm_distributor` were timed with 1415.9, 1092.6 and 1269.1 ps (106,099 cells for the distributor, whose worst path runs from a slot's grant through the lane's header bypass), `brm_event_seq` with 1057.1 ps, `brm_spy` with 763.2 ps, and `brm_tm_collect_lane` and `brm_tm_collector` with 1251.3 and 1180.7 ps (Timing and layout, Results) | `make synth` |
 | Full-size synthesis of `brm_top`, hierarchy kept | the full-size design synthesized and timed | 33,823,480 cells for the chip (3,929,175 flops), 4,937,515 per instance (587,303 flops) and 676,434 per object lane. Slow-corner slack 495.9 ps for the object lane (the jet seed maximum), 858.5 ps for the regionizer, 942.8 ps for the rest of the instance, 1052.7 ps for the distributor, 1577.2 ps for the collector and 1551.6 ps for the register block, with no endpoint under 200 ps. The whole instance as one netlist was timed on release 1.0 only (858.5 ps) (Timing and layout, Full-size synthesis) | `make synth-full` |
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `csr` unit test on its own (4,248 cells) without its chip counter preload. On this tree the `tm_distributor` unit test (39 cases, 983 event starts, 216,863 steered words matched) passes on the distributor's netlist from `make synth` (106,099 cells), and the `tm_collector` unit test (18 cases, 1,907 events, 267 substituted) on the collector's (39,173 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches, with 865 control bits of the distributor, collector and CSR on this tree's `make synth` netlists and 4,056 of the instance units on those of the tree before it, whose RTL of those units is the same, and 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known on the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 7.8 ps (`brm_tm_lane`, slow corner). On this tree the units whose RTL changed were laid out again at both corners: `brm_tm_lane` (12,080 cells, setup 943.6 ps, hold 7.8 ps) and `brm_tm_slot` (2,620, 877.0 ps, 36.5 ps), with the worst of both corners given. `brm_event_seq` (3,010, 800.1 ps, 32.3 ps), `brm_tm_collect_lane` (7,521, 940.7 ps, 8.6 ps) and `brm_spy.small` (15,189, 257.3 ps, 25.0 ps) were laid out on the tree before it, whose RTL of those units is the same. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu` and `brm_pipe_load` keep their layouts of release 1.0 and the other 23 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 25.1 minutes (1,505.9 s) and 128.2 CPU-minutes on eight cores with an empty HOME, beside a gate-level and a mutant run for its first ten minutes, passing with 61 of 61 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check. The two-core time was measured on an earlier tree only (54.2 minutes with 52 tests), and this tree adds nine chip tests and about 8 minutes of collector proof. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 47.4 minutes (2,845.9 s) and 93.7 CPU-minutes on two cores (`taskset -c 0-1`) with an empty HOME, passing with 65 of 65 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check (lines 98.9 %, branches 99.6 %, 159 of 159 cover points). The eight-core time was measured on the tree before it only (25.1 minutes with 61 tests). The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
@@ -257,7 +257,7 @@ events up to 7 cycles away from their fixed latency, as their lines say.
 | The mutants run outside CI | Each row rebuilds a testbench, and on two cores the 83 unit-level rows alone take about an hour, so `make mutants` and `make mutants-top` are release checks outside CI. |
 | `make synth-full` times the whole instance only on request | The whole instance needs about 17 GB in OpenSTA, over the 10 GB that the target allows by default, so the report prints a `SKIP` line for it. It was timed on the release 1.0 tree with `SYNTH_FULL_STA=brm_instance` and `SYNTH_FULL_MEMORY_GB=20` (Timing and layout, Whole instance). |
 | The gate-level run of the register block skips chip counter saturation | The `csr` test preloads two chip counters through `count_reg` of the RTL, which synthesis renames, so `make gate-units` skips that step and its check and prints a `SKIP` line. Saturation is tested in the RTL run of the same test. |
-| `.ci/run` takes more than half an hour on two cores | It took 54.2 minutes on two cores on an earlier tree with 52 tests, inside the 120-minute limit of a CI run, and 25.1 minutes on eight cores on this tree. The two-core time of this tree, with nine more chip tests and the longer collector proof, was not measured. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
+| `.ci/run` takes more than half an hour on two cores | It took 47.4 minutes on two cores on this tree, inside the 120-minute limit of a CI run, against the half hour that the requirements aim at once every unit runs at the top level. Most of the time goes into the top-level test runs and the instance and chip testbench builds. |
 | Not every figure was measured again on this tree | `make synth` timed only the units whose RTL changed since their last run, and `make pnr` laid out only the units named in the layout row, so the other units keep the figures of the trees named in their rows. The timing of the whole instance as one netlist was not run on this tree. |
 | The tau pT agreement reads the word at the middle of its step | The tau word truncates pT to 0.25 GeV, 1.25 % of a 20 GeV tau, so the accuracy test compares the middle of the word's step with the NumPy pT. Read at the foot of the step, 95.91 % and 96.74 % of the taus above 20 GeV are within 1 %, below the 99 % of the target. |
 | The mutant runner can count a row as killed when its build folder is not the default, or when its test crashes | `dv/mutants/run_mutants.sh` builds each copy under `build`, while the test runner reads `BUILD` from the environment, so with another `BUILD` the test finds no testbench and the row counts as killed. CI uses the default folder. A run with another folder must set `TB_BUILD` and `CHIP_BUILD` as well (Verification flow, Mutants). |
