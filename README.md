@@ -242,7 +242,7 @@ comments, local names and the declaration of a function as automatic, and
 
 The tree has every feature of the requirements, the seeded-cone jet finder and the hadronic tau builder included, except three items of their later work: missing transverse momentum and scalar sums, the displaced-muon path and track timing in vertex association. Each line below is a missed or unmeasured target, a
 check that does not run, or a known weakness. None of them hangs the block or
-sends an event unflagged with wrong data. Six of them, around lost earliest
+sends an event unflagged with wrong data. Five of them, around lost earliest
 headers, stray headers and lanes that break the link timing, send flagged
 events in place of others, send no beat for one, which is counted, or send
 events up to 7 cycles away from their fixed latency, as their lines say.
@@ -278,4 +278,4 @@ events up to 7 cycles away from their fixed latency, as their lines say.
 | Area | `brm_pu_weight` is the largest unit, with 24 lanes that each hold a 16 x 17 multiply, two squares and two normalizers. The ingress queues hold about 64,000 flops per instance, because each entry carries its region mask and core region. |
 | The concentrator has a combinational path from the crosspoint heads through the round-robin pick to the crosspoint pops | It closes inside `brm_region_out` after synthesis (Timing and layout, Worst paths), but `brm_region_out` has not been laid out at full size. |
 | A gate-level run of one test does not see every bit of every object | A muon's pT reaches the outputs only through the cap of four muons per region, and in `inst_random` the muons at the cap seldom differ by a single pT count. A swap of the two lowest pT bits of the first muon at the muon store therefore passes `inst_random`, in RTL and at gate level. `inst_muon` makes those bits decide the cap and catches the swap in RTL and, in `make gate-regionizer`, on a copy of the regionizer netlist of the tree before the store's bundle register with the swap planted (Timing and layout, Gate-level results). `make gate-regionizer` runs `inst_muon` beside `inst_random` on every build. Other bits that reach the outputs only in rare cases can still go unseen by a gate-level run of one test. |
-| The chip model does not follow a `rst_n` release inside a header window, nor DISCARDED after `rst_n` | `chip_irq_rst` places `rst_n` edges next to FLAGGED and TM_ERRORS landings, but a release next to a FLAGGED landing only one cycle before it, because a release inside a header window leaves headers that the chip model does not follow. DISCARDED after `rst_n` is not modelled. ORDER_ERRORS can only be raised by forcing instance outputs inside `brm_top` (`chip_order_errors`), since no stimulus at the chip ports makes an instance send out of order. |
+| The chip model does not follow a `rst_n` release inside a header window, nor DISCARDED after `rst_n` | `chip_irq_rst` places `rst_n` edges next to FLAGGED and TM_ERRORS landings, but a release next to a FLAGGED landing only one cycle before it, because a release inside a header window leaves headers that the chip model does not follow. DISCARDED after `rst_n` is not modelled. The chip model keeps no counts in a slot's record of links, so the relock at a header that differs from its link's count is tested at unit level only (`tm_distributor`). ORDER_ERRORS can only be raised by forcing instance outputs inside `brm_top` (`chip_order_errors`), since no stimulus at the chip ports makes an instance send out of order. |
