@@ -196,12 +196,12 @@ Run time
 --------
 
 The CI times in the measured results of the README were taken on clean
-clones with an empty ``HOME``. The first three rows ran the steps of
+clones with an empty ``HOME``. The first four rows ran the steps of
 ``.ci/run`` without the mutants, the first on this tree beside a chip
 testbench build and four chip tests on the other six cores, the second on
-the tree before it beside a gate-level and a mutant run for its first ten
-minutes, and the third on an earlier tree before the distributor repair. The
-earlier rows ran the mutants as well.
+this tree alone, the third on the tree before it beside a gate-level and a
+mutant run for its first ten minutes, and the fourth on an earlier tree
+before the distributor repair. The earlier rows ran the mutants as well.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +213,10 @@ earlier rows ran the mutants as well.
    * - two (``taskset -c 0-1``)
      - 2,846 s
      - 5,516 s and 107 s
+     - this tree
+   * - eight
+     - 1,196 s
+     - 5,495 s and 106 s
      - this tree
    * - eight
      - 1,506 s

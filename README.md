@@ -208,7 +208,7 @@ mutant rows were not run on it.
 | Gate-level test of the netlist | the synthesized netlist passes one top-level test | On the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same, `inst_random` (300 events at full link occupancy, seed 1) passes with the netlist of region pipeline 0 (449,877 cells) in place of its RTL, and `inst_random` and `inst_muon` pass with the regionizer netlist (2,078,042 cells), every word matched, every event 60 cycles after the one before it and latency 295 for every event. The `object_lane` unit test passes on the lane netlist (676,434 cells, 3,317 events, every one of 52,839 jet beats and 26,485 tau beats matched), and the `csr` unit test on its own (4,248 cells) without its chip counter preload. On this tree the `tm_distributor` unit test (39 cases, 983 event starts, 216,863 steered words matched) passes on the distributor's netlist from `make synth` (106,099 cells), and the `tm_collector` unit test (18 cases, 1,907 events, 267 substituted) on the collector's (39,173 cells) (Timing and layout, Gate-level results) | `make gate` (`gate-pipe` and `gate-regionizer`), `make gate-units` |
 | Start from X in Icarus | the netlist leaves reset with every control output known | pass on all five benches, with 865 control bits of the distributor, collector and CSR on this tree's `make synth` netlists and 4,056 of the instance units on those of the tree before it, whose RTL of those units is the same, and 28 in every cycle and 123 at each of 3 reports of the regionizer at 3 of its 18 regions, 18 of one region pipeline, and 28 of the object lane (676,434 cells) known on the `make synth-full` netlists of the tree before the distributor repair, whose RTL of those units is the same. A copy of the object lane bench that never asserts its reset fails at all 181 samples on the same netlist (Timing and layout, Start from X) | `make xstart` |
 | Layout at 2.5 ns, both corners | every net routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports, for every unit of `syn/pnr_units.txt` | 36 of the 38 units pass (Timing and layout, Place and route, Results), and the layouts of `brm_tau_cone.small` and `brm_tau_sum.small` have not completed (see Known issues), worst setup 115.1 ps (`brm_concentrator`, slow corner), worst hold 7.8 ps (`brm_tm_lane`, slow corner). On this tree the units whose RTL changed were laid out again at both corners: `brm_tm_lane` (12,080 cells, setup 943.6 ps, hold 7.8 ps) and `brm_tm_slot` (2,620, 877.0 ps, 36.5 ps), with the worst of both corners given. `brm_event_seq` (3,010, 800.1 ps, 32.3 ps), `brm_tm_collect_lane` (7,521, 940.7 ps, 8.6 ps) and `brm_spy.small` (15,189, 257.3 ps, 25.0 ps) were laid out on the tree before it, whose RTL of those units is the same. `brm_jet_out` (26,500 cells, setup 832.3 ps, hold 25.9 ps), `brm_object_capture.small` (14,158, 1010.2 ps, 36.6 ps), `brm_jet_cone.small` (20,281, 847.1 ps, 35.0 ps), `brm_jet_sum.small` (18,470, 1203.0 ps, 13.5 ps) and `brm_csr` (4,310, 1227.4 ps, 35.1 ps) were laid out on release 1.1, and `brm_tau_out` (6,864 cells, setup 649.1 ps, hold 32.6 ps) on the tree before the distributor repair, whose RTL is the same, each with 0 unrouted nets and 0 DRC violations. `brm_trunc_store`, `brm_region_out.mu`, `brm_region_out.clu` and `brm_pipe_load` keep their layouts of release 1.0 and the other 23 units those of earlier trees, whose RTL has since changed only in comments, local names and the declaration of a function as automatic | `make pnr` |
-| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 47.4 minutes (2,845.9 s) and 93.7 CPU-minutes on two cores (`taskset -c 0-1`) with an empty HOME, passing with 65 of 65 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check (lines 98.9 %, branches 99.6 %, 159 of 159 cover points). The eight-core time was measured on the tree before it only (25.1 minutes with 61 tests). The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
+| CI time, whole `.ci/run` of a clean clone | aims at half an hour | 47.4 minutes (2,845.9 s) and 93.7 CPU-minutes on two cores (`taskset -c 0-1`) with an empty HOME, passing with 65 of 65 tests, 36 proof tasks, 7 lint and 2 elaboration checks and the coverage check (lines 98.9 %, branches 99.6 %, 159 of 159 cover points). On eight cores it took 19.9 minutes (1,196.2 s) on this tree. The mutants run outside CI (`make mutants`), because on two cores they alone take about an hour | `.ci/run` |
 
 `make pnr` lays out units up to 40,000 cells whole. The larger ones are
 covered through their sub-units or at reduced size: `brm_region_out` by its
