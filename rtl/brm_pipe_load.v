@@ -23,11 +23,8 @@ module brm_pipe_load #(
     input  wire                                  in_epoch,
     input  wire [                 `BRM_Z0_W-1:0] in_zpv,
     input  wire                                  in_zpv_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the vertex cuts are read here
-    input  wire [                `BRM_CFG_W-1:0] cfg_bank0,
-    input  wire [                `BRM_CFG_W-1:0] cfg_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `BRM_N_DZ*`BRM_DZ_W-1:0] cfg_cut0,
+    input  wire [     `BRM_N_DZ*`BRM_DZ_W-1:0] cfg_cut1,
     output wire                                  out_start,
     output wire [                           5:0] out_tok,
     output wire [  `BRM_CAP_TRK*`BRM_ROBJ_W-1:0] m_trk,
@@ -233,8 +230,7 @@ module brm_pipe_load #(
   reg  [ N_TRK*Z0_W-1:0] dz_abs_reg;
   wire [      N_TRK-1:0] primary_next;
 
-  assign cut_next = tok_reg[TOK_W-1] ? cfg_bank1[`BRM_CFG_DZ_LSB+:N_DZ*DZ_W] :
-      cfg_bank0[`BRM_CFG_DZ_LSB+:N_DZ*DZ_W];
+  assign cut_next = tok_reg[TOK_W-1] ? cfg_cut1 : cfg_cut0;
 
   always @(posedge clk) begin
     if (vtx_step) begin
