@@ -97,6 +97,7 @@ run_unit() {
   case $pins in
     spread) vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl") ;;
     tight) vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl" PIN_TRACK_STEP=1) ;;
+    slice) vars+=(FOOTPRINT_TCL="$root/syn/spread_pins.tcl" PIN_TRACK_STEP=1 PIN_ORDER=slice) ;;
   esac
   [ "${density:--}" = - ] || vars+=(PLACE_DENSITY="$density")
 

@@ -18,6 +18,75 @@ foreach bterm [$block getBTerms] {
 set connected [lsort -dictionary $connected]
 set open [lsort -dictionary $open]
 
+# Slice order
+#
+# With PIN_ORDER=slice every connected output is followed by the connected
+# inputs of its fan-in, so the ports of one bit slice sit side by side and a
+# sliced unit such as the load stage wires each slice locally. The search
+# stops at nets of more than eight sinks (clock, reset and control), whose
+# inputs follow the last slice.
+proc fanin_inputs { output depth_limit } {
+  set found {}
+  set frontier [list [$output getNet]]
+  array set seen {}
+  for { set depth 0 } { $depth < $depth_limit && [llength $frontier] > 0 } { incr depth } {
+    set next {}
+    foreach net $frontier {
+      foreach iterm [$net getITerms] {
+        if { ![$iterm isOutputSignal] } {
+          continue
+        }
+        foreach pin [[$iterm getInst] getITerms] {
+          if { ![$pin isInputSignal] } {
+            continue
+          }
+          set source [$pin getNet]
+          if { $source eq "NULL" || [info exists seen([$source getId])] } {
+            continue
+          }
+          set seen([$source getId]) 1
+          if { [llength [$source getITerms]] > 8 } {
+            continue
+          }
+          foreach bterm [$source getBTerms] {
+            if { [$bterm getIoType] eq "INPUT" } {
+              lappend found [$bterm getName]
+            }
+          }
+          lappend next $source
+        }
+      }
+    }
+    set frontier $next
+  }
+  return $found
+}
+
+if { [info exists ::env(PIN_ORDER)] && $::env(PIN_ORDER) eq "slice" } {
+  array set placed {}
+  set sliced {}
+  foreach name $connected {
+    set bterm [$block findBTerm $name]
+    if { [$bterm getIoType] ne "OUTPUT" } {
+      continue
+    }
+    lappend sliced $name
+    set placed($name) 1
+    foreach input [lsort -dictionary [fanin_inputs $bterm 12]] {
+      if { ![info exists placed($input)] } {
+        lappend sliced $input
+        set placed($input) 1
+      }
+    }
+  }
+  foreach name $connected {
+    if { ![info exists placed($name)] } {
+      lappend sliced $name
+    }
+  }
+  set connected $sliced
+}
+
 # Interleave them
 set total [expr { [llength $connected] + [llength $open] }]
 set order {}
